@@ -1,0 +1,1 @@
+-f rtl/slv.f

@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Lint of the shipped builds
+set -uo pipefail
+
+out=build/lint
+mkdir -p "$out"
+failed=0
+
+# Require the tools
+for tool in verilator slang; do
+  command -v "$tool" >/dev/null || { echo "lint: $tool not found"; exit 1; }
+done
+for file in rtl/full.f rtl/reduced.f rtl/slv.f dv/chk/chk.f dv/stubs/asap7_macro_stubs.sv; do
+  [ -f "$file" ] || { echo "lint: $file not found"; exit 1; }
+done
+
+# Run one check and log it
+check() {
+  local name=$1
+  shift
+  if "$@" >"$out/$name.log" 2>&1; then
+    echo "lint: $name clean"
+  else
+    echo "lint: $name FAILED"
+    grep -E '^%(Warning|Error)|^[^ ]+:[0-9]+:[0-9]+: (warning|error)' "$out/$name.log" | head -40
+    failed=1
+  fi
+}
+
+# Lint each build, behavioral RAMs and macro path
+for build in full reduced; do
+  check "${build}_verilator" verilator -Wall --lint-only --top-module slv_top \
+    -f "rtl/$build.f" -f dv/chk/chk.f
+  check "${build}_verilator_macros" verilator -Wall --lint-only --top-module slv_top \
+    +define+SLV_ASAP7_MACROS -f "rtl/$build.f" dv/stubs/asap7_macro_stubs.sv -f dv/chk/chk.f
+  check "${build}_slang" slang --top slv_top -Werror \
+    -f "rtl/$build.f" -f dv/chk/chk.f
+  check "${build}_slang_macros" slang --top slv_top -Werror -D SLV_ASAP7_MACROS \
+    -f "rtl/$build.f" dv/stubs/asap7_macro_stubs.sv -f dv/chk/chk.f
+done
+
+# Require a reason beside every waiver
+# A reason follows the directive as a // comment, or stands in the comment line above it.
+waivers=$(find rtl dv/chk dv/stubs -name '*.sv' -print0 | xargs -0 awk '
+  FNR == 1 { previous = "" }
+  /verilator[ \t]+lint_off|pragma[ \t]+diagnostic[ \t]+ignore/ {
+    rest = $0
+    sub(/.*(lint_off|ignore)/, "", rest)
+    if (rest !~ /\/\/[ \t]*[A-Za-z]/ && previous !~ /^[ \t]*\/\/[ \t]*[A-Za-z]/)
+      print FILENAME ":" FNR ": waiver without a reason"
+  }
+  { previous = $0 }')
+if [ -n "$waivers" ]; then
+  echo "$waivers"
+  failed=1
+else
+  echo "lint: every waiver has a reason"
+fi
+
+[ $failed -eq 0 ] && echo "lint: passed" || echo "lint: failed"
+exit $failed

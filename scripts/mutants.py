@@ -1,0 +1,344 @@
+#!/usr/bin/env python3
+# Mutant draw and run
+
+import argparse
+import glob
+import json
+import math
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
+RANDOM_SOURCE = "dv/mutants/random_source.bin"
+COLUMNS = ["id", "unit", "file", "line", "operator", "control", "old", "new", "test"]
+MAX_WAIVERS = 2
+
+DECLARATION = re.compile(
+    r"^\s*(module|endmodule|package|endpackage|import|input|output|inout|parameter|"
+    r"localparam|typedef|logic|wire|reg|bit|int|integer|genvar|function|endfunction|"
+    r"task|endtask|struct|enum|union|`|\)|\(|\}|begin\b|end\b|endcase|endgenerate|"
+    r"generate|for\b|return\b|default:\s*;|[A-Za-z_][\w:]*_t\s+\w|.*begin\s*:\s*g_)")
+CONTROL = re.compile(
+    r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\||_(en|enable|we|valid|ready|req|gnt|"
+    r"grant|state|stall|busy|full|empty|credit|avail\w*|kill|flush|hit|miss|done|start|sel)"
+    r"\w*\b|\bstate\w*")
+
+
+def swap_first(pattern, replacement):
+    def apply(code):
+        match = re.search(pattern, code)
+        if not match:
+            return None
+        return code[:match.start()] + match.expand(replacement) + code[match.end():]
+    return apply
+
+
+def invert_if(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth, index = 1, match.end()
+    while index < len(code) and depth:
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        index += 1
+    if depth:
+        return None
+    return code[:match.end()] + "!(" + code[match.end():index - 1] + "))" + code[index:]
+
+
+def off_by_one(code):
+    match = re.search(r"(\d+)'d(\d+)\b", code)
+    if match:
+        value = int(match.group(2)) + 1
+        return code[:match.start()] + f"{match.group(1)}'d{value}" + code[match.end():]
+    match = re.search(r"(?<![\w'\[:])(\d+)(?![\w'\]:])", code)
+    if match:
+        return code[:match.start()] + str(int(match.group(1)) + 1) + code[match.end():]
+    return None
+
+
+# Fault operators, first match wins
+OPERATORS = [
+    ("swap_eq_ne", swap_first(r"(?<![=!<>])==(?!=)", "!=")),
+    ("swap_ne_eq", swap_first(r"!=(?!=)", "==")),
+    ("swap_land_lor", swap_first(r"&&", "||")),
+    ("swap_lor_land", swap_first(r"\|\|", "&&")),
+    ("swap_lt_le", swap_first(r"(\s)<(\s)", r"\1<=\2")),
+    ("swap_gt_ge", swap_first(r"(\s)>(\s)", r"\1>=\2")),
+    ("swap_ge_gt", swap_first(r"(\s)>=(\s)", r"\1>\2")),
+    ("invert_condition", invert_if),
+    ("drop_negation", swap_first(r"!(?!=)\s*(?=[\w(])", "")),
+    ("swap_bit_0_1", swap_first(r"1'b0", "1'b1")),
+    ("swap_bit_1_0", swap_first(r"1'b1", "1'b0")),
+    ("enable_high", swap_first(r"(?<=[=(&|?:]\s)[A-Za-z_]\w*_(?:en|enable|we|valid)(?:_[a-z0-9]+)?\b(?!\s*\[)", "1'b1")),
+    ("swap_and_or", swap_first(r"(\s)&(\s)", r"\1|\2")),
+    ("swap_or_and", swap_first(r"(\s)\|(\s)", r"\1&\2")),
+    ("swap_plus_minus", swap_first(r"(\s)\+(\s)", r"\1-\2")),
+    ("swap_minus_plus", swap_first(r"(\s)-(\s)", r"\1+\2")),
+    ("drop_invert", swap_first(r"~\s*(?=[\w(])", "")),
+    ("off_by_one", off_by_one),
+]
+
+
+def read_table():
+    if not os.path.isfile(TABLE):
+        sys.exit(f"mutants: {TABLE} not found")
+    header, rows, columns = [], [], False
+    with open(TABLE) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line.startswith("#") or not line.strip():
+                header.append(line)
+                continue
+            fields = line.split("\t")
+            if fields[0] == "id":
+                columns = fields == COLUMNS
+                continue
+            fields += [""] * (len(COLUMNS) - len(fields))
+            rows.append(dict(zip(COLUMNS, fields)))
+    if not columns:
+        sys.exit(f"mutants: {TABLE} lacks its column header")
+    return header, rows
+
+
+def code_lines(path):
+    in_block = in_function = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            stripped = text.strip()
+
+            # Skip comments and blank lines
+            if in_block:
+                if "*/" in stripped:
+                    in_block = False
+                continue
+            if stripped.startswith("/*"):
+                in_block = "*/" not in stripped
+                continue
+            # Skip constant functions, enum members and declarations
+            if re.match(r"(\w+\s+)?function\b", stripped):
+                in_function = True
+            if in_function:
+                in_function = not stripped.startswith("endfunction")
+                continue
+            if not stripped or stripped.startswith("//") or DECLARATION.match(stripped):
+                continue
+            if re.match(r"[A-Z][A-Z0-9_]*\s*=", stripped) or "rst_n" in stripped:
+                continue
+            yield number, stripped
+
+
+def mutate(stripped):
+    code = stripped.split("//")[0].rstrip()
+    for name, operator in OPERATORS:
+        changed = operator(code)
+        if changed is not None and changed != code:
+            return name, changed
+    return None, None
+
+
+def draw(unit, count):
+    header, rows = read_table()
+    files = sorted(glob.glob(f"rtl/{unit}/*.sv")) if unit != "top" else ["rtl/slv_top.sv"]
+    if not files:
+        sys.exit(f"mutants: no rtl files for unit {unit}")
+    if not os.path.isfile(RANDOM_SOURCE):
+        sys.exit(f"mutants: {RANDOM_SOURCE} not found")
+
+    # Shuffle every candidate line with a fixed random source
+    candidates = [f"{path}:{number}" for path in files for number, _ in code_lines(path)]
+    shuffled = subprocess.run(["shuf", f"--random-source={RANDOM_SOURCE}"],
+                              input="\n".join(candidates) + "\n", text=True,
+                              capture_output=True, check=True).stdout.split()
+
+    # Split the unit's share between control and data lines
+    unit_rows = [row for row in rows if row["unit"] == unit]
+    total = len(unit_rows) + count
+    control_need = max(0, math.ceil(total / 2) - sum(r["control"] == "yes" for r in unit_rows))
+    control_need = min(control_need, count)
+    need = {"yes": control_need, "no": count - control_need}
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"][1:]) for row in rows if row["id"][1:].isdigit()] or [0])
+
+    # Take lines until both shares are met
+    added = []
+    lines = {path: open(path).read().split("\n") for path in files}
+    for candidate in shuffled:
+        if not any(need.values()):
+            break
+        path, number = candidate.rsplit(":", 1)
+        if (path, number) in taken:
+            continue
+        stripped = lines[path][int(number) - 1].strip()
+        code = stripped.split("//")[0].rstrip()
+        control = "yes" if CONTROL.search(code) else "no"
+        if not need[control]:
+            continue
+        operator, new = mutate(stripped)
+        if operator is None:
+            continue
+        need[control] -= 1
+        added.append({"id": f"M{next_id:03d}", "unit": unit, "file": path, "line": number,
+                      "operator": operator, "control": control, "old": code, "new": new,
+                      "test": ""})
+        next_id += 1
+    if any(need.values()):
+        print(f"mutants: unit {unit} ran out of lines, short by "
+              f"{need['yes']} control and {need['no']} data rows")
+
+    # Append the rows
+    with open(TABLE, "a") as handle:
+        for row in added:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            print(f"mutants: added {row['id']} {row['file']}:{row['line']} "
+                  f"{row['operator']} control={row['control']}")
+    print(f"mutants: {len(added)} rows added for {unit}; fill in the test column by hand")
+    return 0 if not any(need.values()) else 1
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.isfile(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                if fields[0] == "id":
+                    continue
+                reason = fields[1].strip() if len(fields) > 1 else ""
+                waivers[fields[0]] = reason
+    return waivers
+
+
+def run_test(root, test, build_dir, timeout):
+    results = os.path.join(build_dir, "results.json")
+    command = [sys.executable, os.path.abspath("scripts/run_tests.py"), "--root", root,
+               "--tests", test, "--build-dir", build_dir, "--jobs", "1",
+               "--timeout", str(timeout), "--results", results]
+    with open(os.path.join(build_dir, "run.log"), "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    if not os.path.isfile(results):
+        return "no-result"
+    with open(results) as handle:
+        return json.load(handle)[test]["status"]
+
+
+def run_row(row, timeout):
+    root = os.path.join("build/mutants", row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+
+    # Copy the sources
+    for folder in ("rtl", "dv", "include"):
+        if os.path.isdir(folder):
+            shutil.copytree(folder, os.path.join(root, folder))
+
+    # Apply the one-line change
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "line-gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # Build and run the row's test
+    build_dir = os.path.abspath(os.path.join(root, "build"))
+    os.makedirs(build_dir, exist_ok=True)
+    status = run_test(root, row["test"], build_dir, timeout)
+    if status == "fail":
+        return "killed"
+    if status == "pass":
+        return "survived"
+    if status in ("build-error", "build-timeout"):
+        return "no-build"
+    return status
+
+
+def run(args):
+    header, rows = read_table()
+    if not rows:
+        print(f"mutants: {TABLE} holds no rows yet, so nothing was run")
+        return 0
+    waivers = read_waivers()
+    failed = False
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        failed = True
+    for name, reason in waivers.items():
+        if not reason:
+            print(f"mutants: waiver {name} has no reason")
+            failed = True
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    untested = [row["id"] for row in rows if not row["test"]]
+    if untested:
+        print("mutants: rows without a test: " + " ".join(untested))
+        failed = True
+    rows = [row for row in rows if row["test"]]
+
+    # Check that each named test passes on the unchanged sources
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        build_dir = os.path.abspath("build/mutants/baseline")
+        os.makedirs(build_dir, exist_ok=True)
+        baseline[test] = run_test(".", test, build_dir, args.timeout)
+        print(f"mutants: baseline {test}: {baseline[test]}", flush=True)
+
+    # Run the rows
+    def one(row):
+        if baseline[row["test"]] != "pass":
+            outcome = "baseline-" + baseline[row["test"]]
+        else:
+            outcome = run_row(row, args.timeout)
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} "
+              f"[{row['test']}]: {outcome}", flush=True)
+        return outcome
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(one, rows))
+
+    # Print the summary
+    print(f"\n{'id':6} {'unit':8} {'control':8} {'test':32} result")
+    counts = {}
+    for row, outcome in zip(rows, outcomes):
+        label = outcome
+        if outcome not in ("killed", "line-gone", "no-build"):
+            if row["id"] in waivers and waivers[row["id"]]:
+                label = outcome + " (waived)"
+            else:
+                failed = True
+        counts[label] = counts.get(label, 0) + 1
+        print(f"{row['id']:6} {row['unit']:8} {row['control']:8} {row['test']:32} {label}")
+    print("\nmutants: " + ", ".join(f"{count} {label}" for label, count in sorted(counts.items())))
+    if counts.get("line-gone") or counts.get("no-build"):
+        print("mutants: rows that are line-gone or no-build leave the table")
+    print("mutants: " + ("failed" if failed else "passed"))
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("count", type=int)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    if args.command == "draw":
+        return draw(args.unit, args.count)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

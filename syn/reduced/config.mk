@@ -1,0 +1,7 @@
+# Reduced build, taken through layout
+SLV_BUILD = reduced
+include $(dir $(lastword $(MAKEFILE_LIST)))../asap7.mk
+
+# Floorplan
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
