@@ -1,0 +1,203 @@
+// Tracker issue stage
+
+module slv_trk_issue
+  import slv_pkg::*;
+#(
+    parameter int unsigned PIPE = 0,
+    parameter int unsigned ENTRIES = 128,
+    parameter int unsigned NUM_MPORTS = 4,
+    localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry table view
+    input logic [ENTRIES-1:0]                 entry_candidate,
+    input logic [ENTRIES-1:0]                 entry_hold,
+    input logic [ENTRIES-1:0]                 entry_write,
+    input logic [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
+    input logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+
+    // Payload read
+    input  logic                  ram_busy,
+    output logic                  issue_ram_ren,
+    output logic [   LOCAL_W-1:0] issue_ram_raddr,
+    input  logic [MEM_LINE_W-1:0] ram_mem_line,
+
+    // Request from the allocate stage
+    input  logic                   fresh_valid,
+    input  logic     [MPORT_W-1:0] fresh_mport,
+    input  mem_req_t               fresh_req,
+    output logic                   fresh_issue,
+
+    output logic [ENTRIES-1:0] issue_set,
+
+    output logic     [NUM_MPORTS-1:0] trk_mport_valid,
+    output mem_req_t                  trk_mport_req,
+    input  logic     [NUM_MPORTS-1:0] mport_trk_ready
+);
+
+  // Find the ports that can take a request next cycle
+  logic issue_valid_q;
+  logic [MPORT_W-1:0] issue_port_q;
+  mem_req_t issue_req_q;
+  logic issue_fire;
+  logic issue_free;
+  logic [NUM_MPORTS-1:0] port_open;
+
+  always_comb begin
+    issue_fire = 1'b0;
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      port_open[port] = mport_trk_ready[port] &&
+          !(issue_valid_q && (issue_port_q == MPORT_W'(port)));
+      if (issue_valid_q && (issue_port_q == MPORT_W'(port)) && mport_trk_ready[port]) begin
+        issue_fire = 1'b1;
+      end
+    end
+  end
+
+  assign issue_free = !issue_valid_q || issue_fire;
+
+  // Sort released entries by port
+  logic [ENTRIES-1:0] entry_port_open;
+  logic [NUM_MPORTS-1:0] released_any;
+
+  always_comb begin
+    entry_port_open = '0;
+    released_any = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+        if (entry_mport[entry] == MPORT_W'(port)) begin
+          entry_port_open[entry] = port_open[port];
+          released_any[port] = released_any[port] || entry_candidate[entry];
+        end
+      end
+    end
+  end
+
+  // Pick a released entry and read its payload
+  logic release_valid_q;
+  logic [LOCAL_W-1:0] release_index_q;
+  logic [ENTRIES-1:0] release_onehot;
+  logic [ENTRIES-1:0] pick_request;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index output is used instead of the grant vector.
+  logic [ENTRIES-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOCAL_W-1:0] pick_index;
+  logic pick_valid;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      release_onehot[entry] = release_valid_q && (release_index_q == LOCAL_W'(entry));
+    end
+  end
+
+  assign pick_request = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot &
+      {ENTRIES{!ram_busy}};
+
+  slv_rr_arb #(
+      .N(ENTRIES)
+  ) u_release_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req        (pick_request),
+      .arb_advance    (1'b1),
+      .arb_grant      (pick_grant),
+      .arb_grant_idx  (pick_index),
+      .arb_grant_valid(pick_valid)
+  );
+
+  assign issue_ram_ren   = pick_valid;
+  assign issue_ram_raddr = pick_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      release_index_q <= pick_index;
+    end
+  end
+
+  // Load the issue register, released entries first
+  logic release_load;
+  logic [MPORT_W-1:0] release_port;
+  mem_req_t release_req;
+  logic fresh_port_open;
+  logic release_port_open;
+  logic fresh_port_released;
+
+  assign release_port = entry_mport[release_index_q];
+
+  always_comb begin
+    fresh_port_open = 1'b0;
+    release_port_open = 1'b0;
+    fresh_port_released = 1'b0;
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      if (fresh_mport == MPORT_W'(port)) begin
+        fresh_port_open = port_open[port];
+        fresh_port_released = released_any[port];
+      end
+      if (release_port == MPORT_W'(port)) begin
+        release_port_open = port_open[port];
+      end
+    end
+  end
+
+  assign release_load = release_valid_q && entry_candidate[release_index_q] &&
+      !entry_hold[release_index_q] && issue_free && release_port_open;
+
+  // Bypass the payload RAM only when no released entry waits for the port, to keep the
+  // round-robin fair.
+  assign fresh_issue = fresh_valid && !release_valid_q && issue_free && fresh_port_open &&
+      !fresh_port_released;
+
+  assign release_req.write = entry_write[release_index_q];
+  assign release_req.entry = global_entry(release_index_q);
+  assign release_req.slot = entry_slot[release_index_q];
+  assign release_req.mem_line = ram_mem_line;
+
+  assign issue_set = release_onehot & {ENTRIES{release_load}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else if (release_load || fresh_issue || issue_fire) begin
+      issue_valid_q <= release_load || fresh_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_load) begin
+      issue_port_q <= release_port;
+      issue_req_q  <= release_req;
+    end else if (fresh_issue) begin
+      issue_port_q <= fresh_mport;
+      issue_req_q  <= fresh_req;
+    end
+  end
+
+  // Drive the memory ports
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      trk_mport_valid[port] = issue_valid_q && (issue_port_q == MPORT_W'(port));
+    end
+  end
+
+  assign trk_mport_req = issue_req_q;
+
+  function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
+    logic [TRK_IDX_W-1:0] index;
+    index = '0;
+    index[LOCAL_W-1:0] = local_index;
+    index[TRK_IDX_W-1] = PIPE[0];
+    return index;
+  endfunction
+
+endmodule
