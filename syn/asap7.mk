@@ -6,8 +6,13 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= slv_top
 export DESIGN_NICKNAME ?= slv_$(SLV_BUILD)
 export VERILOG_FILES = $(addprefix $(SLV_ROOT)/,$(shell sed -e 's://.*::' -e '/^[-+]/d' $(SLV_ROOT)/rtl/slv.f))
+
+# Macro pin lists, blackboxed by the slang frontend in favour of their Liberty views
+export VERILOG_FILES += $(SLV_ROOT)/dv/stubs/asap7_macro_stubs.sv
 export VERILOG_INCLUDE_DIRS = $(SLV_ROOT)/rtl
 export VERILOG_DEFINES = -D SLV_ASAP7_MACROS
+# Per-slot and per-entry loops at full size unroll past slang's default limit of 4000
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z0-9_]*\)=\(.*\)/\1 \2/p' $(SLV_ROOT)/rtl/$(SLV_BUILD).f)
 export SDC_FILE = $(SLV_ROOT)/syn/constraint.sdc
 
