@@ -350,7 +350,8 @@ package slv_pkg;
     CMD_ERR_BAD_GRANULE = 4'd5,
     CMD_ERR_NO_OWNER    = 4'd6,
     CMD_ERR_BAD_OPCODE  = 4'd7,
-    CMD_ERR_BAD_BLOCK   = 4'd8
+    CMD_ERR_BAD_BLOCK   = 4'd8,
+    CMD_ERR_QUEUE_FULL  = 4'd15
   } cmd_result_e;
 
   // Event log record

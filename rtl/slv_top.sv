@@ -185,6 +185,7 @@ module slv_top
   error_record_t                 ras_csr_error;
   logic                          csr_ras_error_pop;
   logic          [15:0]          ras_csr_error_overflow;
+  logic          [COUNT_W-1:0]   ras_csr_error_count;
 
   // Snoop filter
   logic                          dcm_sf_flush_valid;
@@ -582,13 +583,19 @@ module slv_top
       .ras_csr_error_valid     (ras_csr_error_valid),
       .ras_csr_error           (ras_csr_error),
       .csr_ras_error_pop       (csr_ras_error_pop),
+      .ras_csr_error_count     (ras_csr_error_count),
       .ras_csr_error_overflow  (ras_csr_error_overflow)
   );
 
   // Registers
   slv_csr #(
-      .NUM_HOSTS (NUM_HOSTS),
-      .NUM_MPORTS(NUM_MPORTS)
+      .NUM_HOSTS  (NUM_HOSTS),
+      .NUM_MPORTS (NUM_MPORTS),
+      .NUM_PIPES  (NUM_PIPES),
+      .TRK_ENTRIES(TRK_ENTRIES),
+      .DBUF_SLOTS (DBUF_SLOTS),
+      .BT_BLOCKS  (BT_BLOCKS),
+      .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_csr (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -623,6 +630,7 @@ module slv_top
       .ras_csr_error_valid   (ras_csr_error_valid),
       .ras_csr_error         (ras_csr_error),
       .csr_ras_error_pop     (csr_ras_error_pop),
+      .ras_csr_error_count   (ras_csr_error_count),
       .ras_csr_error_overflow(ras_csr_error_overflow),
       .csr_irq               (slv_irq)
   );

@@ -1,0 +1,131 @@
+// Dynamic-capacity manager checker
+
+module slv_dcm_chk
+  import slv_pkg::*;
+#(
+    parameter int unsigned NUM_PIPES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             dcm_qos_hold,
+    input logic        [NUM_PIPES-1:0]      dec_dcm_bt_ren,
+    input logic                             table_read,
+    input logic                             table_write,
+    input logic                             dcm_dec_generation,
+    input logic        [NUM_PIPES-1:0][1:0] dec_dcm_gen_busy,
+    input logic        [NUM_PIPES-1:0][1:0] trk_dcm_gen_busy,
+    input logic                             csr_dcm_cmd_valid,
+    input logic                             dcm_csr_cmd_ready,
+    input logic                             dcm_csr_event_valid,
+    input event_code_e                      dcm_csr_event_code,
+    input logic                             dcm_csr_busy,
+    input logic                             dcm_ras_sanitize_valid,
+    input logic                             ras_dcm_sanitize_ready,
+    input logic                             ras_dcm_sanitize_done,
+    input logic                             dcm_sf_flush_valid,
+    input logic                             sf_dcm_flush_done,
+    input logic                             dcm_init_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Waive the mixed reset use, because the assertions only sample rst_n.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic command_open_q;
+  logic sanitize_open_q;
+  logic accept;
+  logic new_generation_busy;
+
+  assign accept = csr_dcm_cmd_valid && dcm_csr_cmd_ready;
+
+  // Track the command and sanitize in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_open_q <= 1'b0;
+    end else if (accept) begin
+      command_open_q <= 1'b1;
+    end else if (dcm_csr_event_valid) begin
+      command_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sanitize_open_q <= 1'b0;
+    end else if (dcm_ras_sanitize_valid && ras_dcm_sanitize_ready) begin
+      sanitize_open_q <= 1'b1;
+    end else if (ras_dcm_sanitize_done) begin
+      sanitize_open_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    new_generation_busy = 1'b0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      new_generation_busy |= dec_dcm_gen_busy[pipe][dcm_dec_generation];
+      new_generation_busy |= trk_dcm_gen_busy[pipe][dcm_dec_generation];
+    end
+  end
+
+  // Check table borrowing
+  access_after_hold :
+  assert property ((table_read || table_write) |-> $past(dcm_qos_hold))
+  else $error("block table accessed without a hold in the cycle before");
+
+  access_without_decode :
+  assert property ((table_read || table_write) |-> (dec_dcm_bt_ren == '0))
+  else $error("block table accessed in the same cycle as a decode read");
+
+  one_access :
+  assert property (!(table_read && table_write))
+  else $error("read and write of the block table in one cycle");
+
+  // Check the command sequence
+  one_command :
+  assert property (accept |-> !command_open_q)
+  else $error("command accepted while another is in progress");
+
+  event_closes_command :
+  assert property (dcm_csr_event_valid |-> command_open_q)
+  else $error("command result without a command");
+
+  event_is_result :
+  assert property (dcm_csr_event_valid |-> (dcm_csr_event_code == EVT_CMD_RESULT))
+  else $error("manager logged an event other than a command result");
+
+  ready_only_idle :
+  assert property (dcm_csr_cmd_ready |-> (!dcm_csr_busy && dcm_init_done))
+  else $error("command ready while busy or before the table is cleared");
+
+  init_done_stays :
+  assert property (dcm_init_done |=> dcm_init_done)
+  else $error("dcm_init_done fell");
+
+  hold_while_clearing :
+  assert property (!dcm_init_done |-> dcm_qos_hold)
+  else $error("grants allowed before the table is cleared");
+
+  // Check generation reuse
+  generation_reused_when_drained :
+  assert property ($changed(dcm_dec_generation) |-> !new_generation_busy)
+  else $error("generation reused while requests still carry it");
+
+  // Check the sanitize and flush handshakes
+  sanitize_held :
+  assert property (dcm_ras_sanitize_valid && !ras_dcm_sanitize_ready |=> dcm_ras_sanitize_valid)
+  else $error("sanitize request dropped before it was taken");
+
+  sanitize_one_at_a_time :
+  assert property (dcm_ras_sanitize_valid |-> !sanitize_open_q)
+  else $error("sanitize requested while one is in progress");
+
+  flush_held :
+  assert property (dcm_sf_flush_valid && !sf_dcm_flush_done |=> dcm_sf_flush_valid)
+  else $error("flush request dropped before it was done");
+
+endmodule

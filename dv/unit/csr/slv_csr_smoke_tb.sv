@@ -1,0 +1,370 @@
+// Register block smoke test
+
+module slv_csr_smoke_tb;
+  import slv_pkg::*;
+
+  localparam int unsigned NUM_HOSTS = 8;
+  localparam int unsigned NUM_MPORTS = 4;
+  localparam int unsigned NUM_PIPES = 2;
+  localparam int unsigned TRK_ENTRIES = 256;
+  localparam int unsigned DBUF_SLOTS = 256;
+  localparam int unsigned BT_BLOCKS = 2048;
+  localparam int unsigned BLOCK_SHIFT = 28;
+
+  // Offsets as published in the register header
+  localparam int REG_ID = 'h000;
+  localparam int REG_PARAM_PORTS = 'h004;
+  localparam int REG_PARAM_POOLS = 'h008;
+  localparam int REG_PARAM_BLOCKS = 'h00C;
+  localparam int REG_IRQ_STATUS = 'h020;
+  localparam int REG_IRQ_ENABLE = 'h024;
+  localparam int REG_CMD = 'h040;
+  localparam int REG_CMD_COUNT = 'h044;
+  localparam int REG_EVENT = 'h048;
+  localparam int REG_EVENT_COUNT = 'h04C;
+  localparam int REG_EVENT_OVERFLOW = 'h050;
+  localparam int REG_ERROR_LO = 'h054;
+  localparam int REG_ERROR_HI = 'h058;
+  localparam int REG_PORT_RESET = 'h080;
+  localparam int REG_SCRUB_START_LO = 'h0A8;
+  localparam int REG_SCRUB_START_HI = 'h0AC;
+  localparam int REG_LOAD_THRESHOLD0 = 'h0C0;
+  localparam int REG_RANGE_HPA_BASE_LO = 'h100;
+  localparam int REG_RANGE_HPA_BASE_HI = 'h104;
+  localparam int REG_RANGE_HPA_LIMIT_LO = 'h108;
+  localparam int REG_RANGE_HPA_LIMIT_HI = 'h10C;
+  localparam int REG_RANGE_DPA_BASE = 'h110;
+  localparam int REG_RANGE_ENABLE = 'h114;
+  localparam int REG_RANGE_SELECT = 'h118;
+  localparam int REG_RANGE_COMMIT = 'h11C;
+
+  function automatic int qos_reg(input int host, input int word);
+    return 'h200 + 'h10 * host + 4 * word;
+  endfunction
+
+  function automatic int range_reg(input int host, input int index, input int word);
+    return 'h400 + 'h80 * host + 'h20 * index + 4 * word;
+  endfunction
+
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                apb_csr_psel;
+  logic                                                apb_csr_penable;
+  logic                                                apb_csr_pwrite;
+  logic          [APB_ADDR_W-1:0]                      apb_csr_paddr;
+  logic          [APB_DATA_W-1:0]                      apb_csr_pwdata;
+  logic          [APB_DATA_W-1:0]                      csr_apb_prdata;
+  logic                                                csr_apb_pready;
+  logic                                                csr_apb_pslverr;
+  range_t        [ NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] csr_dec_range;
+  logic          [ NUM_HOSTS-1:0]                      dcm_csr_host_coherent;
+  qos_host_cfg_t [ NUM_HOSTS-1:0]                      csr_qos_host_cfg;
+  logic          [           2:0][        COUNT_W-1:0] csr_qos_load_threshold;
+  logic                                                csr_dcm_cmd_valid;
+  dcm_cmd_t                                            csr_dcm_cmd;
+  logic                                                dcm_csr_cmd_ready;
+  logic                                                dcm_csr_event_valid;
+  event_t                                              dcm_csr_event;
+  logic                                                dcm_csr_busy;
+  logic                                                dcm_init_done;
+  logic          [ NUM_HOSTS-1:0]                      csr_hport_reset_req;
+  logic          [ NUM_HOSTS-1:0]                      hport_reset_active;
+  logic          [ NUM_HOSTS-1:0]                      hport_csr_event_valid;
+  event_t        [ NUM_HOSTS-1:0]                      hport_csr_event;
+  logic                                                csr_ras_scrub_enable;
+  logic          [DPA_LINE_W-1:0]                      csr_ras_scrub_start;
+  logic          [DPA_LINE_W-1:0]                      csr_ras_scrub_end;
+  logic          [          15:0]                      csr_ras_scrub_interval;
+  logic          [DPA_LINE_W-1:0]                      ras_csr_scrub_position;
+  logic                                                ras_csr_error_valid;
+  error_record_t                                       ras_csr_error;
+  logic                                                csr_ras_error_pop;
+  logic          [   COUNT_W-1:0]                      ras_csr_error_count;
+  logic          [          15:0]                      ras_csr_error_overflow;
+  logic                                                csr_irq;
+
+  slv_csr #(
+      .NUM_HOSTS  (NUM_HOSTS),
+      .NUM_MPORTS (NUM_MPORTS),
+      .NUM_PIPES  (NUM_PIPES),
+      .TRK_ENTRIES(TRK_ENTRIES),
+      .DBUF_SLOTS (DBUF_SLOTS),
+      .BT_BLOCKS  (BT_BLOCKS),
+      .BLOCK_SHIFT(BLOCK_SHIFT)
+  ) u_dut (
+      .*
+  );
+
+  int errors = 0;
+  bit last_error;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+  endtask
+
+  // APB transfers
+  task automatic apb_write(input int address, input logic [31:0] data);
+    @(negedge clk);
+    apb_csr_psel = 1'b1;
+    apb_csr_penable = 1'b0;
+    apb_csr_pwrite = 1'b1;
+    apb_csr_paddr = APB_ADDR_W'(address);
+    apb_csr_pwdata = data;
+    @(negedge clk);
+    apb_csr_penable = 1'b1;
+    @(posedge clk);
+    last_error = csr_apb_pslverr;
+    if (!csr_apb_pready) fail("pready low");
+    @(negedge clk);
+    apb_csr_psel = 1'b0;
+    apb_csr_penable = 1'b0;
+  endtask
+
+  task automatic apb_read(input int address, output logic [31:0] data);
+    @(negedge clk);
+    apb_csr_psel = 1'b1;
+    apb_csr_penable = 1'b0;
+    apb_csr_pwrite = 1'b0;
+    apb_csr_paddr = APB_ADDR_W'(address);
+    @(negedge clk);
+    apb_csr_penable = 1'b1;
+    @(posedge clk);
+    data = csr_apb_prdata;
+    last_error = csr_apb_pslverr;
+    @(negedge clk);
+    apb_csr_psel = 1'b0;
+    apb_csr_penable = 1'b0;
+  endtask
+
+  task automatic expect_read(input int address, input logic [31:0] expected, input string name);
+    logic [31:0] data;
+    apb_read(address, data);
+    if (last_error) fail($sformatf("%s: pslverr", name));
+    if (data !== expected) fail($sformatf("%s read %h, expected %h", name, data, expected));
+  endtask
+
+  task automatic expect_unmapped(input int address);
+    logic [31:0] data;
+    apb_read(address, data);
+    if (!last_error) fail($sformatf("address %h should be unmapped", address));
+  endtask
+
+  // Stage and commit one range
+  task automatic commit_range(input int host, input int index, input longint base,
+                              input longint limit, input int dpa, input bit enable,
+                              input int expected_result);
+    logic [31:0] result;
+    apb_write(REG_RANGE_HPA_BASE_LO, base[31:0]);
+    apb_write(REG_RANGE_HPA_BASE_HI, 32'(base >> 32));
+    apb_write(REG_RANGE_HPA_LIMIT_LO, limit[31:0]);
+    apb_write(REG_RANGE_HPA_LIMIT_HI, 32'(limit >> 32));
+    apb_write(REG_RANGE_DPA_BASE, 32'(dpa));
+    apb_write(REG_RANGE_ENABLE, 32'(enable));
+    apb_write(REG_RANGE_SELECT, 32'((host << 8) | index));
+    apb_write(REG_RANGE_COMMIT, 32'd1);
+    apb_read(REG_RANGE_COMMIT, result);
+    if (result != 32'(expected_result)) begin
+      fail(
+          $sformatf(
+          "commit host %0d range %0d result %0d, expected %0d", host, index, result, expected_result
+          ));
+    end
+  endtask
+
+  task automatic expect_range(input int host, input int index, input longint base,
+                              input longint limit, input int dpa, input bit enable);
+    expect_read(range_reg(host, index, 0), base[31:0], "range base low");
+    expect_read(range_reg(host, index, 1), 32'(base >> 32), "range base high");
+    expect_read(range_reg(host, index, 2), limit[31:0], "range limit low");
+    expect_read(range_reg(host, index, 3), 32'(limit >> 32), "range limit high");
+    expect_read(range_reg(host, index, 4), 32'(dpa), "range DPA base");
+    expect_read(range_reg(host, index, 5), 32'(enable), "range enable");
+    if (csr_dec_range[host][index].enable != enable ||
+        csr_dec_range[host][index].hpa_base != HPA_BLOCK_W'(base) ||
+        csr_dec_range[host][index].hpa_limit != HPA_BLOCK_W'(limit) ||
+        csr_dec_range[host][index].dpa_base != BLOCK_IDX_W'(dpa)) begin
+      fail($sformatf("decoder range %0d of host %0d wrong", index, host));
+    end
+  endtask
+
+  task automatic expect_event(input event_code_e code, input int host, input int info);
+    expect_read(REG_EVENT, {1'b1, code, 3'(host), 24'(info)}, "event");
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    rst_n = 1'b0;
+    apb_csr_psel = 1'b0;
+    apb_csr_penable = 1'b0;
+    apb_csr_pwrite = 1'b0;
+    apb_csr_paddr = '0;
+    apb_csr_pwdata = '0;
+    dcm_csr_host_coherent = '0;
+    dcm_csr_cmd_ready = 1'b0;
+    dcm_csr_event_valid = 1'b0;
+    dcm_csr_event = '0;
+    dcm_csr_busy = 1'b0;
+    dcm_init_done = 1'b1;
+    hport_reset_active = '0;
+    hport_csr_event_valid = '0;
+    hport_csr_event = '0;
+    ras_csr_scrub_position = '0;
+    ras_csr_error_valid = 1'b0;
+    ras_csr_error = '0;
+    ras_csr_error_count = '0;
+    ras_csr_error_overflow = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    $display("Checking identification and reset values");
+    expect_read(REG_ID, 32'h534C_5601, "ID");
+    expect_read(REG_PARAM_PORTS, {8'd4, 8'd2, 8'd4, 8'd8}, "PARAM_PORTS");
+    expect_read(REG_PARAM_POOLS, {16'd256, 16'd256}, "PARAM_POOLS");
+    expect_read(REG_PARAM_BLOCKS, {8'd0, 8'd28, 16'd2048}, "PARAM_BLOCKS");
+    expect_read(qos_reg(3, 0), 32'd1, "weight");
+    expect_read(qos_reg(3, 1), 32'd0, "rate");
+    expect_read(qos_reg(3, 2), 32'd16, "burst");
+    expect_read(qos_reg(3, 3), 32'd0, "minimums");
+    expect_read(REG_LOAD_THRESHOLD0, 32'd32, "threshold 0");
+    expect_read(REG_LOAD_THRESHOLD0 + 4, 32'd64, "threshold 1");
+    expect_read(REG_LOAD_THRESHOLD0 + 8, 32'd96, "threshold 2");
+    expect_range(7, 3, 0, 0, 0, 1'b0);
+    expect_unmapped('h0FFC);
+    expect_unmapped('h0402);
+    expect_unmapped(range_reg(2, 1, 6));
+    expect_unmapped('h0280);
+    apb_write('h0FFC, 32'd1);
+    if (!last_error) fail("write to an unmapped address should fail");
+
+    $display("Writing QoS, scrub and port reset registers");
+    apb_write(qos_reg(5, 1), 32'h0000_0180);
+    apb_write(qos_reg(5, 3), 32'h0000_0403);
+    if (csr_qos_host_cfg[5].rate != 16'h0180 || csr_qos_host_cfg[5].min_entries != 8'd3 ||
+        csr_qos_host_cfg[5].min_slots != 8'd4)
+      fail("QoS settings of host 5");
+    apb_write(REG_SCRUB_START_LO, 32'hFFFF_FFF0);
+    apb_write(REG_SCRUB_START_HI, 32'h0000_0001);
+    if (csr_ras_scrub_start != 33'h1_FFFF_FFF0) fail("scrub start");
+    apb_write(REG_PORT_RESET, 32'h0000_0024);
+    if (csr_hport_reset_req != 8'h24) fail("port reset request");
+    apb_write(REG_PORT_RESET, 32'h0);
+
+    $display("Committing decoder ranges");
+    commit_range(1, 0, 'h10, 'h1F, 0, 1'b1, 0);
+    expect_range(1, 0, 'h10, 'h1F, 0, 1'b1);
+    commit_range(1, 1, 'h18, 'h20, 100, 1'b1, 1);
+    expect_range(1, 1, 0, 0, 0, 1'b0);
+    expect_event(EVT_RANGE_REFUSED, 1, (1 << 8) | 1);
+    commit_range(1, 1, 'h100, 'h10F, 5, 1'b1, 2);
+    expect_event(EVT_RANGE_REFUSED, 1, (1 << 8) | 2);
+    commit_range(1, 1, 'h100, 'h10F, 16, 1'b1, 0);
+    expect_range(1, 1, 'h100, 'h10F, 16, 1'b1);
+    commit_range(2, 0, 'h1_0000_0010, 'h1_0000_001F, 0, 1'b1, 0);
+    expect_range(2, 0, 'h1_0000_0010, 'h1_0000_001F, 0, 1'b1);
+    commit_range(2, 1, 'h10, 'h1F, 32, 1'b1, 0);
+    commit_range(2, 2, 'h20, 'h1F, 64, 1'b1, 5);
+    commit_range(2, 2, 'h40, 'h4F, 2040, 1'b1, 5);
+    commit_range(1, 0, 'h10, 'h1F, 0, 1'b0, 0);
+    expect_range(1, 0, 'h10, 'h1F, 0, 1'b0);
+    commit_range(1, 2, 'h10, 'h1F, 0, 1'b1, 0);
+    expect_read(REG_EVENT_COUNT, 32'd2, "event count");
+    expect_event(EVT_RANGE_REFUSED, 2, (2 << 8) | 5);
+    expect_event(EVT_RANGE_REFUSED, 2, (2 << 8) | 5);
+    expect_read(REG_EVENT, 32'd0, "empty event log");
+
+    $display("Refusing range writes of a host that owns a coherent block");
+    apb_write(REG_IRQ_ENABLE, 32'h8);
+    dcm_csr_host_coherent = 8'h02;
+    commit_range(1, 1, 'h100, 'h10F, 16, 1'b0, 3);
+    expect_range(1, 1, 'h100, 'h10F, 16, 1'b1);
+    repeat (2) @(posedge clk);
+    if (!csr_irq) fail("range refusal interrupt not raised");
+    expect_event(EVT_RANGE_REFUSED, 1, (1 << 8) | 3);
+    dcm_csr_host_coherent = 8'h00;
+    apb_write(REG_IRQ_STATUS, 32'h8);
+    repeat (2) @(posedge clk);
+    if (csr_irq) fail("interrupt should clear");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hF);
+
+    $display("Queueing commands");
+    for (int index = 0; index < 5; index++) begin
+      apb_write(REG_CMD,
+                32'(index + 3) | (32'd2 << 12) | (32'h1 << 15) | (32'h81 << 16) |
+                (32'd1 << 24) | (32'd3 << 28));
+    end
+    expect_read(REG_CMD_COUNT, 32'd4, "command count");
+    expect_event(EVT_CMD_RESULT, 0, (15 << 11) | 7);
+    if (!csr_dcm_cmd_valid || csr_dcm_cmd.opcode != CMD_MOVE || csr_dcm_cmd.block != 3 ||
+        csr_dcm_cmd.owners != 8'h81 || !csr_dcm_cmd.coherent || csr_dcm_cmd.ways != WAYS_2 ||
+        csr_dcm_cmd.granule != 3'd3)
+      fail("command fields");
+    @(negedge clk);
+    dcm_csr_cmd_ready = 1'b1;
+    repeat (4) @(negedge clk);
+    dcm_csr_cmd_ready = 1'b0;
+    expect_read(REG_CMD_COUNT, 32'd0, "command queue drained");
+
+    $display("Logging events from several sources at once");
+    @(negedge clk);
+    dcm_csr_event_valid = 1'b1;
+    dcm_csr_event = '{code: EVT_CMD_RESULT, host: 3'd0, info: 24'h000123};
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      hport_csr_event_valid[host] = 1'b1;
+      hport_csr_event[host] = '{code: EVT_DUP_TAG, host: 3'(host), info: 24'(host + 40)};
+    end
+    @(negedge clk);
+    dcm_csr_event_valid = 1'b0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      hport_csr_event[host] = '{code: EVT_CREDIT_OVERRUN, host: 3'(host), info: 24'(host)};
+    end
+    @(negedge clk);
+    hport_csr_event_valid = '0;
+    expect_read(REG_EVENT_COUNT, 32'd16, "event count after the burst");
+    expect_read(REG_EVENT_OVERFLOW, 32'd1, "event overflow");
+    expect_event(EVT_CMD_RESULT, 0, 'h123);
+    for (int host = 0; host < NUM_HOSTS; host++) expect_event(EVT_DUP_TAG, host, host + 40);
+    for (int host = 0; host < NUM_HOSTS - 1; host++) expect_event(EVT_CREDIT_OVERRUN, host, host);
+    expect_read(REG_EVENT, 32'd0, "event log drained");
+
+    $display("Reading the error queue");
+    ras_csr_error_valid = 1'b1;
+    ras_csr_error = '{
+        code: ERR_SCRUB,
+        host: 3'd0,
+        tag: 7'd0,
+        mport: 2'd2,
+        mem_line: 34'h2_1234_5678
+    };
+    expect_read(REG_ERROR_LO, 32'h1234_5678, "error low word");
+    if (csr_ras_error_pop) fail("low word read must not pop");
+    fork
+      expect_read(REG_ERROR_HI, 32'h9000_2002, "error high word");
+      begin
+        int pops;
+        pops = 0;
+        repeat (4) begin
+          @(posedge clk);
+          if (csr_ras_error_pop) pops++;
+        end
+        if (pops != 1) fail($sformatf("%0d pops for one high word read", pops));
+      end
+    join
+    ras_csr_error_valid = 1'b0;
+
+    if (errors == 0) $display("PASS slv_csr_smoke_tb");
+    else $display("FAIL slv_csr_smoke_tb: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL slv_csr_smoke_tb: timeout");
+    $finish;
+  end
+
+endmodule
