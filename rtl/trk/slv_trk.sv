@@ -134,8 +134,9 @@ module slv_trk
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       entry_valid[entry] = (entry_state_q[entry] != ENTRY_FREE);
       entry_wait[entry] = (entry_state_q[entry] == ENTRY_WAIT);
-      entry_wrback[entry] = (entry_info_q[entry].op == OP_WRBACK);
-      entry_write[entry] = (entry_info_q[entry].op == OP_WRNC) || entry_wrback[entry];
+      entry_wrback[entry] = (entry_info_q[entry].op == OP_WRBACK) && entry_key[entry].coherent;
+      entry_write[entry] = (entry_info_q[entry].op == OP_WRNC) ||
+          (entry_info_q[entry].op == OP_WRBACK);
       entry_candidate[entry] = entry_wait[entry] && (entry_count_q[entry] == '0);
       entry_ndr_ready[entry] = (entry_state_q[entry] == ENTRY_NDR) && !entry_error_pending_q[entry];
       entry_host[entry] = entry_info_q[entry].host;
@@ -242,8 +243,9 @@ module slv_trk
   assign request_key.coherent = dec_trk_req.coherent;
   assign request_key.line_hash = dec_trk_req.line_hash;
   assign request_ok = (dec_trk_req.status == STATUS_OK);
-  assign request_wrback = (dec_trk_req.op == OP_WRBACK);
-  assign request_write = (dec_trk_req.op == OP_WRNC) || request_wrback;
+  // Only a coherent WrBack skips the line order; on a private block it is an ordinary write
+  assign request_wrback = (dec_trk_req.op == OP_WRBACK) && dec_trk_req.coherent;
+  assign request_write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
 
   // Match older live entries of the same line hash and class
   always_comb begin

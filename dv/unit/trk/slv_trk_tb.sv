@@ -347,7 +347,7 @@ module slv_trk_tb
         record.stim = stimulus_queue.pop_front();
         record.ok = (record.stim.status == STATUS_OK);
         record.write = (record.stim.op == OP_WRNC) || (record.stim.op == OP_WRBACK);
-        record.wrback = record.stim.op == OP_WRBACK;
+        record.wrback = (record.stim.op == OP_WRBACK) && record.stim.coherent;
         record.slot = dbuf_trk_slot;
         record.alloc_cycle = cycle;
         record.presented = 1'b0;
@@ -779,18 +779,18 @@ module slv_trk_tb
     wait_drained(2000);
 
     $display("[%0d] wrback: WrBack passes a released read stalled at its port", cycle);
-    stim = make_stimulus(0, OP_RDNC, STATUS_OK, 1'b0, 3);
+    stim = make_stimulus(0, OP_RDNC, STATUS_OK, 1'b1, 3);
     stim.hold_memory = 1'b1;
     send_request(stim, first_read);
     wait_until_issued(first_read, 200);
-    send_request(make_stimulus(1, OP_RDNC, STATUS_OK, 1'b0, 3), second_read);
+    send_request(make_stimulus(1, OP_RDNC, STATUS_OK, 1'b1, 3), second_read);
     wait_cycles(5);
     port_block[records[first_read].stim.mport] = 1'b1;
     records[first_read].hold_memory = 1'b0;
     wait_until_woken(first_read, 500);
     wait_cycles(5);
-    send_request(make_stimulus(0, OP_WRBACK, STATUS_OK, 1'b0, 3), wrback);
-    send_request(make_stimulus(1, OP_RDNC, STATUS_OK, 1'b0, 3), late_read);
+    send_request(make_stimulus(0, OP_WRBACK, STATUS_OK, 1'b1, 3), wrback);
+    send_request(make_stimulus(1, OP_RDNC, STATUS_OK, 1'b1, 3), late_read);
     wait_cycles(10);
     port_block = '0;
     wait_until_woken(wrback, 500);
