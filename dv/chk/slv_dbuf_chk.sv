@@ -1,0 +1,168 @@
+// Data buffer checker
+
+module slv_dbuf_chk
+  import slv_pkg::*;
+#(
+    parameter int unsigned DBUF_SLOTS = 256,
+    parameter int unsigned DBUF_BANKS = 8,
+    parameter int unsigned NUM_PIPES = 2,
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_MPORTS = 4,
+    localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS,
+    localparam int unsigned PHYS_W = $clog2(DBUF_SLOTS),
+    localparam int unsigned BEATS = BEATS_PER_LINE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pools
+    input logic        [NUM_PIPES-1:0]                 dbuf_trk_slot_valid,
+    input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_trk_slot,
+    input logic        [NUM_PIPES-1:0]                 trk_dbuf_alloc_valid,
+    input slot_alloc_t [NUM_PIPES-1:0]                 trk_dbuf_alloc,
+    input logic        [NUM_PIPES-1:0]                 trk_dbuf_release_valid,
+    input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot,
+
+    // Requesters and banks
+    input logic        [     PORTS-1:0]            port_wr_valid,
+    input dbuf_write_t [     PORTS-1:0]            port_wr,
+    input logic        [     PORTS-1:0]            port_wr_ready,
+    input logic        [     PORTS-1:0]            port_rd_valid,
+    input dbuf_read_t  [     PORTS-1:0]            port_rd,
+    input logic        [     PORTS-1:0]            port_rd_ready,
+    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_wr_grant,
+    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_rd_grant,
+
+    // Slot state
+    input logic [DBUF_SLOTS-1:0]            slot_allocated,
+    input logic [DBUF_SLOTS-1:0][BEATS-1:0] slot_written,
+
+    // DRS offers
+    input logic [NUM_HOSTS-1:0] dbuf_hport_drs_valid,
+    input logic [NUM_HOSTS-1:0] hport_dbuf_drs_take
+);
+
+  localparam int unsigned POOL_SLOTS = DBUF_SLOTS / NUM_PIPES;
+  localparam int unsigned POOL_W = $clog2(POOL_SLOTS);
+
+  function automatic logic [PHYS_W-1:0] phys_of(input logic [SLOT_IDX_W-1:0] slot);
+    return (NUM_PIPES > 1) ? PHYS_W'({slot[SLOT_IDX_W-1], slot[POOL_W-1:0]}) :
+        PHYS_W'(slot[POOL_W-1:0]);
+  endfunction
+
+  // Check that a slot index names a slot of the pool
+  function automatic logic in_pool(input logic [SLOT_IDX_W-1:0] slot, input int unsigned pipe);
+    logic [SLOT_IDX_W-1:0] local_bits;
+    local_bits = slot & SLOT_IDX_W'((1 << (SLOT_IDX_W - 1)) - 1);
+    return (32'(local_bits) < POOL_SLOTS) && (32'(slot[SLOT_IDX_W-1]) == pipe);
+  endfunction
+
+  // Accept a write in the allocation cycle, which the buffer keeps
+  function automatic logic writable(input logic [SLOT_IDX_W-1:0] slot);
+    logic hit;
+    hit = slot_allocated[phys_of(slot)];
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      hit |= trk_dbuf_alloc_valid[pipe] && (phys_of(trk_dbuf_alloc[pipe].slot) == phys_of(slot));
+    end
+    return hit;
+  endfunction
+
+  // Check allocation and release per pool
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pool
+    offer_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbuf_trk_slot_valid[pipe] |-> !slot_allocated[phys_of(
+        dbuf_trk_slot[pipe]
+    )])
+    else $error("pipe %0d offers allocated slot %0d", pipe, dbuf_trk_slot[pipe]);
+
+    alloc_in_pool :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_dbuf_alloc_valid[pipe] |-> in_pool(
+        trk_dbuf_alloc[pipe].slot, pipe
+    ))
+    else $error("pipe %0d allocates slot %0d outside its pool", pipe, trk_dbuf_alloc[pipe].slot);
+
+    alloc_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_dbuf_alloc_valid[pipe] |-> !slot_allocated[phys_of(
+        trk_dbuf_alloc[pipe].slot
+    )])
+    else $error("slot %0d allocated twice", trk_dbuf_alloc[pipe].slot);
+
+    release_in_pool :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_dbuf_release_valid[pipe] |-> in_pool(
+        trk_dbuf_release_slot[pipe], pipe
+    ))
+    else $error("pipe %0d releases slot %0d outside its pool", pipe, trk_dbuf_release_slot[pipe]);
+
+    release_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_dbuf_release_valid[pipe] |-> slot_allocated[phys_of(
+        trk_dbuf_release_slot[pipe]
+    )])
+    else $error("pipe %0d releases free slot %0d", pipe, trk_dbuf_release_slot[pipe]);
+  end
+
+  // Check every requester
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    wr_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready[port] |-> port_wr_valid[port])
+    else $error("requester %0d write ready without valid", port);
+
+    rd_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) port_rd_ready[port] |-> port_rd_valid[port])
+    else $error("requester %0d read ready without valid", port);
+
+    wr_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready[port] |-> writable(
+        port_wr[port].slot
+    ))
+    else $error("requester %0d writes free slot %0d", port, port_wr[port].slot);
+
+    // Refuse a second write of a beat, because it could meet a read of that beat in the RAM
+    wr_beat_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_wr_ready[port] |-> !slot_written[phys_of(
+        port_wr[port].slot
+    )][port_wr[port].beat])
+    else
+      $error(
+          "requester %0d rewrites slot %0d beat %0d", port, port_wr[port].slot, port_wr[port].beat
+      );
+
+    rd_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_rd_ready[port] |-> slot_allocated[phys_of(
+        port_rd[port].slot
+    )] && slot_written[phys_of(
+        port_rd[port].slot
+    )][port_rd[port].beat])
+    else
+      $error(
+          "requester %0d read of unwritten slot %0d beat %0d",
+          port,
+          port_rd[port].slot,
+          port_rd[port].beat
+      );
+  end
+
+  // Check one write and one read per bank
+  for (genvar bank = 0; bank < DBUF_BANKS; bank++) begin : g_bank
+    one_write :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_wr_grant[bank]))
+    else $error("bank %0d grants writes %b", bank, bank_wr_grant[bank]);
+
+    one_read :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_rd_grant[bank]))
+    else $error("bank %0d grants reads %b", bank, bank_rd_grant[bank]);
+  end
+
+  // Check DRS takes
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    take_with_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hport_dbuf_drs_take[host] |-> dbuf_hport_drs_valid[host])
+    else $error("host %0d takes without an offer", host);
+  end
+
+endmodule

@@ -1,0 +1,569 @@
+// Data buffer
+
+module slv_dbuf
+  import slv_pkg::*;
+#(
+    parameter int unsigned DBUF_SLOTS = 256,
+    parameter int unsigned DBUF_BANKS = 8,
+    parameter int unsigned NUM_PIPES  = 2,
+    parameter int unsigned NUM_HOSTS  = 8,
+    parameter int unsigned NUM_MPORTS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slot pools
+    output logic        [NUM_PIPES-1:0]                 dbuf_trk_slot_valid,
+    output logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_trk_slot,
+    input  logic        [NUM_PIPES-1:0]                 trk_dbuf_alloc_valid,
+    input  slot_alloc_t [NUM_PIPES-1:0]                 trk_dbuf_alloc,
+    input  logic        [NUM_PIPES-1:0]                 trk_dbuf_release_valid,
+    input  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot,
+
+    // Host port writes and reads
+    input  logic        [NUM_HOSTS-1:0] hport_dbuf_wr_valid,
+    input  dbuf_write_t [NUM_HOSTS-1:0] hport_dbuf_wr,
+    output logic        [NUM_HOSTS-1:0] dbuf_hport_wr_ready,
+    input  logic        [NUM_HOSTS-1:0] hport_dbuf_rd_valid,
+    input  dbuf_read_t  [NUM_HOSTS-1:0] hport_dbuf_rd,
+    output logic        [NUM_HOSTS-1:0] dbuf_hport_rd_ready,
+    output logic        [NUM_HOSTS-1:0] dbuf_hport_rdata_valid,
+    output dbuf_rdata_t [NUM_HOSTS-1:0] dbuf_hport_rdata,
+
+    // Memory port writes and reads
+    input  logic        [NUM_MPORTS-1:0] mport_dbuf_wr_valid,
+    input  dbuf_write_t [NUM_MPORTS-1:0] mport_dbuf_wr,
+    output logic        [NUM_MPORTS-1:0] dbuf_mport_wr_ready,
+    input  logic        [NUM_MPORTS-1:0] mport_dbuf_rd_valid,
+    input  dbuf_read_t  [NUM_MPORTS-1:0] mport_dbuf_rd,
+    output logic        [NUM_MPORTS-1:0] dbuf_mport_rd_ready,
+    output logic        [NUM_MPORTS-1:0] dbuf_mport_rdata_valid,
+    output dbuf_rdata_t [NUM_MPORTS-1:0] dbuf_mport_rdata,
+
+    // Slot state for write issue
+    output logic [(1<<SLOT_IDX_W)-1:0] dbuf_mport_slot_ready,
+    output logic [(1<<SLOT_IDX_W)-1:0] dbuf_mport_slot_poison,
+
+    // Read data ready for each host
+    output logic       [NUM_HOSTS-1:0] dbuf_hport_drs_valid,
+    output drs_ready_t [NUM_HOSTS-1:0] dbuf_hport_drs,
+    input  logic       [NUM_HOSTS-1:0] hport_dbuf_drs_take,
+
+    // Accounting and status
+    output logic [NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] dbuf_qos_slot_free_count,
+    output logic [NUM_HOSTS-1:0]                     dbuf_hport_busy,
+
+    output logic          dbuf_ras_error_valid,
+    output error_record_t dbuf_ras_error
+);
+
+  // Geometry
+  localparam int unsigned POOL_SLOTS = DBUF_SLOTS / NUM_PIPES;
+  localparam int unsigned POOL_W = $clog2(POOL_SLOTS);
+  localparam int unsigned PHYS_W = $clog2(DBUF_SLOTS);
+  localparam int unsigned BANK_W = $clog2(DBUF_BANKS);
+  localparam int unsigned BANK_IDX_W = (DBUF_BANKS > 1) ? BANK_W : 1;
+  localparam int unsigned ROWS = BEATS_PER_LINE * DBUF_SLOTS / DBUF_BANKS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned BEAT_ADDR_W = PHYS_W + 1;
+  localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS;
+  localparam int unsigned FREE_SOURCES = NUM_PIPES + PORTS;
+  localparam int unsigned FREE_COUNT_W = 4;
+
+  if ((NUM_PIPES < 1) || (NUM_PIPES > MAX_PIPES) || (POOL_SLOTS < 2) ||
+      (POOL_SLOTS * NUM_PIPES != DBUF_SLOTS) || ((1 << POOL_W) != POOL_SLOTS) ||
+      (POOL_SLOTS > (1 << (SLOT_IDX_W - 1))) || ((1 << BANK_W) != DBUF_BANKS) ||
+      (DBUF_BANKS > BEATS_PER_LINE * DBUF_SLOTS)) begin : g_bad_geometry
+    $error(
+        "slv_dbuf: unsupported geometry %0d slots, %0d banks, %0d pipes",
+        DBUF_SLOTS,
+        DBUF_BANKS,
+        NUM_PIPES
+    );
+  end
+
+  // Per-slot state, indexed by the physical slot {pipe, local index}
+  typedef struct packed {
+    logic                      allocated;
+    logic                      read;
+    logic [BEATS_PER_LINE-1:0] written;
+    logic                      poison;
+    logic                      taken;
+    logic                      error_pending;
+    logic [HOST_W-1:0]         host;
+    logic [TAG_W-1:0]          tag;
+  } slot_state_t;
+
+  function automatic logic [PHYS_W-1:0] phys_of(input logic [SLOT_IDX_W-1:0] slot);
+    logic [PHYS_W-1:0] phys;
+    phys = PHYS_W'(slot[POOL_W-1:0]);
+    if (NUM_PIPES > 1) phys[PHYS_W-1] = slot[SLOT_IDX_W-1];
+    return phys;
+  endfunction
+
+  function automatic logic [SLOT_IDX_W-1:0] global_of(input logic [PHYS_W-1:0] phys);
+    logic [SLOT_IDX_W-1:0] slot;
+    slot = SLOT_IDX_W'(phys[POOL_W-1:0]);
+    if (NUM_PIPES > 1) slot[SLOT_IDX_W-1] = phys[PHYS_W-1];
+    return slot;
+  endfunction
+
+  function automatic logic pipe_of(input logic [PHYS_W-1:0] phys);
+    return (NUM_PIPES > 1) ? phys[PHYS_W-1] : 1'b0;
+  endfunction
+
+  // Consecutive beat addresses rotate over the banks, so a slot's two beats and its neighbours differ
+  function automatic logic [BANK_IDX_W-1:0] bank_of(input logic [PHYS_W-1:0] phys,
+                                                    input logic beat);
+    return (DBUF_BANKS > 1) ? BANK_IDX_W'({phys, beat}) : '0;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(input logic [PHYS_W-1:0] phys, input logic beat);
+    logic [BEAT_ADDR_W-1:0] address;
+    address = {phys, beat};
+    return ROW_W'(address >> BANK_W);
+  endfunction
+
+  // Requesters, host ports before memory ports
+  logic          [       PORTS-1:0]                                       port_wr_valid;
+  dbuf_write_t   [       PORTS-1:0]                                       port_wr;
+  logic          [       PORTS-1:0]                                       port_wr_ready;
+  logic          [       PORTS-1:0]                                       port_rd_valid;
+  dbuf_read_t    [       PORTS-1:0]                                       port_rd;
+  logic          [       PORTS-1:0]                                       port_rd_ready;
+  dbuf_rdata_t   [       PORTS-1:0]                                       port_rdata;
+  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_wr_phys;
+  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_rd_phys;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_wr_bank;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_rd_bank;
+  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_wr_row;
+  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_rd_row;
+  logic          [       PORTS-1:0][        BEAT_W-1:0]                   port_wr_data;
+  logic          [       PORTS-1:0]                                       port_rd_written;
+  logic          [       PORTS-1:0]                                       port_rd_eligible;
+
+  // Banks
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_req;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_grant;
+  logic          [  DBUF_BANKS-1:0][        BEAT_W-1:0]                   bank_rdata;
+
+  // Read return
+  logic          [       PORTS-1:0]                                       rdata_valid_q;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   rdata_bank_q;
+  logic          [       PORTS-1:0]                                       rdata_poison_q;
+
+  // Slot state
+  slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_q;
+  slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_next;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_enable;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_alloc_hit;
+  slot_alloc_t   [  DBUF_SLOTS-1:0]                                       slot_alloc_record;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_release_hit;
+  logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_write_hit;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_write_poison;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_take_hit;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_error_clear;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_error_start;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_next;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_q;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_allocated;
+  logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_written;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_error_pending;
+
+  // DRS candidates
+  logic          [   NUM_HOSTS-1:0][    DBUF_SLOTS-1:0]                   drs_grant;
+  logic          [   NUM_HOSTS-1:0][        PHYS_W-1:0]                   drs_phys;
+
+  // Error records
+  logic                                                                   error_pick_valid;
+  logic          [      PHYS_W-1:0]                                       error_pick_phys;
+  logic                                                                   error_valid_q;
+  error_record_t                                                          error_q;
+
+  // Free accounting
+  logic          [FREE_SOURCES-1:0]                                       free_valid;
+  logic          [FREE_SOURCES-1:0][        PHYS_W-1:0]                   free_phys;
+  logic          [FREE_SOURCES-1:0]                                       free_valid_q;
+  logic          [FREE_SOURCES-1:0]                                       free_pipe_q;
+  logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_q;
+  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count;
+  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_q;
+  logic          [   NUM_HOSTS-1:0]                                       busy_next;
+  logic          [   NUM_HOSTS-1:0]                                       busy_q;
+
+  // Merge requesters
+  assign port_wr_valid          = {mport_dbuf_wr_valid, hport_dbuf_wr_valid};
+  assign port_wr                = {mport_dbuf_wr, hport_dbuf_wr};
+  assign port_rd_valid          = {mport_dbuf_rd_valid, hport_dbuf_rd_valid};
+  assign port_rd                = {mport_dbuf_rd, hport_dbuf_rd};
+
+  assign dbuf_hport_wr_ready    = port_wr_ready[NUM_HOSTS-1:0];
+  assign dbuf_mport_wr_ready    = port_wr_ready[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rd_ready    = port_rd_ready[NUM_HOSTS-1:0];
+  assign dbuf_mport_rd_ready    = port_rd_ready[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rdata_valid = rdata_valid_q[NUM_HOSTS-1:0];
+  assign dbuf_mport_rdata_valid = rdata_valid_q[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rdata       = port_rdata[NUM_HOSTS-1:0];
+  assign dbuf_mport_rdata       = port_rdata[PORTS-1:NUM_HOSTS];
+
+  // Decode bank and row of each request
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_wr_phys[port]     = phys_of(port_wr[port].slot);
+      port_wr_bank[port]     = bank_of(port_wr_phys[port], port_wr[port].beat);
+      port_wr_row[port]      = row_of(port_wr_phys[port], port_wr[port].beat);
+      port_wr_data[port]     = port_wr[port].data;
+      port_rd_phys[port]     = phys_of(port_rd[port].slot);
+      port_rd_bank[port]     = bank_of(port_rd_phys[port], port_rd[port].beat);
+      port_rd_row[port]      = row_of(port_rd_phys[port], port_rd[port].beat);
+      port_rd_written[port]  = slot_written[port_rd_phys[port]][port_rd[port].beat];
+      port_rd_eligible[port] = port_rd_valid[port] && port_rd_written[port];
+    end
+  end
+
+  // Route requests to banks
+  always_comb begin
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        bank_wr_req[bank][port] = port_wr_valid[port] && (port_wr_bank[port] == BANK_IDX_W'(bank));
+        bank_rd_req[bank][port] = port_rd_eligible[port] &&
+            (port_rd_bank[port] == BANK_IDX_W'(bank));
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < DBUF_BANKS; bank++) begin : g_bank
+    slv_dbuf_bank #(
+        .ROWS      (ROWS),
+        .REQUESTERS(PORTS)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .bank_wr_req  (bank_wr_req[bank]),
+        .bank_wr_row  (port_wr_row),
+        .bank_wr_data (port_wr_data),
+        .bank_wr_grant(bank_wr_grant[bank]),
+        .bank_rd_req  (bank_rd_req[bank]),
+        .bank_rd_row  (port_rd_row),
+        .bank_rd_grant(bank_rd_grant[bank]),
+        .bank_rdata   (bank_rdata[bank])
+    );
+  end
+
+  // Collect grants
+  always_comb begin
+    port_wr_ready = '0;
+    port_rd_ready = '0;
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      port_wr_ready |= bank_wr_grant[bank];
+      port_rd_ready |= bank_rd_grant[bank];
+    end
+  end
+
+  // Return read data the cycle after the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_valid_q <= '0;
+    end else begin
+      rdata_valid_q <= port_rd_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_bank_q   <= '0;
+      rdata_poison_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (port_rd_ready[port]) begin
+          rdata_bank_q[port]   <= port_rd_bank[port];
+          rdata_poison_q[port] <= slot_q[port_rd_phys[port]].poison;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_rdata[port].poison = rdata_poison_q[port];
+      port_rdata[port].data   = bank_rdata[rdata_bank_q[port]];
+    end
+  end
+
+  // Decode slot events, taking allocations and releases from the slot's own pipeline
+  always_comb begin
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      logic pipe;
+      pipe = pipe_of(PHYS_W'(phys));
+      slot_alloc_hit[phys] = trk_dbuf_alloc_valid[pipe] &&
+          (phys_of(trk_dbuf_alloc[pipe].slot) == PHYS_W'(phys));
+      slot_alloc_record[phys] = trk_dbuf_alloc[pipe];
+      slot_release_hit[phys] = trk_dbuf_release_valid[pipe] &&
+          (phys_of(trk_dbuf_release_slot[pipe]) == PHYS_W'(phys));
+      slot_write_hit[phys] = '0;
+      slot_write_poison[phys] = 1'b0;
+      slot_take_hit[phys] = 1'b0;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (port_wr_ready[port] && (port_wr_phys[port] == PHYS_W'(phys))) begin
+          slot_write_hit[phys][port_wr[port].beat] = 1'b1;
+          slot_write_poison[phys] |= port_wr[port].poison;
+        end
+        if (port_rd_ready[port] && port_rd[port].release_slot &&
+            (port_rd_phys[port] == PHYS_W'(phys))) begin
+          slot_release_hit[phys] = 1'b1;
+        end
+      end
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        slot_take_hit[phys] |= hport_dbuf_drs_take[host] && drs_grant[host][phys];
+      end
+    end
+  end
+
+  // Build next slot state
+  always_comb begin
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      slot_next[phys] = slot_q[phys];
+      slot_error_start[phys] = slot_q[phys].allocated && slot_q[phys].read &&
+          !(&slot_q[phys].written) && (&(slot_q[phys].written | slot_write_hit[phys])) &&
+          (slot_q[phys].poison || slot_write_poison[phys]);
+
+      if (slot_alloc_hit[phys]) begin
+        // Keep a write of the same cycle, because a writer may follow its allocation at once
+        slot_next[phys].allocated     = 1'b1;
+        slot_next[phys].read          = slot_alloc_record[phys].read;
+        slot_next[phys].written       = slot_write_hit[phys];
+        slot_next[phys].poison        = slot_write_poison[phys];
+        slot_next[phys].taken         = 1'b0;
+        slot_next[phys].error_pending = 1'b0;
+        slot_next[phys].host          = slot_alloc_record[phys].host;
+        slot_next[phys].tag           = slot_alloc_record[phys].tag;
+      end else if (slot_release_hit[phys]) begin
+        slot_next[phys].allocated     = 1'b0;
+        slot_next[phys].written       = '0;
+        slot_next[phys].poison        = 1'b0;
+        slot_next[phys].taken         = 1'b0;
+        slot_next[phys].error_pending = 1'b0;
+      end else begin
+        slot_next[phys].written = slot_q[phys].written | slot_write_hit[phys];
+        slot_next[phys].poison = slot_q[phys].poison | slot_write_poison[phys];
+        slot_next[phys].taken = slot_q[phys].taken | slot_take_hit[phys];
+        slot_next[phys].error_pending = (slot_q[phys].error_pending && !slot_error_clear[phys]) ||
+            slot_error_start[phys];
+      end
+
+      // Offer a read line once complete, untaken and its poison record sent
+      slot_candidate_next[phys] = slot_next[phys].allocated && slot_next[phys].read &&
+          (&slot_next[phys].written) && !slot_next[phys].taken && !slot_next[phys].error_pending;
+
+      slot_enable[phys] = slot_alloc_hit[phys] || slot_release_hit[phys] ||
+          (slot_write_hit[phys] != '0) || slot_take_hit[phys] || slot_error_clear[phys];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        if (slot_enable[phys]) begin
+          slot_q[phys] <= slot_next[phys];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_candidate_q <= '0;
+    end else begin
+      slot_candidate_q <= slot_candidate_next;
+    end
+  end
+
+  // Flatten slot state for lookups
+  always_comb begin
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      slot_allocated[phys]     = slot_q[phys].allocated;
+      slot_written[phys]       = slot_q[phys].written;
+      slot_error_pending[phys] = slot_q[phys].error_pending;
+    end
+  end
+
+  // Offer the lowest free slot of each pool
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pool
+    logic [POOL_SLOTS-1:0] pool_free;
+    logic [    POOL_W-1:0] pool_idx;
+    logic [    PHYS_W-1:0] pool_phys;
+
+    assign pool_free = ~slot_allocated[pipe*POOL_SLOTS+:POOL_SLOTS];
+
+    /* verilator lint_off PINCONNECTEMPTY */  // The offer needs the index only.
+    slv_ffs #(
+        .N(POOL_SLOTS)
+    ) u_free_ffs (
+        .ffs_in    (pool_free),
+        .ffs_valid (dbuf_trk_slot_valid[pipe]),
+        .ffs_idx   (pool_idx),
+        .ffs_onehot()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign pool_phys = PHYS_W'(pipe * POOL_SLOTS) | PHYS_W'(pool_idx);
+    assign dbuf_trk_slot[pipe] = global_of(pool_phys);
+  end
+
+  // Slot state seen by the memory ports
+  always_comb begin
+    dbuf_mport_slot_ready  = '0;
+    dbuf_mport_slot_poison = '0;
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      dbuf_mport_slot_ready[global_of(PHYS_W'(phys))] = slot_q[phys].allocated &&
+          (&slot_q[phys].written);
+      dbuf_mport_slot_poison[global_of(PHYS_W'(phys))] = slot_q[phys].poison;
+    end
+  end
+
+  // Pick one DRS candidate per host from the registered candidate vector
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drs
+    logic [DBUF_SLOTS-1:0] host_candidates;
+
+    always_comb begin
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        host_candidates[phys] = slot_candidate_q[phys] && (slot_q[phys].host == HOST_W'(host));
+      end
+    end
+
+    slv_rr_arb #(
+        .N(DBUF_SLOTS)
+    ) u_drs_arb (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .arb_req        (host_candidates),
+        .arb_advance    (hport_dbuf_drs_take[host]),
+        .arb_grant      (drs_grant[host]),
+        .arb_grant_idx  (drs_phys[host]),
+        .arb_grant_valid(dbuf_hport_drs_valid[host])
+    );
+
+    assign dbuf_hport_drs[host].slot   = global_of(drs_phys[host]);
+    assign dbuf_hport_drs[host].tag    = slot_q[drs_phys[host]].tag;
+    assign dbuf_hport_drs[host].poison = slot_q[drs_phys[host]].poison;
+  end
+
+  // Report each poisoned read line once, lowest slot first
+  slv_ffs #(
+      .N(DBUF_SLOTS)
+  ) u_error_ffs (
+      .ffs_in    (slot_error_pending),
+      .ffs_valid (error_pick_valid),
+      .ffs_idx   (error_pick_phys),
+      .ffs_onehot(slot_error_clear)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= error_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+    end else if (error_pick_valid) begin
+      error_q.code     <= ERR_POISON_READ;
+      error_q.host     <= slot_q[error_pick_phys].host;
+      error_q.tag      <= slot_q[error_pick_phys].tag;
+      error_q.mport    <= '0;
+      error_q.mem_line <= '0;
+    end
+  end
+
+  assign dbuf_ras_error_valid = error_valid_q;
+  assign dbuf_ras_error       = error_q;
+
+  // Collect tracker releases and releasing reads
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      free_valid[pipe] = trk_dbuf_release_valid[pipe];
+      free_phys[pipe]  = phys_of(trk_dbuf_release_slot[pipe]);
+    end
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      free_valid[NUM_PIPES+port] = port_rd_ready[port] && port_rd[port].release_slot;
+      free_phys[NUM_PIPES+port]  = port_rd_phys[port];
+    end
+  end
+
+  // Register each free with its owner, then count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= '0;
+    end else begin
+      free_valid_q <= free_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_pipe_q <= '0;
+      free_host_q <= '0;
+    end else begin
+      for (int unsigned source = 0; source < FREE_SOURCES; source++) begin
+        if (free_valid[source]) begin
+          free_pipe_q[source] <= pipe_of(free_phys[source]);
+          free_host_q[source] <= slot_q[free_phys[source]].host;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        for (int unsigned source = 0; source < FREE_SOURCES; source++) begin
+          free_count[pipe][host] += FREE_COUNT_W'(free_valid_q[source] &&
+              (free_pipe_q[source] == 1'(pipe)) && (free_host_q[source] == HOST_W'(host)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= '0;
+    end else begin
+      free_count_q <= free_count;
+    end
+  end
+
+  assign dbuf_qos_slot_free_count = free_count_q;
+
+  // Hold busy for a cycle after the last free, which errs on the safe side for port reset
+  always_comb begin
+    busy_next = '0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        busy_next[host] |= slot_q[phys].allocated && (slot_q[phys].host == HOST_W'(host));
+      end
+      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        busy_next[host] |= trk_dbuf_alloc_valid[pipe] &&
+            (trk_dbuf_alloc[pipe].host == HOST_W'(host));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_next;
+    end
+  end
+
+  assign dbuf_hport_busy = busy_q;
+
+endmodule
