@@ -8,28 +8,28 @@ rtl/common/slv_ram_1r1w.sv
 rtl/common/slv_record_queue.sv
 rtl/common/slv_reset_sync.sv
 rtl/common/slv_rr_arb.sv
-rtl/hport/slv_hport.sv
 rtl/hport/slv_hport_credit.sv
 rtl/hport/slv_hport_egress.sv
 rtl/hport/slv_hport_ingress.sv
 rtl/hport/slv_hport_snoop.sv
-rtl/qos/slv_qos.sv
+rtl/hport/slv_hport.sv
 rtl/qos/slv_qos_account.sv
 rtl/qos/slv_qos_bucket.sv
 rtl/qos/slv_qos_load.sv
 rtl/qos/slv_qos_wrr.sv
+rtl/qos/slv_qos.sv
 rtl/decode/slv_decode.sv
 rtl/dcm/slv_dcm.sv
-rtl/trk/slv_trk.sv
 rtl/trk/slv_trk_issue.sv
 rtl/trk/slv_trk_resp.sv
-rtl/dbuf/slv_dbuf.sv
+rtl/trk/slv_trk.sv
 rtl/dbuf/slv_dbuf_bank.sv
+rtl/dbuf/slv_dbuf.sv
 rtl/mport/slv_mport.sv
-rtl/ras/slv_ras.sv
 rtl/ras/slv_ras_port.sv
 rtl/ras/slv_ras_sanitize.sv
 rtl/ras/slv_ras_scrub.sv
-rtl/csr/slv_csr.sv
+rtl/ras/slv_ras.sv
 rtl/csr/slv_csr_range.sv
+rtl/csr/slv_csr.sv
 rtl/slv_top.sv

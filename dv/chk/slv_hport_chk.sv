@@ -1,0 +1,480 @@
+// Host port checker
+
+module slv_hport_chk
+  import slv_pkg::*;
+#(
+    parameter  int unsigned HOST_ID          = 0,
+    parameter  int unsigned NUM_PIPES        = 2,
+    parameter  int unsigned LINK_CREDITS_MAX = 16,
+    localparam int unsigned REQ_COUNT_W      = $clog2(REQ_CREDITS + 1),
+    localparam int unsigned RWD_COUNT_W      = $clog2(RWD_CREDITS + 1),
+    localparam int unsigned BIRSP_COUNT_W    = $clog2(BIRSP_CREDITS + 1),
+    localparam int unsigned LINK_COUNT_W     = $clog2(LINK_CREDITS_MAX + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Link block, host to device
+    input logic             lnk_hport_req_valid,
+    input logic             hport_lnk_req_ready,
+    input logic [TAG_W-1:0] lnk_hport_req_tag,
+    input logic             hport_lnk_req_credit,
+    input logic             lnk_hport_rwd_valid,
+    input logic             hport_lnk_rwd_ready,
+    input logic [TAG_W-1:0] lnk_hport_rwd_tag,
+    input logic             hport_lnk_rwd_credit,
+    input logic             lnk_hport_birsp_valid,
+    input logic             hport_lnk_birsp_ready,
+    input logic             hport_lnk_birsp_credit,
+
+    // Link block, device to host
+    input logic       hport_lnk_ndr_valid,
+    input logic       lnk_hport_ndr_ready,
+    input ndr_msg_t   hport_lnk_ndr_msg,
+    input logic       lnk_hport_ndr_credit,
+    input logic       hport_lnk_drs_valid,
+    input logic       lnk_hport_drs_ready,
+    input drs_msg_t   hport_lnk_drs_msg,
+    input logic       lnk_hport_drs_credit,
+    input logic       hport_lnk_bisnp_valid,
+    input logic       lnk_hport_bisnp_ready,
+    input bisnp_msg_t hport_lnk_bisnp_msg,
+    input logic       lnk_hport_bisnp_credit,
+
+    // Port reset
+    input logic lnk_hport_reset_req,
+    input logic csr_hport_reset_req,
+    input logic hport_reset_active,
+    input logic init_done,
+
+    // Internal handshakes
+    input logic        [NUM_PIPES-1:0] hport_qos_req_valid,
+    input logic        [NUM_PIPES-1:0] qos_hport_req_pop,
+    input logic        [NUM_PIPES-1:0] hport_qos_rwd_valid,
+    input logic        [NUM_PIPES-1:0] qos_hport_rwd_pop,
+    input logic        [NUM_PIPES-1:0] trk_hport_move_valid,
+    input rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
+    input logic                        hport_dbuf_wr_valid,
+    input dbuf_write_t                 hport_dbuf_wr,
+    input logic                        dbuf_hport_wr_ready,
+    input logic                        dbuf_hport_drs_valid,
+    input logic                        hport_dbuf_drs_take,
+    input logic                        hport_dbuf_rd_valid,
+    input dbuf_read_t                  hport_dbuf_rd,
+    input logic                        dbuf_hport_rd_ready,
+    input logic        [NUM_PIPES-1:0] trk_hport_ndr_valid,
+    input logic        [NUM_PIPES-1:0] hport_trk_ndr_take,
+    input logic                        sf_hport_bisnp_valid,
+    input logic        [    TAG_W-1:0] sf_hport_bisnp_tag,
+    input logic                        hport_sf_bisnp_take,
+
+    // Design state
+    input logic                     req_tag_set_valid,
+    input logic                     rwd_tag_set_valid,
+    input logic [  REQ_COUNT_W-1:0] req_credit_count,
+    input logic [  RWD_COUNT_W-1:0] rwd_credit_count,
+    input logic [BIRSP_COUNT_W-1:0] birsp_credit_count,
+    input logic [ LINK_COUNT_W-1:0] ndr_credit_count,
+    input logic [ LINK_COUNT_W-1:0] drs_credit_count,
+    input logic [ LINK_COUNT_W-1:0] bisnp_credit_count,
+    input logic [    NUM_PIPES-1:0] req_queue_push,
+    input logic [    NUM_PIPES-1:0] req_queue_ready,
+    input logic [    NUM_PIPES-1:0] rwd_queue_push,
+    input logic [    NUM_PIPES-1:0] rwd_queue_ready,
+    input logic                     rwd_buffer_alloc,
+    input logic                     rwd_buffer_free_valid,
+    input logic [  RWD_CREDITS-1:0] rwd_buffer_busy,
+    input logic                     drs_push,
+    input logic                     drs_tail_valid,
+    input logic                     drs_transfer
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int unsigned BISNP_TAGS = 1 << BI_IDX_W;
+  localparam int unsigned MODEL_W = 8;
+
+  logic req_transfer;
+  logic rwd_transfer;
+  logic rwd_first_transfer;
+  logic birsp_transfer;
+  logic ndr_transfer;
+  logic drs_transfer_link;
+  logic drs_first_transfer;
+  logic drs_last_transfer;
+  logic bisnp_transfer;
+
+  logic rwd_second_q;
+  logic drs_second_q;
+  logic [TAG_W-1:0] drs_first_tag_q;
+  logic [NUM_TAGS-1:0] tag_model_q;
+  logic req_tag_new;
+  logic rwd_tag_new;
+
+  logic signed [MODEL_W-1:0] req_host_credit_q;
+  logic signed [MODEL_W-1:0] rwd_host_credit_q;
+  logic signed [MODEL_W-1:0] birsp_host_credit_q;
+  logic signed [MODEL_W-1:0] ndr_link_credit_q;
+  logic signed [MODEL_W-1:0] drs_link_credit_q;
+  logic signed [MODEL_W-1:0] bisnp_link_credit_q;
+
+  // Decode transfers
+  assign req_transfer = lnk_hport_req_valid && hport_lnk_req_ready;
+  assign rwd_transfer = lnk_hport_rwd_valid && hport_lnk_rwd_ready;
+  assign rwd_first_transfer = rwd_transfer && !rwd_second_q;
+  assign birsp_transfer = lnk_hport_birsp_valid && hport_lnk_birsp_ready;
+  assign ndr_transfer = hport_lnk_ndr_valid && lnk_hport_ndr_ready;
+  assign drs_transfer_link = hport_lnk_drs_valid && lnk_hport_drs_ready;
+  assign drs_first_transfer = drs_transfer_link && !drs_second_q;
+  assign drs_last_transfer = drs_transfer_link && drs_second_q;
+  assign bisnp_transfer = hport_lnk_bisnp_valid && lnk_hport_bisnp_ready;
+
+  // Count beats of two-beat messages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rwd_second_q <= 1'b0;
+      drs_second_q <= 1'b0;
+    end else if (hport_reset_active) begin
+      rwd_second_q <= 1'b0;
+      drs_second_q <= 1'b0;
+    end else begin
+      rwd_second_q <= rwd_second_q ^ rwd_transfer;
+      drs_second_q <= drs_second_q ^ drs_transfer_link;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_first_tag_q <= '0;
+    end else if (drs_first_transfer) begin
+      drs_first_tag_q <= hport_lnk_drs_msg.tag;
+    end
+  end
+
+  // Model the outstanding tags
+  assign req_tag_new = req_transfer && !tag_model_q[lnk_hport_req_tag];
+  assign rwd_tag_new = rwd_first_transfer && !tag_model_q[lnk_hport_rwd_tag]
+      && !(req_tag_new && (lnk_hport_req_tag == lnk_hport_rwd_tag));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_model_q <= '0;
+    end else if (hport_reset_active) begin
+      tag_model_q <= '0;
+    end else begin
+      if (ndr_transfer) tag_model_q[hport_lnk_ndr_msg.tag] <= 1'b0;
+      if (drs_last_transfer) tag_model_q[hport_lnk_drs_msg.tag] <= 1'b0;
+      if (req_tag_new) tag_model_q[lnk_hport_req_tag] <= 1'b1;
+      if (rwd_tag_new) tag_model_q[lnk_hport_rwd_tag] <= 1'b1;
+    end
+  end
+
+  // Model the credits on each side of the link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_host_credit_q   <= '0;
+      rwd_host_credit_q   <= '0;
+      birsp_host_credit_q <= '0;
+      ndr_link_credit_q   <= '0;
+      drs_link_credit_q   <= '0;
+      bisnp_link_credit_q <= '0;
+    end else if (hport_reset_active) begin
+      req_host_credit_q   <= '0;
+      rwd_host_credit_q   <= '0;
+      birsp_host_credit_q <= '0;
+      ndr_link_credit_q   <= '0;
+      drs_link_credit_q   <= '0;
+      bisnp_link_credit_q <= '0;
+    end else begin
+      req_host_credit_q <= req_host_credit_q + MODEL_W'(hport_lnk_req_credit)
+          - MODEL_W'(req_transfer);
+      rwd_host_credit_q <= rwd_host_credit_q + MODEL_W'(hport_lnk_rwd_credit)
+          - MODEL_W'(rwd_first_transfer);
+      birsp_host_credit_q <= birsp_host_credit_q + MODEL_W'(hport_lnk_birsp_credit)
+          - MODEL_W'(birsp_transfer);
+      ndr_link_credit_q <= ndr_link_credit_q + MODEL_W'(lnk_hport_ndr_credit)
+          - MODEL_W'(ndr_transfer);
+      drs_link_credit_q <= drs_link_credit_q + MODEL_W'(lnk_hport_drs_credit)
+          - MODEL_W'(drs_first_transfer);
+      bisnp_link_credit_q <= bisnp_link_credit_q + MODEL_W'(lnk_hport_bisnp_credit)
+          - MODEL_W'(bisnp_transfer);
+    end
+  end
+
+  // Device-to-host handshakes hold until ready
+  a_ndr_stable :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      hport_lnk_ndr_valid && !lnk_hport_ndr_ready |=> hport_lnk_ndr_valid
+      && $stable(
+      hport_lnk_ndr_msg
+  ))
+  else $error("NDR valid dropped or message changed before ready");
+
+  a_drs_stable :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      hport_lnk_drs_valid && !lnk_hport_drs_ready |=> hport_lnk_drs_valid
+      && $stable(
+      hport_lnk_drs_msg
+  ))
+  else $error("DRS valid dropped or beat changed before ready");
+
+  a_bisnp_stable :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      hport_lnk_bisnp_valid && !lnk_hport_bisnp_ready |=> hport_lnk_bisnp_valid
+      && $stable(
+      hport_lnk_bisnp_msg
+  ))
+  else $error("BISNP valid dropped or message changed before ready");
+
+  a_dbuf_write_stable :
+  assert property (hport_dbuf_wr_valid && !dbuf_hport_wr_ready |=> hport_dbuf_wr_valid && $stable(
+      hport_dbuf_wr
+  ))
+  else $error("data buffer write dropped or changed before ready");
+
+  a_dbuf_read_stable :
+  assert property (hport_dbuf_rd_valid && !dbuf_hport_rd_ready |=> hport_dbuf_rd_valid && $stable(
+      hport_dbuf_rd
+  ))
+  else $error("data buffer read dropped or changed before ready");
+
+  // Two-beat DRS messages are framed by last
+  a_drs_last :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      drs_transfer_link |-> hport_lnk_drs_msg.last == drs_second_q)
+  else $error("DRS last flag does not match the beat");
+
+  a_drs_same_tag :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      drs_last_transfer |-> hport_lnk_drs_msg.tag == drs_first_tag_q)
+  else $error("DRS beats of one line carry different tags");
+
+  // No message without a credit
+  a_ndr_credit :
+  assert property (ndr_transfer |-> ndr_link_credit_q > 0)
+  else $error("NDR sent without a link credit");
+
+  a_drs_credit :
+  assert property (drs_first_transfer |-> drs_link_credit_q > 0)
+  else $error("DRS sent without a link credit");
+
+  a_bisnp_credit :
+  assert property (bisnp_transfer |-> bisnp_link_credit_q > 0)
+  else $error("BISNP sent without a link credit");
+
+  // The device accepts only what the host had credit for
+  a_req_host_credit :
+  assert property (req_transfer |-> req_host_credit_q > 0)
+  else $error("REQ accepted while the host held no credit");
+
+  a_rwd_host_credit :
+  assert property (rwd_first_transfer |-> rwd_host_credit_q > 0)
+  else $error("RWD accepted while the host held no credit");
+
+  a_birsp_host_credit :
+  assert property (birsp_transfer |-> birsp_host_credit_q > 0)
+  else $error("BIRSP accepted while the host held no credit");
+
+  // Credits granted to the host never exceed the specification's counts
+  a_req_host_credit_range :
+  assert property (req_host_credit_q >= 0 && req_host_credit_q <= MODEL_W'(REQ_CREDITS))
+  else $error("REQ credits granted out of range");
+
+  a_rwd_host_credit_range :
+  assert property (rwd_host_credit_q >= 0 && rwd_host_credit_q <= MODEL_W'(RWD_CREDITS))
+  else $error("RWD credits granted out of range");
+
+  a_birsp_host_credit_range :
+  assert property (birsp_host_credit_q >= 0 && birsp_host_credit_q <= MODEL_W'(BIRSP_CREDITS))
+  else $error("BIRSP credits granted out of range");
+
+  // Design credit counters stay in range and agree with the model
+  a_req_counter :
+  assert property (req_credit_count <= REQ_COUNT_W'(REQ_CREDITS)
+      && MODEL_W'(req_credit_count) == req_host_credit_q)
+  else $error("REQ credit counter out of range or off the model");
+
+  a_rwd_counter :
+  assert property (rwd_credit_count <= RWD_COUNT_W'(RWD_CREDITS)
+      && MODEL_W'(rwd_credit_count) == rwd_host_credit_q)
+  else $error("RWD credit counter out of range or off the model");
+
+  a_birsp_counter :
+  assert property (birsp_credit_count <= BIRSP_COUNT_W'(BIRSP_CREDITS)
+      && MODEL_W'(birsp_credit_count) == birsp_host_credit_q)
+  else $error("BIRSP credit counter out of range or off the model");
+
+  a_link_counters :
+  assert property (ndr_credit_count <= LINK_COUNT_W'(LINK_CREDITS_MAX)
+      && drs_credit_count <= LINK_COUNT_W'(LINK_CREDITS_MAX)
+      && bisnp_credit_count <= LINK_COUNT_W'(LINK_CREDITS_MAX))
+  else $error("link credit counter out of range");
+
+  // The link block never grants past the counters
+  a_ndr_grant_max :
+  assert property (lnk_hport_ndr_credit |-> ndr_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more NDR credits than the counter holds");
+
+  a_drs_grant_max :
+  assert property (lnk_hport_drs_credit |-> drs_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more DRS credits than the counter holds");
+
+  a_bisnp_grant_max :
+  assert property (lnk_hport_bisnp_credit |-> bisnp_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more BISNP credits than the counter holds");
+
+  // Ready is low and nothing is sent during a port reset or initialisation
+  a_ready_in_reset :
+  assert property (hport_reset_active |-> !hport_lnk_req_ready && !hport_lnk_rwd_ready
+      && !hport_lnk_birsp_ready)
+  else $error("ready high during a port reset");
+
+  a_ready_before_init :
+  assert property (!$past(
+      init_done
+  ) |-> !hport_lnk_req_ready && !hport_lnk_rwd_ready && !hport_lnk_birsp_ready)
+  else $error("ready high before initialisation");
+
+  a_quiet_in_reset :
+  assert property (hport_reset_active |-> !hport_lnk_ndr_valid && !hport_lnk_drs_valid
+      && !hport_lnk_bisnp_valid && !hport_lnk_req_credit && !hport_lnk_rwd_credit
+      && !hport_lnk_birsp_credit)
+  else $error("message or credit sent during a port reset");
+
+  a_reset_held_by_request :
+  assert property ($fell(
+      hport_reset_active
+  ) |-> !$past(
+      lnk_hport_reset_req
+  ) && !$past(
+      csr_hport_reset_req
+  ))
+  else $error("port reset ended while a request was high");
+
+  a_reset_starts :
+  assert property (lnk_hport_reset_req || csr_hport_reset_req |=> hport_reset_active)
+  else $error("port reset did not start after its request");
+
+  // Every response answers an outstanding tag, once
+  a_ndr_tag_outstanding :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      ndr_transfer |-> tag_model_q[hport_lnk_ndr_msg.tag])
+  else $error("NDR for a tag that is not outstanding");
+
+  a_drs_tag_outstanding :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      drs_transfer_link |-> tag_model_q[hport_lnk_drs_msg.tag])
+  else $error("DRS for a tag that is not outstanding");
+
+  a_ndr_drs_distinct :
+  assert property (ndr_transfer && drs_last_transfer |-> hport_lnk_ndr_msg.tag != hport_lnk_drs_msg.tag)
+  else $error("NDR and DRS answer one tag in one cycle");
+
+  // A message is accepted exactly when its tag is free
+  a_req_accept :
+  assert property (req_tag_set_valid == req_tag_new)
+  else $error("REQ tag check disagrees with the model");
+
+  a_rwd_accept :
+  assert property (rwd_tag_set_valid == rwd_tag_new)
+  else $error("RWD tag check disagrees with the model");
+
+  // Queues and buffers never overflow
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+    a_req_queue_room :
+    assert property (req_queue_push[pipe] |-> req_queue_ready[pipe])
+    else $error("REQ queue overflow");
+
+    a_rwd_queue_room :
+    assert property (rwd_queue_push[pipe] |-> rwd_queue_ready[pipe])
+    else $error("RWD header queue overflow");
+
+    a_req_pop_valid :
+    assert property (qos_hport_req_pop[pipe] |-> hport_qos_req_valid[pipe])
+    else $error("REQ pop without a valid head");
+
+    a_rwd_pop_valid :
+    assert property (qos_hport_rwd_pop[pipe] |-> hport_qos_rwd_valid[pipe])
+    else $error("RWD pop without a valid head");
+
+    a_ndr_take_valid :
+    assert property (hport_trk_ndr_take[pipe] |-> trk_hport_ndr_valid[pipe])
+    else $error("NDR taken without an offer");
+
+    a_move_busy_line :
+    assert property (trk_hport_move_valid[pipe] && trk_hport_move[pipe].host == HOST_W'(HOST_ID)
+        |-> rwd_buffer_busy[trk_hport_move[pipe].rwd_buf])
+    else $error("move addressed to a free RWD buffer line");
+  end
+
+  // NDRs of the two pipelines alternate when both offer
+  if (NUM_PIPES == 2) begin : g_ndr_alternate
+    logic ndr_last_pipe_q;
+    logic ndr_take_one;
+
+    assign ndr_take_one = !hport_reset_active && (hport_trk_ndr_take != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ndr_last_pipe_q <= 1'b1;
+      end else if (ndr_take_one) begin
+        ndr_last_pipe_q <= hport_trk_ndr_take[1];
+      end
+    end
+
+    a_ndr_alternate :
+    assert property (!hport_reset_active && (trk_hport_ndr_valid == 2'b11)
+        && (hport_trk_ndr_take != '0) |-> hport_trk_ndr_take[!ndr_last_pipe_q])
+    else $error("NDR pipelines did not alternate");
+  end
+
+  a_rwd_buffer_room :
+  assert property (rwd_buffer_alloc |-> rwd_buffer_free_valid)
+  else $error("RWD buffer overflow");
+
+  a_drs_buffer_room :
+  assert property (drs_push |-> !drs_tail_valid || drs_transfer)
+  else $error("DRS output buffer overflow");
+
+  a_drs_take_valid :
+  assert property (hport_dbuf_drs_take |-> dbuf_hport_drs_valid)
+  else $error("DRS candidate taken without an offer");
+
+  a_bisnp_take_valid :
+  assert property (hport_sf_bisnp_take |-> sf_hport_bisnp_valid)
+  else $error("BISNP taken without an offer");
+
+  // Snoop tags index the back-invalidate table
+  a_bisnp_tag_range :
+  assert property (sf_hport_bisnp_valid |-> sf_hport_bisnp_tag < TAG_W'(BISNP_TAGS))
+  else $error("BISNP tag outside the back-invalidate table");
+
+  // Control outputs are known after reset
+  a_known :
+  assert property (!$isunknown(
+      {
+        hport_lnk_req_ready,
+        hport_lnk_rwd_ready,
+        hport_lnk_birsp_ready,
+        hport_lnk_req_credit,
+        hport_lnk_rwd_credit,
+        hport_lnk_birsp_credit,
+        hport_lnk_ndr_valid,
+        hport_lnk_drs_valid,
+        hport_lnk_bisnp_valid,
+        hport_reset_active,
+        hport_dbuf_wr_valid,
+        hport_dbuf_rd_valid,
+        hport_dbuf_drs_take,
+        hport_sf_bisnp_take,
+        hport_trk_ndr_take,
+        hport_qos_req_valid,
+        hport_qos_rwd_valid
+      }
+  ))
+  else $error("control output unknown after reset");
+
+endmodule

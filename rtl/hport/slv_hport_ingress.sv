@@ -1,0 +1,493 @@
+// Host port ingress
+
+module slv_hport_ingress
+  import slv_pkg::*;
+#(
+    parameter int unsigned HOST_ID     = 0,
+    parameter int unsigned NUM_PIPES   = 2,
+    parameter int unsigned BLOCK_SHIFT = 28
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Port state
+    input logic port_open,
+    input logic port_open_next,
+    input logic reset_active,
+
+    // Link block, host to device
+    input  logic     lnk_hport_req_valid,
+    output logic     hport_lnk_req_ready,
+    input  req_msg_t lnk_hport_req_msg,
+    output logic     hport_lnk_req_credit,
+    input  logic     lnk_hport_rwd_valid,
+    output logic     hport_lnk_rwd_ready,
+    // Beats are framed by count, so last is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rwd_msg_t lnk_hport_rwd_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     hport_lnk_rwd_credit,
+
+    // Tag check
+    input  logic [NUM_TAGS-1:0] tag_outstanding,
+    output logic                req_tag_set_valid,
+    output logic [   TAG_W-1:0] req_tag_set,
+    output logic                rwd_tag_set_valid,
+    output logic [   TAG_W-1:0] rwd_tag_set,
+
+    // Queue heads offered to the grant stage
+    output logic      [NUM_PIPES-1:0] hport_qos_req_valid,
+    output host_req_t [NUM_PIPES-1:0] hport_qos_req,
+    input  logic      [NUM_PIPES-1:0] qos_hport_req_pop,
+    output logic      [NUM_PIPES-1:0] hport_qos_rwd_valid,
+    output host_req_t [NUM_PIPES-1:0] hport_qos_rwd,
+    input  logic      [NUM_PIPES-1:0] qos_hport_rwd_pop,
+
+    // Write data moves
+    input  logic        [NUM_PIPES-1:0] trk_hport_move_valid,
+    input  rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
+    output logic                        hport_dbuf_wr_valid,
+    output dbuf_write_t                 hport_dbuf_wr,
+    input  logic                        dbuf_hport_wr_ready,
+
+    // Protocol errors
+    output logic req_dup_valid,
+    output logic rwd_dup_valid,
+    output logic req_overrun_valid,
+    output logic rwd_overrun_valid,
+
+    output logic ingress_idle
+);
+
+  localparam int unsigned REQ_FREE_W = 2;
+  localparam int unsigned RWD_FREE_W = 3;
+  localparam int unsigned REQ_QUEUE_COUNT_W = $clog2(REQ_CREDITS + 1);
+  localparam int unsigned RWD_QUEUE_COUNT_W = $clog2(RWD_CREDITS + 1);
+
+  typedef struct packed {
+    logic [TAG_W-1:0]      tag;
+    op_e                   op;
+    logic [HPA_LINE_W-1:0] hpa_line;
+  } req_entry_t;
+
+  // Opcode maps
+  function automatic op_e op_of_req(input logic [OPCODE_W-1:0] opcode);
+    case (opcode)
+      REQ_RDNC: return OP_RDNC;
+      REQ_RDS:  return OP_RDS;
+      REQ_RDE:  return OP_RDE;
+      default:  return OP_BAD;
+    endcase
+  endfunction
+
+  function automatic op_e op_of_rwd(input logic [OPCODE_W-1:0] opcode);
+    case (opcode)
+      RWD_WRNC:   return OP_WRNC;
+      RWD_WRBACK: return OP_WRBACK;
+      default:    return OP_BAD;
+    endcase
+  endfunction
+
+  logic req_ready;
+  logic req_transfer;
+  logic req_dup;
+  logic req_accept;
+  logic req_pipe;
+  req_entry_t req_entry;
+  logic [REQ_FREE_W-1:0] req_free_count;
+
+  logic [NUM_PIPES-1:0] req_queue_push;
+  logic [NUM_PIPES-1:0] req_queue_valid;
+  logic [NUM_PIPES-1:0] req_queue_pop;
+  req_entry_t [NUM_PIPES-1:0] req_queue_head;
+
+  logic rwd_ready;
+  logic rwd_transfer;
+  logic rwd_first;
+  logic rwd_second;
+  logic rwd_dup;
+  logic rwd_accept;
+  logic rwd_pipe;
+  host_req_t rwd_entry;
+  logic rwd_mid_q;
+  logic rwd_mid_next;
+  logic rwd_mid_drop_q;
+  logic rwd_mid_pipe_q;
+  logic [RWD_BUF_W-1:0] rwd_mid_buffer_q;
+  logic rwd_mid_enable;
+  logic rwd_second_write;
+  logic rwd_dup_done;
+  logic [RWD_FREE_W-1:0] rwd_free_count;
+
+  logic [NUM_PIPES-1:0] rwd_queue_push;
+  logic [NUM_PIPES-1:0] rwd_queue_valid;
+  logic [NUM_PIPES-1:0] rwd_queue_pop;
+  logic [NUM_PIPES-1:0] rwd_queue_offer;
+  host_req_t [NUM_PIPES-1:0] rwd_queue_head;
+  logic [NUM_PIPES-1:0][RWD_QUEUE_COUNT_W-1:0] rwd_queue_count;
+
+  logic [RWD_CREDITS-1:0] buffer_busy_q;
+  logic [RWD_CREDITS-1:0] buffer_alloc;
+  logic [RWD_CREDITS-1:0] buffer_free;
+  logic [RWD_CREDITS-1:0] buffer_flush;
+  logic [RWD_CREDITS-1:0] buffer_poison_q;
+  logic [RWD_BUF_W-1:0] buffer_free_idx;
+  logic [RWD_CREDITS-1:0] buffer_free_onehot;
+  logic [BEAT_W-1:0] buffer_data_q[RWD_CREDITS][BEATS_PER_LINE];
+
+  logic [RWD_CREDITS-1:0] move_pending_q;
+  logic [RWD_CREDITS-1:0] move_pending_set;
+  logic [RWD_CREDITS-1:0] move_discard;
+  logic [RWD_CREDITS-1:0][SLOT_IDX_W-1:0] move_slot_q;
+  logic [RWD_CREDITS-1:0][SLOT_IDX_W-1:0] move_slot_next;
+  logic move_pick_valid;
+  logic [RWD_BUF_W-1:0] move_pick_idx;
+  logic [RWD_CREDITS-1:0] move_pick_onehot;
+
+  logic mover_active_q;
+
+  // Queue room and a free line follow from the credits, as the bound checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PIPES-1:0] req_queue_ready;
+  logic [NUM_PIPES-1:0][REQ_QUEUE_COUNT_W-1:0] req_queue_count;
+  logic [NUM_PIPES-1:0] rwd_queue_ready;
+  logic buffer_free_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [RWD_BUF_W-1:0] mover_buffer_q;
+  logic mover_beat_q;
+  logic mover_write;
+  logic mover_done;
+  logic mover_load;
+  logic mover_active_enable;
+  logic [RWD_CREDITS-1:0] mover_done_onehot;
+
+  // REQ handshake and tag check
+  assign req_transfer = lnk_hport_req_valid && req_ready;
+  assign req_dup = tag_outstanding[lnk_hport_req_msg.tag];
+  assign req_accept = req_transfer && !req_dup;
+  assign req_pipe = pipe_of_line(lnk_hport_req_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
+
+  assign req_entry.tag = lnk_hport_req_msg.tag;
+  assign req_entry.op = op_of_req(lnk_hport_req_msg.opcode);
+  assign req_entry.hpa_line = lnk_hport_req_msg.addr;
+
+  assign req_tag_set_valid = req_accept;
+  assign req_tag_set = lnk_hport_req_msg.tag;
+  assign req_dup_valid = req_transfer && req_dup;
+
+  // REQ queues, one per pipeline
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_req_queue
+    assign req_queue_push[pipe] = req_accept && (req_pipe == 1'(pipe));
+    assign req_queue_pop[pipe] = req_queue_valid[pipe] && (reset_active || qos_hport_req_pop[pipe]);
+
+    slv_fifo #(
+        .WIDTH($bits(req_entry_t)),
+        .DEPTH(REQ_CREDITS)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (req_queue_push[pipe]),
+        .in_ready  (req_queue_ready[pipe]),
+        .in_data   (req_entry),
+        .out_valid (req_queue_valid[pipe]),
+        .out_ready (req_queue_pop[pipe]),
+        .out_data  (req_queue_head[pipe]),
+        .fifo_count(req_queue_count[pipe])
+    );
+
+    assign hport_qos_req_valid[pipe] = req_queue_valid[pipe] && !reset_active;
+    assign hport_qos_req[pipe].tag = req_queue_head[pipe].tag;
+    assign hport_qos_req[pipe].op = req_queue_head[pipe].op;
+    assign hport_qos_req[pipe].hpa_line = req_queue_head[pipe].hpa_line;
+    assign hport_qos_req[pipe].rwd_buf = '0;
+  end
+
+  // Return a REQ credit per pop and per dropped message
+  always_comb begin
+    req_free_count = REQ_FREE_W'(req_transfer && req_dup);
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      req_free_count = req_free_count + REQ_FREE_W'(req_queue_pop[pipe]);
+    end
+  end
+
+  slv_hport_credit #(
+      .CREDITS(REQ_CREDITS),
+      .FREE_W (REQ_FREE_W)
+  ) u_req_credit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_open        (port_open),
+      .port_open_next   (port_open_next),
+      .msg_valid        (lnk_hport_req_valid),
+      .msg_consume      (req_transfer),
+      .msg_continue_next(1'b0),
+      .free_count       (req_free_count),
+      .credit_strobe    (hport_lnk_req_credit),
+      .msg_ready        (req_ready),
+      .overrun          (req_overrun_valid)
+  );
+
+  assign hport_lnk_req_ready = req_ready;
+
+  // RWD handshake and tag check
+  assign rwd_transfer = lnk_hport_rwd_valid && rwd_ready;
+  assign rwd_first = rwd_transfer && !rwd_mid_q;
+  assign rwd_second = rwd_transfer && rwd_mid_q;
+
+  // A REQ accepted in the same cycle claims its tag first
+  assign rwd_dup = tag_outstanding[lnk_hport_rwd_msg.tag]
+      || (req_accept && (lnk_hport_req_msg.tag == lnk_hport_rwd_msg.tag));
+  assign rwd_accept = rwd_first && !rwd_dup;
+  assign rwd_pipe = pipe_of_line(lnk_hport_rwd_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
+
+  assign rwd_tag_set_valid = rwd_accept;
+  assign rwd_tag_set = lnk_hport_rwd_msg.tag;
+  assign rwd_dup_valid = rwd_first && rwd_dup;
+
+  // Track the second beat
+  assign rwd_mid_next = port_open && (rwd_transfer ? !rwd_mid_q : rwd_mid_q);
+  assign rwd_mid_enable = rwd_transfer || !port_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rwd_mid_q <= 1'b0;
+    end else if (rwd_mid_enable) begin
+      rwd_mid_q <= rwd_mid_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rwd_mid_drop_q   <= 1'b0;
+      rwd_mid_pipe_q   <= 1'b0;
+      rwd_mid_buffer_q <= '0;
+    end else if (rwd_first) begin
+      rwd_mid_drop_q   <= rwd_dup;
+      rwd_mid_pipe_q   <= rwd_pipe;
+      rwd_mid_buffer_q <= buffer_free_idx;
+    end
+  end
+
+  assign rwd_second_write = rwd_second && !rwd_mid_drop_q;
+  assign rwd_dup_done = rwd_second && rwd_mid_drop_q;
+
+  // Allocate a line of the RWD buffer on the first beat
+  slv_ffs #(
+      .N(RWD_CREDITS)
+  ) u_buffer_ffs (
+      .ffs_in    (~buffer_busy_q),
+      .ffs_valid (buffer_free_valid),
+      .ffs_idx   (buffer_free_idx),
+      .ffs_onehot(buffer_free_onehot)
+  );
+
+  assign buffer_alloc = rwd_accept ? buffer_free_onehot : '0;
+
+  // Queue RWD headers, holding back the newest until its second beat
+  assign rwd_entry.tag = lnk_hport_rwd_msg.tag;
+  assign rwd_entry.op = op_of_rwd(lnk_hport_rwd_msg.opcode);
+  assign rwd_entry.hpa_line = lnk_hport_rwd_msg.addr;
+  assign rwd_entry.rwd_buf = buffer_free_idx;
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_rwd_queue
+    logic head_incomplete;
+
+    assign rwd_queue_push[pipe] = rwd_accept && (rwd_pipe == 1'(pipe));
+    assign head_incomplete = rwd_mid_q && !rwd_mid_drop_q && (rwd_mid_pipe_q == 1'(pipe))
+        && (rwd_queue_count[pipe] == RWD_QUEUE_COUNT_W'(1));
+    assign rwd_queue_offer[pipe] = rwd_queue_valid[pipe] && !reset_active && !head_incomplete;
+    assign rwd_queue_pop[pipe] = reset_active ? rwd_queue_valid[pipe]
+        : (qos_hport_rwd_pop[pipe] && rwd_queue_offer[pipe]);
+
+    slv_fifo #(
+        .WIDTH($bits(host_req_t)),
+        .DEPTH(RWD_CREDITS)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (rwd_queue_push[pipe]),
+        .in_ready  (rwd_queue_ready[pipe]),
+        .in_data   (rwd_entry),
+        .out_valid (rwd_queue_valid[pipe]),
+        .out_ready (rwd_queue_pop[pipe]),
+        .out_data  (rwd_queue_head[pipe]),
+        .fifo_count(rwd_queue_count[pipe])
+    );
+
+    assign hport_qos_rwd_valid[pipe] = rwd_queue_offer[pipe];
+    assign hport_qos_rwd[pipe] = rwd_queue_head[pipe];
+  end
+
+  // Free the lines of headers flushed by a port reset
+  always_comb begin
+    buffer_flush = '0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (reset_active && rwd_queue_pop[pipe]) begin
+        buffer_flush[rwd_queue_head[pipe].rwd_buf] = 1'b1;
+      end
+    end
+  end
+
+  // Store beats and line poison
+  for (genvar line = 0; line < RWD_CREDITS; line++) begin : g_line
+    logic first_write;
+    logic second_write;
+
+    assign first_write  = buffer_alloc[line];
+    assign second_write = rwd_second_write && (rwd_mid_buffer_q == RWD_BUF_W'(line));
+
+    always_ff @(posedge clk) begin
+      if (first_write) begin
+        buffer_data_q[line][0] <= lnk_hport_rwd_msg.data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (second_write) begin
+        buffer_data_q[line][1] <= lnk_hport_rwd_msg.data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_poison_q[line] <= 1'b0;
+      end else if (first_write || second_write) begin
+        buffer_poison_q[line] <= lnk_hport_rwd_msg.poison || (second_write && buffer_poison_q[line]);
+      end
+    end
+  end
+
+  // Take moves addressed to this port
+  always_comb begin
+    move_pending_set = '0;
+    move_discard = '0;
+    move_slot_next = move_slot_q;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (trk_hport_move_valid[pipe] && (trk_hport_move[pipe].host == HOST_W'(HOST_ID))) begin
+        if (trk_hport_move[pipe].discard) begin
+          move_discard[trk_hport_move[pipe].rwd_buf] = 1'b1;
+        end else begin
+          move_pending_set[trk_hport_move[pipe].rwd_buf] = 1'b1;
+          move_slot_next[trk_hport_move[pipe].rwd_buf]   = trk_hport_move[pipe].slot;
+        end
+      end
+    end
+  end
+
+  for (genvar line = 0; line < RWD_CREDITS; line++) begin : g_move_slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        move_slot_q[line] <= '0;
+      end else if (move_pending_set[line]) begin
+        move_slot_q[line] <= move_slot_next[line];
+      end
+    end
+  end
+
+  // Pick the next pending move
+  slv_ffs #(
+      .N(RWD_CREDITS)
+  ) u_move_ffs (
+      .ffs_in    (move_pending_q),
+      .ffs_valid (move_pick_valid),
+      .ffs_idx   (move_pick_idx),
+      .ffs_onehot(move_pick_onehot)
+  );
+
+  assign mover_write = mover_active_q && dbuf_hport_wr_ready;
+  assign mover_done = mover_write && mover_beat_q;
+  assign mover_load = move_pick_valid && (!mover_active_q || mover_done);
+  assign mover_active_enable = mover_load || mover_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_pending_q <= '0;
+    end else if (mover_load || (move_pending_set != '0)) begin
+      move_pending_q <= (move_pending_q & ~(mover_load ? move_pick_onehot : '0)) | move_pending_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mover_active_q <= 1'b0;
+    end else if (mover_active_enable) begin
+      mover_active_q <= mover_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mover_buffer_q <= '0;
+    end else if (mover_load) begin
+      mover_buffer_q <= move_pick_idx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mover_beat_q <= 1'b0;
+    end else if (mover_load || mover_write) begin
+      mover_beat_q <= !mover_load && !mover_beat_q;
+    end
+  end
+
+  // Copy the line into its slot, beat 0 then beat 1
+  assign hport_dbuf_wr_valid  = mover_active_q;
+  assign hport_dbuf_wr.slot   = move_slot_q[mover_buffer_q];
+  assign hport_dbuf_wr.beat   = mover_beat_q;
+  assign hport_dbuf_wr.poison = buffer_poison_q[mover_buffer_q];
+  assign hport_dbuf_wr.data   = buffer_data_q[mover_buffer_q][mover_beat_q];
+
+  // Release lines
+  always_comb begin
+    mover_done_onehot = '0;
+    mover_done_onehot[mover_buffer_q] = mover_done;
+  end
+
+  assign buffer_free = mover_done_onehot | move_discard | buffer_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_busy_q <= '0;
+    end else if ((buffer_alloc != '0) || (buffer_free != '0)) begin
+      buffer_busy_q <= (buffer_busy_q & ~buffer_free) | buffer_alloc;
+    end
+  end
+
+  // Return an RWD credit per freed line and per dropped message
+  always_comb begin
+    rwd_free_count = RWD_FREE_W'(rwd_dup_done);
+    for (int unsigned line = 0; line < RWD_CREDITS; line++) begin
+      rwd_free_count = rwd_free_count + RWD_FREE_W'(buffer_free[line]);
+    end
+  end
+
+  slv_hport_credit #(
+      .CREDITS(RWD_CREDITS),
+      .FREE_W (RWD_FREE_W)
+  ) u_rwd_credit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_open        (port_open),
+      .port_open_next   (port_open_next),
+      .msg_valid        (lnk_hport_rwd_valid),
+      .msg_consume      (rwd_first),
+      .msg_continue_next(rwd_mid_next),
+      .free_count       (rwd_free_count),
+      .credit_strobe    (hport_lnk_rwd_credit),
+      .msg_ready        (rwd_ready),
+      .overrun          (rwd_overrun_valid)
+  );
+
+  assign hport_lnk_rwd_ready = rwd_ready;
+
+  // Report an empty ingress for the end of a port reset
+  always_comb begin
+    ingress_idle = (buffer_busy_q == '0);
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      ingress_idle = ingress_idle && !req_queue_valid[pipe] && !rwd_queue_valid[pipe];
+    end
+  end
+
+endmodule
