@@ -8,7 +8,6 @@ package slv_pkg;
   localparam int unsigned MAX_MPORTS = 4;
   localparam int unsigned MPORT_W = 2;
   localparam int unsigned MAX_PIPES = 2;
-  localparam int unsigned PIPE_W = 1;
   localparam int unsigned TAG_W = 7;
   localparam int unsigned NUM_TAGS = 1 << TAG_W;
   localparam int unsigned OPCODE_W = 3;
@@ -178,11 +177,6 @@ package slv_pkg;
     logic [1:0]            resp;
     logic                  last;
   } axi_r_t;
-
-  // AXI ID layout {ras, entry, slot}; scrub and sanitize traffic sets the ras bit
-  localparam int unsigned AXI_ID_SLOT_LSB = 0;
-  localparam int unsigned AXI_ID_ENTRY_LSB = SLOT_IDX_W;
-  localparam int unsigned AXI_ID_RAS_BIT = SLOT_IDX_W + TRK_IDX_W;
 
   // Block table
   typedef enum logic [1:0] {

@@ -9,10 +9,13 @@ module slv_top
     parameter int unsigned TRK_ENTRIES   = 256,
     parameter int unsigned DBUF_SLOTS    = 256,
     parameter int unsigned DBUF_BANKS    = 8,
+    /* verilator lint_off UNUSEDPARAM */
+    // Sizes of the snoop filter, which is not built yet
     parameter int unsigned SF_SETS       = 1024,
     parameter int unsigned SF_WAYS       = 8,
-    parameter int unsigned BT_BLOCKS     = 2048,
     parameter int unsigned BIT_ENTRIES   = 32,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned BT_BLOCKS     = 2048,
     parameter int unsigned RWD_RESERVE   = 8,
     parameter int unsigned EVICT_RESERVE = 2,
     parameter int unsigned BLOCK_SHIFT   = 28
@@ -189,14 +192,17 @@ module slv_top
 
   // Snoop filter
   logic                          dcm_sf_flush_valid;
-  logic         [BLOCK_IDX_W-1:0] dcm_sf_flush_block;
   logic                          sf_dcm_flush_done;
   logic         [NUM_HOSTS-1:0]  sf_hport_bisnp_valid;
   bisnp_msg_t   [NUM_HOSTS-1:0]  sf_hport_bisnp;
+  logic         [NUM_HOSTS-1:0]  sf_hport_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The snoop filter is not built yet, so nothing takes these.
+  logic         [BLOCK_IDX_W-1:0] dcm_sf_flush_block;
   logic         [NUM_HOSTS-1:0]  hport_sf_bisnp_take;
   logic         [NUM_HOSTS-1:0]  hport_sf_birsp_valid;
   logic         [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag;
-  logic         [NUM_HOSTS-1:0]  sf_hport_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Registers and status
   range_t        [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] csr_dec_range;
@@ -222,6 +228,15 @@ module slv_top
   logic          [DPA_LINE_W-1:0]                     ras_csr_scrub_position;
   logic                                               init_done;
 
+  // Synchronize the release of reset
+  logic core_rst_n;
+
+  slv_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
   // Hold every port until the block table is cleared
   assign init_done = dcm_init_done;
   assign slv_lnk_port_reset_active = hport_reset_active;
@@ -244,7 +259,7 @@ module slv_top
         .BLOCK_SHIFT(BLOCK_SHIFT)
     ) u_hport (
         .clk                   (clk),
-        .rst_n                 (rst_n),
+        .rst_n                 (core_rst_n),
         .lnk_hport_req_valid   (lnk_slv_req_valid[host]),
         .hport_lnk_req_ready   (slv_lnk_req_ready[host]),
         .lnk_hport_req_msg     (lnk_slv_req_msg[host]),
@@ -322,7 +337,7 @@ module slv_top
       .EVICT_RESERVE(EVICT_RESERVE)
   ) u_qos (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (core_rst_n),
       .hport_qos_req_valid     (hport_qos_req_valid),
       .hport_qos_req           (hport_qos_req),
       .qos_hport_req_pop       (qos_hport_req_pop),
@@ -349,7 +364,7 @@ module slv_top
         .BLOCK_SHIFT(BLOCK_SHIFT)
     ) u_decode (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_n             (core_rst_n),
         .qos_dec_valid     (qos_dec_valid[pipe]),
         .qos_dec_req       (qos_dec_req[pipe]),
         .csr_dec_range     (csr_dec_range),
@@ -371,7 +386,7 @@ module slv_top
         .EVICT_RESERVE(EVICT_RESERVE)
     ) u_trk (
         .clk                     (clk),
-        .rst_n                   (rst_n),
+        .rst_n                   (core_rst_n),
         .dec_trk_valid           (dec_trk_valid[pipe]),
         .dec_trk_req             (dec_trk_req[pipe]),
         .dbuf_trk_slot_valid     (dbuf_trk_slot_valid[pipe]),
@@ -417,7 +432,7 @@ module slv_top
       .BT_BLOCKS (BT_BLOCKS)
   ) u_dcm (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (core_rst_n),
       .dec_dcm_bt_ren          (dec_dcm_bt_ren),
       .dec_dcm_bt_addr         (dec_dcm_bt_addr),
       .dcm_dec_bt_entry        (dcm_dec_bt_entry),
@@ -457,7 +472,7 @@ module slv_top
       .NUM_MPORTS(NUM_MPORTS)
   ) u_dbuf (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (core_rst_n),
       .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
       .dbuf_trk_slot           (dbuf_trk_slot),
       .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
@@ -503,7 +518,7 @@ module slv_top
         .NUM_PIPES(NUM_PIPES)
     ) u_mport (
         .clk                    (clk),
-        .rst_n                  (rst_n),
+        .rst_n                  (core_rst_n),
         .trk_mport_valid        (mport_valid_by_pipe[port]),
         .trk_mport_req          (trk_mport_req),
         .mport_trk_ready        (mport_ready_by_pipe[port]),
@@ -553,7 +568,7 @@ module slv_top
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_ras (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (core_rst_n),
       .csr_ras_scrub_enable    (csr_ras_scrub_enable),
       .csr_ras_scrub_start     (csr_ras_scrub_start),
       .csr_ras_scrub_end       (csr_ras_scrub_end),
@@ -598,7 +613,7 @@ module slv_top
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_csr (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (core_rst_n),
       .apb_csr_psel          (apb_slv_psel),
       .apb_csr_penable       (apb_slv_penable),
       .apb_csr_pwrite        (apb_slv_pwrite),

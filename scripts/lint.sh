@@ -29,9 +29,12 @@ check() {
 
 # Lint each build, behavioral RAMs and macro path
 for build in full reduced; do
-  check "${build}_verilator" verilator -Wall --lint-only --top-module slv_top \
+  check "${build}_verilator_rtl" verilator -Wall --lint-only --top-module slv_top -f "rtl/$build.f"
+  # Bound checkers sample the asynchronous reset in disable iff, which Verilator reports as
+  # SYNCASYNCNET on rst_n; the design itself uses rst_n only as an asynchronous reset.
+  check "${build}_verilator" verilator -Wall -Wno-SYNCASYNCNET --lint-only --top-module slv_top \
     -f "rtl/$build.f" -f dv/chk/chk.f
-  check "${build}_verilator_macros" verilator -Wall --lint-only --top-module slv_top \
+  check "${build}_verilator_macros" verilator -Wall -Wno-SYNCASYNCNET --lint-only --top-module slv_top \
     +define+SLV_ASAP7_MACROS -f "rtl/$build.f" dv/stubs/asap7_macro_stubs.sv -f dv/chk/chk.f
   check "${build}_slang" slang --top slv_top -Werror \
     -f "rtl/$build.f" -f dv/chk/chk.f
@@ -40,16 +43,21 @@ for build in full reduced; do
 done
 
 # Require a reason beside every waiver
-# A reason follows the directive as a // comment, or stands in the comment line above it.
+# A reason is a // comment on the directive's line, or a comment line just above or below it.
 waivers=$(find rtl dv/chk dv/stubs -name '*.sv' -print0 | xargs -0 awk '
-  FNR == 1 { previous = "" }
+  function reasoned(line) { return line ~ /^[ \t]*\/\/[ \t]*[A-Za-z]/ }
+  FNR == 1 { previous = ""; pending = "" }
+  pending != "" {
+    if (!reasoned($0)) print pending ": waiver without a reason"
+    pending = ""
+  }
   /verilator[ \t]+lint_off|pragma[ \t]+diagnostic[ \t]+ignore/ {
     rest = $0
     sub(/.*(lint_off|ignore)/, "", rest)
-    if (rest !~ /\/\/[ \t]*[A-Za-z]/ && previous !~ /^[ \t]*\/\/[ \t]*[A-Za-z]/)
-      print FILENAME ":" FNR ": waiver without a reason"
+    if (rest !~ /\/\/[ \t]*[A-Za-z]/ && !reasoned(previous)) pending = FILENAME ":" FNR
   }
-  { previous = $0 }')
+  { previous = $0 }
+  END { if (pending != "") print pending ": waiver without a reason" }')
 if [ -n "$waivers" ]; then
   echo "$waivers"
   failed=1

@@ -6,17 +6,20 @@ module slv_reset_sync (
     output logic rst_n_out
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic second_q;
 
   // Assert at once and release two edges later
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_q <= '0;
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q  <= 1'b1;
+      second_q <= first_q;
     end
   end
 
-  assign rst_n_out = sync_q[1];
+  assign rst_n_out = second_q;
 
 endmodule

@@ -134,7 +134,7 @@ module slv_trk
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       entry_valid[entry] = (entry_state_q[entry] != ENTRY_FREE);
       entry_wait[entry] = (entry_state_q[entry] == ENTRY_WAIT);
-      entry_wrback[entry] = (entry_info_q[entry].op == OP_WRBACK) && entry_key[entry].coherent;
+      entry_wrback[entry] = (entry_info_q[entry].op == OP_WRBACK) && entry_info_q[entry].key.coherent;
       entry_write[entry] = (entry_info_q[entry].op == OP_WRNC) ||
           (entry_info_q[entry].op == OP_WRBACK);
       entry_candidate[entry] = entry_wait[entry] && (entry_count_q[entry] == '0);
