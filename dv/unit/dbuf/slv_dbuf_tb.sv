@@ -844,7 +844,7 @@ module slv_dbuf_tb
     if (errors != 0) begin
       $fatal(1, "slv_dbuf_tb: FAIL with %0d errors", errors);
     end
-    $display("slv_dbuf_tb: PASS");
+    $display("PASS: slv_dbuf_tb");
     $finish;
   end
 
