@@ -1,5 +1,5 @@
-Registers
-=========
+Register reference
+==================
 
 The fabric manager programs Silverton-PMC through an APB completer with 16-bit byte
 addresses and 32-bit data. Every register is one aligned 32-bit word. Transfers complete

@@ -1,0 +1,178 @@
+Design review
+=============
+
+The plan was reviewed before design work began, by reviewers who had no part
+in it and had only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show with a failing case. A
+second reading of the plan added the cases S1 to S6. The plan was fixed for
+every case below, and each fix names the test or run that covers it. A test
+marked "not yet written" is planned and not run. Its absence is listed in the
+Known issues.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A write wakes its successors at its memory write response but keeps
+       its entry until its NDR. A request allocated in between counts the
+       write as a blocker and never hears a second wake, so it is never
+       answered.
+     - high
+     - Every entry wakes its successors exactly once and sets a woken bit.
+       The allocation compare ignores woken entries and includes the wakes of
+       the same cycle.
+     - Tracker unit test ``trk_r1``, top-level test ``read_after_write``
+   * - R2
+     - A full-set miss picks a victim whose hash equals the requester's. The
+       eviction waits on the requester and the requester on the eviction.
+     - high
+     - An eviction waits only for older entries of the victim's hash that
+       have passed the filter stage. A request that finds its line's way
+       marked waits for the eviction and retries.
+     - Pipeline model (``make model``). Directed test not yet written (snoop
+       filter not built).
+   * - R3
+     - The back-invalidate table fills with entries waiting on write-backs.
+       A further coherent request waits inside the filter stage, and the
+       write-backs queue behind it at the filter port.
+     - high
+     - A request enters the filter stage only with a table entry reserved,
+       abandons a lookup that needs an unavailable eviction entry, and the
+       stage never waits. WrBack has priority at the filter port.
+     - Pipeline model (``make model``). Directed test and progress proof not
+       yet written (snoop filter not built).
+   * - R4
+     - A host sends WrBack X and then RdE X on the other channel. The RdE is
+       allocated first, so the write-back empties the filter while the host
+       owns stale data.
+     - high
+     - Host rule: no request for a line while a WrBack of that line awaits
+       NDR. The host model obeys it and the interface specification states
+       it.
+     - Protocol model (``make model``)
+   * - R5
+     - Both pipelines see one free slot or one token and both grant, so two
+       lines are charged against one.
+     - high
+     - Slots are split into one pool per pipeline. A host eligible in both
+       pipelines must hold two tokens for a grant in the second.
+     - Top-level test ``one_token_two_pipes``, grant-stage assertions
+   * - R6
+     - A owns X, B's RdE makes B owner, and A's crossing WrBack, legal
+       through the back-invalidate table, removes B from the filter.
+     - high
+     - A WrBack that is legal only through the table leaves the filter
+       unchanged.
+     - Protocol model (``make model``). Directed test not yet written.
+   * - R7
+     - A's RdS waits in the tracker when A's port resets. The filter walker
+       passes the line first, the RdS then adds A, and the port leaves reset
+       with a stale filter entry.
+     - high
+     - The port-reset walker starts after the port's last tracker entry has
+       retired.
+     - Not yet covered (snoop filter not built). Top-level test
+       ``port_reset_64`` covers the private part.
+   * - R8
+     - The fabric manager moves a decoder range of host A while A holds a
+       dirty shared line. The back-invalidate is addressed through the new
+       range and B reads stale data.
+     - high
+     - Range writes are refused and logged while the host owns a
+       shared-coherent block, and ranges of one host may not overlap.
+     - Register tests of both refusals
+   * - R9
+     - Allocation compares 128 hashes and builds a 128-input blocker count in
+       one stage.
+     - high
+     - Allocation decides blocked as an OR of matches. Counts are built in
+       the next stage.
+     - ``make synth`` timing report at full size
+   * - R10
+     - The reduced build is larger than a whole-block layout run can take.
+     - medium
+     - The bank count is a parameter (2 in the reduced build). ``make pnr``
+       runs unit by unit when the reduced build exceeds 40,000 cells.
+     - ``make pnr`` cell count
+   * - R11
+     - At proof size the fixed reserves fill a tracker half, so no read can
+       allocate and the proofs say nothing.
+     - medium
+     - Reserves and the pipeline count are parameters. Proofs use one
+       pipeline with one RWD and one eviction entry held back.
+     - Formal configurations (``make formal``)
+   * - R12
+     - A filter way needs 33 bits, not 32.
+     - low
+     - The pipeline hash includes one line bit outside the set index, and
+       that bit is dropped from the tag. A way is valid when its sharer mask
+       is non-zero.
+     - Not yet covered (snoop filter not built)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An older RdNC of V has not reached the filter when an eviction of V
+       starts. The eviction moves the modified owner into the
+       back-invalidate table and overwrites the way. The RdNC then misses,
+       and it reads memory before the write-back arrives.
+     - high
+     - See the Coherence models page for the rule the models settled.
+     - Pipeline model (``make model``). Directed test not yet written.
+   * - S2
+     - A write-back empties a way that is marked for eviction. Another miss
+       takes the way, and the pending eviction then overwrites that record.
+     - high
+     - See the Coherence models page for the rule the models settled.
+     - Pipeline model (``make model``). Directed test not yet written.
+   * - S3
+     - After a global reset the block table is FREE while memory keeps an
+       earlier owner's data. ADD hands the block to another host unsanitized.
+     - high
+     - Every table entry has an unsanitized bit, set by reset and cleared by
+       sanitizing. ADD sanitizes such a block first.
+     - Top-level test ``add_after_reset``
+   * - S4
+     - A regulated host streams reads in one pipeline and never holds two
+       tokens, so its WrBack in the other pipeline is never granted and
+       another host's request waits on it for as long as the stream lasts.
+     - high
+     - Each host keeps a preferred-pipeline bit. When both pipelines are
+       eligible, the preferred one needs one token and the other two, and
+       the bit flips after each grant to the preferred pipeline.
+     - Top-level test ``one_token_two_pipes``
+   * - S5
+     - Data slots had no per-host minimum. A host that drains its DRS slowly
+       holds every read slot of a pipeline and starves the other hosts.
+     - high
+     - The per-host minimum applies to each pipeline's slot pool as well,
+       charged at grant and returned when the slot is freed.
+     - Grant-stage assertions. Directed test not yet written.
+   * - S6
+     - The link block could not see a port reset requested by software, so
+       the port came back without device-to-host credits, and the link block
+       could overrun the port with stale credits.
+     - high
+     - Each port has a reset-active output. While it is high both sides clear
+       the port's tags and credits, and each receiver grants its full count
+       only after it falls.
+     - Top-level tests ``port_reset_64`` and ``port_reset_first_access``
