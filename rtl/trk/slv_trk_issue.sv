@@ -45,11 +45,12 @@ module slv_trk_issue
   logic issue_free;
   logic [NUM_MPORTS-1:0] port_open;
 
+  // A port whose queue has room may take the next request even while the issue register
+  // drives it; if the queue then fills, the register simply waits for ready.
   always_comb begin
     issue_fire = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      port_open[port] = mport_trk_ready[port] &&
-          !(issue_valid_q && (issue_port_q == MPORT_W'(port)));
+      port_open[port] = mport_trk_ready[port];
       if (issue_valid_q && (issue_port_q == MPORT_W'(port)) && mport_trk_ready[port]) begin
         issue_fire = 1'b1;
       end

@@ -298,6 +298,45 @@ module slv_dcm_smoke_tb;
     end
   endtask
 
+  // Read a block during its sanitize and apply the WrBack rule of decode
+  // The read is made while the sanitize is still open, because a read after done would see the
+  // final state and prove nothing.
+  task automatic check_sanitizing(input int block, input logic [7:0] owners);
+    int waited;
+    block_entry_t seen;
+    logic wrback_accepted;
+    waited = 0;
+    while (!sanitize_open && (waited < 5000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sanitize_open) begin
+      fail($sformatf("block %0d: no sanitize to probe", block));
+      return;
+    end
+    directed_addr[1] = BLOCK_IDX_W'(block);
+    directed_ren[1]  = 1'b1;
+    #1;
+    while (!dec_dcm_bt_ren[1]) @(negedge clk);
+    @(negedge clk);
+    directed_ren[1] = 1'b0;
+    seen = dcm_dec_bt_entry[1];
+    if (!sanitize_open) begin
+      fail($sformatf("block %0d: sanitize ended before the probe read returned", block));
+      return;
+    end
+    wrback_accepted = ((seen.state == BLOCK_ASSIGNED) || (seen.state == BLOCK_REVOKING)) &&
+        ((seen.owners & owners) != '0);
+    if (seen.state != BLOCK_SANITIZING) begin
+      fail($sformatf("block %0d reads state %0d during its sanitize, expected SANITIZING", block,
+                     seen.state));
+    end
+    if (wrback_accepted) begin
+      fail($sformatf("block %0d would accept a WrBack from an owner during its sanitize", block));
+    end
+    $display("%0t: block %0d reads state %0d during its sanitize", $time, block, seen.state);
+  endtask
+
   task automatic check_lookup(input int block);
     @(negedge clk);
     ras_dcm_lookup_block = BLOCK_IDX_W'(block);
@@ -382,7 +421,10 @@ module slv_dcm_smoke_tb;
 
     run_command(CMD_SET_INTERLEAVE, 8, 8'h00, 1'b0, WAYS_2, 0, CMD_ERR_GROUP_BUSY, 0, 0);
 
-    run_command(CMD_RELEASE, 5, 8'h00, 1'b0, WAYS_1, 0, CMD_DONE, 1, 1);
+    fork
+      run_command(CMD_RELEASE, 5, 8'h00, 1'b0, WAYS_1, 0, CMD_DONE, 1, 1);
+      check_sanitizing(5, 8'h03);
+    join
     model[5] = entry(BLOCK_FREE, 1'b0, 8'h00, WAYS_1, 0, 1'b0);
     check_entry(5);
     check_lookup(5);
@@ -392,12 +434,18 @@ module slv_dcm_smoke_tb;
     model[5] = entry(BLOCK_ASSIGNED, 1'b0, 8'h04, WAYS_1, 0, 1'b0);
     check_entry(5);
 
-    run_command(CMD_MOVE, 10, 8'h20, 1'b1, WAYS_1, 0, CMD_DONE, 1, 0);
+    fork
+      run_command(CMD_MOVE, 10, 8'h20, 1'b1, WAYS_1, 0, CMD_DONE, 1, 0);
+      check_sanitizing(10, 8'h10);
+    join
     model[10] = entry(BLOCK_ASSIGNED, 1'b1, 8'h20, WAYS_4, 2, 1'b0);
     check_entry(10);
     if (dcm_csr_host_coherent != 8'h20) fail("host 5 should own a coherent block");
 
-    run_command(CMD_MOVE, 10, 8'h01, 1'b0, WAYS_1, 0, CMD_DONE, 1, 1);
+    fork
+      run_command(CMD_MOVE, 10, 8'h01, 1'b0, WAYS_1, 0, CMD_DONE, 1, 1);
+      check_sanitizing(10, 8'h20);
+    join
     model[10] = entry(BLOCK_ASSIGNED, 1'b0, 8'h01, WAYS_4, 2, 1'b0);
     check_entry(10);
     if (dcm_csr_host_coherent != 8'h00) fail("move should drop the coherent owner");

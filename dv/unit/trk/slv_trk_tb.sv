@@ -840,6 +840,80 @@ module slv_trk_tb
     wait_drained(2000);
   endtask
 
+  // Released entries of one port are served in turn
+  // Reads to distinct lines are queued on port 0 while it is closed, so that the last of them
+  // holds a high entry. Lower entries keep being freed and refilled while the port opens at
+  // random, and the high entry must still reach the port within the bound.
+  task automatic run_fairness();
+    localparam int unsigned BACKLOG = ENTRIES * 3 / 8;
+    localparam int unsigned FAIR_BOUND = ENTRIES * 4;
+    localparam int unsigned FAIR_CYCLES = ENTRIES * 40;
+    int target;
+    int id;
+    int unsigned line_count;
+    longint open_cycle;
+    longint start;
+    stimulus_t stim;
+
+    $display("[%0d] fairness: %0d reads held at closed port 0", cycle, BACKLOG);
+    ready_rate = 100;
+    long_latency_rate = 0;
+    port_block[0] = 1'b1;
+    line_count = 0;
+
+    // Queue the backlog behind the closed port
+    for (int count = 0; count < int'(BACKLOG); count++) begin
+      send_request(fairness_stimulus(line_count), id);
+      line_count++;
+    end
+    target = id;
+    wait_until_allocated(target, 2000);
+    if (target >= records.size()) begin
+      fail("fairness: backlog never allocated");
+      return;
+    end
+    wait_cycles(10);
+    $display("[%0d] fairness: request %0d holds the highest released entry", cycle, target);
+
+    // Open the port and keep low entries busy
+    port_block[0] = 1'b0;
+    open_cycle = cycle;
+    start = cycle;
+    while (cycle - start < FAIR_CYCLES) begin
+      while (stimulus_queue.size() < 4) begin
+        send_request(fairness_stimulus(line_count), id);
+        line_count++;
+      end
+      if (!records[target].issued && (cycle - open_cycle > FAIR_BOUND)) begin
+        fail($sformatf("fairness: request %0d not issued %0d cycles after its port opened",
+                       target, FAIR_BOUND));
+        $display("FAIL: %s", test_name);
+        $finish;
+      end
+      @(posedge clk);
+    end
+    if (!records[target].issued) fail("fairness: high entry never issued");
+    else $display("[%0d] fairness: request %0d issued %0d cycles after its port opened, %0d requests",
+                  cycle, target, records[target].issue_cycle - open_cycle, line_count);
+    wait_drained(20000);
+  endtask
+
+  function automatic stimulus_t fairness_stimulus(input int unsigned index);
+    stimulus_t stim;
+    stim = make_stimulus(draw(NUM_HOSTS), OP_RDNC, STATUS_OK, 1'b0, 0);
+    stim.line = DPA_LINE_W'(33'h0_4000_0000) + DPA_LINE_W'(index % 4096);
+    stim.mem_line = MEM_LINE_W'(stim.line);
+    stim.mport = 0;
+    return stim;
+  endfunction
+
+  task automatic wait_until_allocated(input int id, input int limit);
+    for (int step = 0; step < limit; step++) begin
+      if (id < records.size()) return;
+      @(posedge clk);
+    end
+  endtask
+
   // Random traffic over a few lines
   task automatic run_random();
     int id;
@@ -947,6 +1021,7 @@ module slv_trk_tb
       "wrback": run_wrback();
       "refused": run_refused();
       "random": run_random();
+      "fairness": run_fairness();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();
