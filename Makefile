@@ -66,7 +66,7 @@ formal:
 	for job in $$jobs; do \
 	  name=$$(basename $$job .sby); rm -rf build/formal/$$name build/formal/$${name}_*; \
 	  echo "formal: $$name running"; \
-	  timeout $(FORMAL_TIMEOUT) sby -f --prefix build/formal/$$name $$job > build/formal/$$name.log 2>&1; \
+	  timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix build/formal/$$name $$job > build/formal/$$name.log 2>&1; \
 	  code=$$?; statuses=$$(cat build/formal/$$name/status build/formal/$${name}_*/status 2>/dev/null); \
 	  if [ $$code -eq 0 ] && [ -n "$$statuses" ] && ! grep -qv '^PASS' <<< "$$statuses"; then \
 	    echo "formal: $$name PASS"; \

@@ -1,0 +1,131 @@
+// Tracker entry accounting checker
+
+module slv_trk_proof_chk
+  import slv_pkg::*;
+#(
+    parameter  int unsigned PIPE       = 0,
+    parameter  int unsigned ENTRIES    = 128,
+    parameter  int unsigned NUM_HOSTS  = 8,
+    parameter  int unsigned NUM_MPORTS = 4,
+    localparam int unsigned LOCAL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                     dec_trk_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the host and tag name an entry here.
+    input trk_req_t                                 dec_trk_req,
+    input mem_done_t     [NUM_MPORTS-1:0]           mport_trk_rd_done,
+    input ndr_ready_t    [ NUM_HOSTS-1:0]           trk_hport_ndr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [NUM_MPORTS-1:0]           mport_trk_rd_done_valid,
+    input logic          [ NUM_HOSTS-1:0]           hport_trk_ndr_take,
+    input logic          [ NUM_HOSTS-1:0][     3:0] trk_qos_entry_free_count,
+    input logic          [   COUNT_W-1:0]           trk_qos_occupancy,
+    input logic          [   ENTRIES-1:0]           entry_valid,
+    input logic          [   LOCAL_W-1:0]           alloc_index
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Model every entry from the ports
+  logic [ENTRIES-1:0] model_valid_q;
+  logic [ENTRIES-1:0][HOST_W-1:0] model_host_q;
+  logic [ENTRIES-1:0][TAG_W-1:0] model_tag_q;
+  logic [ENTRIES-1:0] read_free;
+  logic [ENTRIES-1:0] ndr_free;
+  int charged_q;
+  int valid_count;
+  int reported_frees;
+
+  always_comb begin
+    read_free = '0;
+    ndr_free  = '0;
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      if (mport_trk_rd_done_valid[port] &&
+          (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0])) begin
+        read_free[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (hport_trk_ndr_take[host] && model_valid_q[entry] &&
+            (model_host_q[entry] == HOST_W'(host)) &&
+            (model_tag_q[entry] == trk_hport_ndr[host].tag)) begin
+          ndr_free[entry] = 1'b1;
+        end
+      end
+    end
+    valid_count = 0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      valid_count += int'(model_valid_q[entry]);
+    end
+    reported_frees = 0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      reported_frees += int'(trk_qos_entry_free_count[host]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_valid_q <= '0;
+      charged_q <= 0;
+    end else begin
+      charged_q <= charged_q + int'(dec_trk_valid) - reported_frees;
+      model_valid_q <= model_valid_q & ~read_free & ~ndr_free;
+      if (dec_trk_valid) begin
+        model_valid_q[alloc_index] <= 1'b1;
+        model_host_q[alloc_index] <= dec_trk_req.host;
+        model_tag_q[alloc_index] <= dec_trk_req.tag;
+      end
+    end
+  end
+
+  // Never reuse a live entry
+  alloc_of_free_entry :
+  assert property (dec_trk_valid |-> !model_valid_q[alloc_index])
+  else $error("entry %0d allocated while it holds a request", alloc_index);
+
+  // Never lose an entry
+  entries_match_model :
+  assert property (entry_valid == model_valid_q)
+  else $error("valid entries %h, live requests %h", entry_valid, model_valid_q);
+
+  // Report every free once
+  charge_conserved :
+  assert property (charged_q == valid_count + reported_frees)
+  else
+    $error(
+        "%0d entries charged, %0d valid and %0d frees reported", charged_q, valid_count,
+        reported_frees
+    );
+
+  occupancy_matches :
+  assert property (int'(trk_qos_occupancy) == valid_count)
+  else $error("occupancy %0d with %0d entries valid", trk_qos_occupancy, valid_count);
+
+endmodule
+
+bind slv_trk slv_trk_proof_chk #(
+    .PIPE      (PIPE),
+    .ENTRIES   (ENTRIES),
+    .NUM_HOSTS (NUM_HOSTS),
+    .NUM_MPORTS(NUM_MPORTS)
+) u_slv_trk_proof_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .dec_trk_valid           (dec_trk_valid),
+    .dec_trk_req             (dec_trk_req),
+    .mport_trk_rd_done       (mport_trk_rd_done),
+    .trk_hport_ndr           (trk_hport_ndr),
+    .mport_trk_rd_done_valid (mport_trk_rd_done_valid),
+    .hport_trk_ndr_take      (hport_trk_ndr_take),
+    .trk_qos_entry_free_count(trk_qos_entry_free_count),
+    .trk_qos_occupancy       (trk_qos_occupancy),
+    .entry_valid             (entry_valid),
+    .alloc_index             (alloc_index)
+);
