@@ -550,8 +550,10 @@ A host port is reset by its link block (``lnk_slv_port_reset_req``) or by
 software (the port's bit in ``PORT_RESET``). A reset takes these steps.
 
 #. ``slv_lnk_port_reset_active`` rises in the cycle after the request. From
-   then on the port's ready is low on REQ, RWD and BIRSP, and it sends
-   nothing on NDR, DRS and BISNP.
+   then on the port's ready is low on REQ, RWD and BIRSP, and valid is low on
+   NDR, DRS and BISNP. A message that the port was offering, or a DRS line of
+   which only beat 0 was transferred, is abandoned, and the link block
+   discards it together with the rest of the port's state.
 #. Requests of the port that were queued and not yet granted are dropped.
    Requests already granted run to completion, and their responses are
    discarded. Writes among them are written to memory.

@@ -1,0 +1,164 @@
+// Block table and fabric manager commands
+
+class slv_model_blocks;
+  int num_hosts;
+  int num_mports;
+  int lines_per_block;
+  int next_epoch;
+
+  block_state_e state[NUM_BLOCKS];
+  bit [MAX_HOSTS-1:0] owners[NUM_BLOCKS];
+  bit coherent[NUM_BLOCKS];
+  bit sanitized[NUM_BLOCKS];
+  int epoch[NUM_BLOCKS];
+  ways_e group_ways[NUM_BLOCKS];
+  bit [GRANULE_W-1:0] group_granule[NUM_BLOCKS];
+
+  // Command in progress on a block
+  bit busy[NUM_BLOCKS];
+  block_state_e busy_state[NUM_BLOCKS];
+  bit [MAX_HOSTS-1:0] busy_owners[NUM_BLOCKS];
+  bit busy_coherent[NUM_BLOCKS];
+  int busy_epoch[NUM_BLOCKS];
+
+  // Sanitize writes seen
+  bit sanitize_open[NUM_BLOCKS];
+  bit sanitize_needed[NUM_BLOCKS];
+  int sanitize_count[NUM_BLOCKS];
+  bit sanitize_seen[int][];
+
+  function new(int num_hosts, int num_mports, int block_shift);
+    this.num_hosts = num_hosts;
+    this.num_mports = num_mports;
+    this.lines_per_block = 1 << (block_shift - LINE_SHIFT);
+    next_epoch = 1;
+    foreach (epoch[block]) epoch[block] = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (state[block]) begin
+      state[block] = BLOCK_FREE;
+      owners[block] = '0;
+      coherent[block] = 1'b0;
+      sanitized[block] = 1'b0;
+      busy[block] = 1'b0;
+      sanitize_open[block] = 1'b0;
+      sanitize_needed[block] = 1'b0;
+      sanitize_count[block] = 0;
+    end
+    foreach (group_ways[group]) begin
+      group_ways[group] = WAYS_1;
+      group_granule[group] = '0;
+    end
+    sanitize_seen.delete();
+  endfunction
+
+  function int group_of(int block);
+    return block / num_mports;
+  endfunction
+
+  function int ways_count(ways_e ways);
+    case (ways)
+      WAYS_1: return 1;
+      WAYS_2: return 2;
+      WAYS_4: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function bit valid_owners(bit [MAX_HOSTS-1:0] owner_set);
+    return (owner_set & ((1 << num_hosts) - 1)) != '0;
+  endfunction
+
+  // Predict the result of a command from the table, checks in the order of the register map
+  function cmd_result_e predict(dcm_cmd_t command);
+    int group;
+    if (command.opcode > CMD_SET_INTERLEAVE) return CMD_ERR_BAD_OPCODE;
+    if (int'(command.block) >= NUM_BLOCKS) return CMD_ERR_BAD_BLOCK;
+    if ((command.opcode == CMD_ADD || command.opcode == CMD_MOVE) && !valid_owners(command.owners))
+      return CMD_ERR_NO_OWNER;
+    case (command.opcode)
+      CMD_ADD: begin
+        if (state[command.block] != BLOCK_FREE || busy[command.block]) return CMD_ERR_NOT_FREE;
+      end
+      CMD_RELEASE, CMD_MOVE: begin
+        if (state[command.block] != BLOCK_ASSIGNED || busy[command.block])
+          return CMD_ERR_NOT_ASSIGNED;
+      end
+      default: begin
+        if (ways_count(command.ways) == 0 || ways_count(command.ways) > num_mports)
+          return CMD_ERR_BAD_WAYS;
+        if (command.granule > GRANULE_MAX) return CMD_ERR_BAD_GRANULE;
+        group = group_of(command.block);
+        for (int block = group * num_mports; block < (group + 1) * num_mports; block++) begin
+          if (state[block] != BLOCK_FREE || busy[block]) return CMD_ERR_GROUP_BUSY;
+        end
+      end
+    endcase
+    return CMD_DONE;
+  endfunction
+
+  // Open the window in which a request may see either state
+  function void start(dcm_cmd_t command);
+    int block;
+    block = command.block;
+    if (command.opcode == CMD_SET_INTERLEAVE) return;
+    busy[block] = 1'b1;
+    busy_epoch[block] = epoch[block];
+    case (command.opcode)
+      CMD_ADD, CMD_MOVE: begin
+        busy_state[block] = BLOCK_ASSIGNED;
+        busy_owners[block] = command.owners & ((1 << num_hosts) - 1);
+        busy_coherent[block] = command.coherent;
+        busy_epoch[block] = next_epoch++;
+      end
+      default: begin
+        busy_state[block] = BLOCK_FREE;
+        busy_owners[block] = '0;
+        busy_coherent[block] = 1'b0;
+      end
+    endcase
+    sanitize_open[block] = 1'b1;
+    sanitize_needed[block] = (command.opcode != CMD_ADD) || !sanitized[block];
+    sanitize_count[block] = 0;
+    sanitize_seen[block] = new[lines_per_block];
+  endfunction
+
+  // Close the window with the new state
+  function void finish(dcm_cmd_t command);
+    int block;
+    int group;
+    block = command.block;
+    if (command.opcode == CMD_SET_INTERLEAVE) begin
+      group = group_of(block);
+      group_ways[group] = command.ways;
+      group_granule[group] = command.granule;
+      return;
+    end
+    state[block] = busy_state[block];
+    owners[block] = busy_owners[block];
+    coherent[block] = busy_coherent[block];
+    epoch[block] = busy_epoch[block];
+    busy[block] = 1'b0;
+    sanitized[block] = 1'b1;
+    sanitize_open[block] = 1'b0;
+    sanitize_seen.delete(block);
+  endfunction
+
+  // Drop the window of a command that was refused
+  function void abort(dcm_cmd_t command);
+    if (command.opcode == CMD_SET_INTERLEAVE) return;
+    busy[command.block] = 1'b0;
+    sanitize_open[command.block] = 1'b0;
+    sanitize_seen.delete(command.block);
+  endfunction
+
+  // Access check of one state
+  function bit access_ok(block_state_e block_state, bit [MAX_HOSTS-1:0] owner_set,
+                         bit block_coherent, int host, op_e op);
+    if (!owner_set[host]) return 1'b0;
+    if (op == OP_WRNC && block_coherent) return 1'b0;
+    return block_state == BLOCK_ASSIGNED;
+  endfunction
+endclass

@@ -1,0 +1,125 @@
+// Host model controls and record
+
+class slv_tb_host_ctl;
+  int host;
+
+  // Directed messages, sent in order on their channel
+  slv_model_txn req_queue[$];
+  slv_model_txn rwd_queue[$];
+  slv_tb_gen gen;
+
+  // Behaviour
+  int ready_percent;
+  int ndr_ready_percent;
+  int credit_gap_percent;
+  int withhold_per_mille;
+  int withhold_max;
+  int issue_percent;
+  int max_outstanding;
+  bit lifo_tags;
+  bit allow_bisnp;
+  int link_ndr_credits;
+  int link_drs_credits;
+  int link_bisnp_credits;
+  int overrun_requests;
+  int dup_requests;
+
+  // Record
+  slv_model_txn outstanding[int];
+  slv_model_txn finished[$];
+  bit keep_finished;
+  int requests_sent;
+  int reads_done;
+  int writes_done;
+  int lines_delivered;
+  int errors_answered;
+  int dups_sent;
+  int overruns_sent;
+  int resets_seen;
+  int bisnp_seen;
+  longint last_progress;
+  bit in_reset;
+  int req_credits;
+  int rwd_credits;
+  int birsp_credits;
+  longint reset_end_cycle;
+  longint first_credit_cycle;
+  longint full_credit_cycle;
+  int credit_strobes;
+
+  function new(int host);
+    this.host = host;
+    gen = null;
+    ready_percent = 85;
+    ndr_ready_percent = -1;
+    credit_gap_percent = 20;
+    withhold_per_mille = 3;
+    withhold_max = 100;
+    issue_percent = 100;
+    max_outstanding = NUM_TAGS;
+    lifo_tags = 1'b0;
+    allow_bisnp = 1'b0;
+    link_ndr_credits = 16;
+    link_drs_credits = 16;
+    link_bisnp_credits = 8;
+    overrun_requests = 0;
+    dup_requests = 0;
+    keep_finished = 1'b0;
+    clear_counts();
+  endfunction
+
+  function void clear_counts();
+    requests_sent = 0;
+    reads_done = 0;
+    writes_done = 0;
+    lines_delivered = 0;
+    errors_answered = 0;
+    dups_sent = 0;
+    overruns_sent = 0;
+    resets_seen = 0;
+    bisnp_seen = 0;
+  endfunction
+
+  // Drop all backpressure, for latency figures
+  function void quiet();
+    ready_percent = 100;
+    credit_gap_percent = 0;
+    withhold_per_mille = 0;
+  endfunction
+
+  function bit idle();
+    return outstanding.size() == 0 && req_queue.size() == 0 && rwd_queue.size() == 0;
+  endfunction
+
+  // Queue a directed message
+  function slv_model_txn send(bit rwd, bit [OPCODE_W-1:0] opcode, bit [HPA_LINE_W-1:0] addr,
+                              slv_line_t data = '0, bit [1:0] poison_beats = 2'b00);
+    slv_model_txn txn;
+    txn = new();
+    txn.host = host;
+    txn.rwd = rwd;
+    txn.opcode = opcode;
+    txn.addr = addr;
+    txn.data = data;
+    txn.poison_beats = poison_beats;
+    txn.want_tag = -1;
+    if (rwd) rwd_queue.push_back(txn);
+    else req_queue.push_back(txn);
+    return txn;
+  endfunction
+
+  function string outstanding_text();
+    string text;
+    int shown;
+    text = "";
+    shown = 0;
+    foreach (outstanding[tag]) begin
+      if (shown < 8)
+        text = {text, $sformatf("\n    %0s issued at cycle %0d", outstanding[tag].describe(),
+                                outstanding[tag].issue_cycle)};
+      shown++;
+    end
+    if (shown > 8) text = {text, $sformatf("\n    ... and %0d more", shown - 8)};
+    return text;
+  endfunction
+endclass
