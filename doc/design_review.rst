@@ -30,7 +30,9 @@ Findings
      - Every entry wakes its successors exactly once and sets a woken bit.
        The allocation compare ignores woken entries and includes the wakes of
        the same cycle.
-     - Tracker unit test ``trk_r1``, top-level test ``read_after_write``
+     - Tracker unit tests ``trk_full_r1`` and ``trk_proof_r1``, the
+       same-line order proof in Formal proofs, and top-level test
+       ``read_after_write`` (listed in Known issues)
    * - R2
      - A full-set miss picks a victim whose hash equals the requester's. The
        eviction waits on the requester and the requester on the eviction.
@@ -65,7 +67,8 @@ Findings
      - high
      - Slots are split into one pool per pipeline. A host eligible in both
        pipelines must hold two tokens for a grant in the second.
-     - Top-level test ``one_token_two_pipes``, grant-stage assertions
+     - Top-level test ``one_token_two_pipes``, grant-stage unit tests
+       ``qos_full_random`` and ``qos_full_pool``, data buffer slot proof
    * - R6
      - A owns X, B's RdE makes B owner, and A's crossing WrBack, legal
        through the back-invalidate table, removes B from the filter.
@@ -89,27 +92,29 @@ Findings
      - high
      - Range writes are refused and logged while the host owns a
        shared-coherent block, and ranges of one host may not overlap.
-     - Register tests of both refusals
+     - Register unit test ``csr_smoke`` (both refusals), top-level test
+       ``range_refused`` (listed in Known issues)
    * - R9
      - Allocation compares 128 hashes and builds a 128-input blocker count in
        one stage.
      - high
      - Allocation decides blocked as an OR of matches. Counts are built in
        the next stage.
-     - ``make synth`` timing report at full size
+     - ``make synth`` timing report at full size (not yet completed, see
+       Known issues)
    * - R10
      - The reduced build is larger than a whole-block layout run can take.
      - medium
      - The bank count is a parameter (2 in the reduced build). ``make pnr``
        runs unit by unit when the reduced build exceeds 40,000 cells.
-     - ``make pnr`` cell count
+     - ``make pnr`` cell count (not yet run)
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can
        allocate and the proofs say nothing.
      - medium
      - Reserves and the pipeline count are parameters. Proofs use one
        pipeline with one RWD and one eviction entry held back.
-     - Formal configurations (``make formal``)
+     - The proof configurations in Formal proofs (``make formal``)
    * - R12
      - A filter way needs 33 bits, not 32.
      - low
@@ -150,7 +155,8 @@ Second reading
      - high
      - Every table entry has an unsanitized bit, set by reset and cleared by
        sanitizing. ADD sanitizes such a block first.
-     - Top-level test ``add_after_reset``
+     - Top-level test ``add_after_reset``, capacity manager unit test
+       ``dcm_smoke``
    * - S4
      - A regulated host streams reads in one pipeline and never holds two
        tokens, so its WrBack in the other pipeline is never granted and
@@ -159,14 +165,17 @@ Second reading
      - Each host keeps a preferred-pipeline bit. When both pipelines are
        eligible, the preferred one needs one token and the other two, and
        the bit flips after each grant to the preferred pipeline.
-     - Top-level test ``one_token_two_pipes``
+     - Grant-stage unit tests ``qos_full_random`` and ``qos_full_fairness``,
+       top-level test ``one_token_two_pipes``
    * - S5
      - Data slots had no per-host minimum. A host that drains its DRS slowly
        holds every read slot of a pipeline and starves the other hosts.
      - high
      - The per-host minimum applies to each pipeline's slot pool as well,
        charged at grant and returned when the slot is freed.
-     - Grant-stage assertions. Directed test not yet written.
+     - Grant-stage unit tests ``qos_full_pool`` and ``qos_proof_pool``
+       (per-host minimums of entries and slots). Top-level test not yet
+       written.
    * - S6
      - The link block could not see a port reset requested by software, so
        the port came back without device-to-host credits, and the link block
@@ -176,3 +185,4 @@ Second reading
        the port's tags and credits, and each receiver grants its full count
        only after it falls.
      - Top-level tests ``port_reset_64`` and ``port_reset_first_access``
+       (both listed in Known issues), host port unit test ``hport_smoke``
