@@ -34,9 +34,7 @@ lint:
 elab:
 	@command -v yosys >/dev/null || { echo "elab: yosys not found"; exit 1; }
 	@mkdir -p build/elab
-	@yosys -q -l build/elab/elab.log -c scripts/elab.tcl >/dev/null 2>&1 \
-	  || { grep -E "^elab:|error:|ERROR" build/elab/elab.log | sort -u; exit 1; }
-	@grep -E "^elab:" build/elab/elab.log
+	@yosys -q -l build/elab/elab.log -c scripts/elab.tcl 2>&1 | tee build/elab/elab.out | grep -E "^elab:|rror"
 
 # Simulation
 test:

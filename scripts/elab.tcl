@@ -6,7 +6,7 @@ set failed 0
 foreach build {full reduced} {
   yosys design -reset
   puts "elab: reading $build build"
-  yosys read_slang --top slv_top -f rtl/$build.f
+  yosys read_slang --top slv_top --unroll-limit=100000 -f rtl/$build.f
   yosys hierarchy -check -top slv_top
   yosys proc
 
