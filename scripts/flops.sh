@@ -15,8 +15,11 @@ limit=$2
 [ -f "$stats" ] || { echo "flops: $stats not found"; exit 1; }
 
 # Sum the flip-flop cells of the standard-cell library
-cells=$(awk '$3 == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$stats")
-flops=$(awk '$1 ~ /^[0-9]+$/ && $3 ~ /^(DFF|SDF)[A-Za-z0-9]*_ASAP7_/ { sum += $1 } END { print sum + 0 }' "$stats")
+# A hierarchical report lists every module and then the whole design again, so count that part alone.
+cells=$(awk '/^=== design hierarchy ===/ { found = "" } $3 == "cells" && $1 ~ /^[0-9]+$/ && found == "" { found = $1 } END { print found }' "$stats")
+flops=$(awk '/^=== design hierarchy ===/ { sum = 0 }
+  $1 ~ /^[0-9]+$/ && $3 ~ /^(DFF|SDF)[A-Za-z0-9]*_ASAP7_/ { sum += $1 }
+  END { print sum + 0 }' "$stats")
 [ -n "$cells" ] || { echo "flops: no cell count in $stats"; exit 1; }
 
 echo "flops: $flops flip-flops in $cells cells, limit $limit"

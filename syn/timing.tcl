@@ -12,6 +12,11 @@ if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
   set_propagated_clock [all_clocks]
 }
 
+# Leave the synchronized reset untimed before placement, where its net is not yet buffered
+if {![info exists ::env(SPEF)] || $::env(SPEF) eq ""} {
+  set_false_path -from [get_cells -hierarchical *reset_sync*]
+}
+
 # Report the worst paths
 puts "timing: $::env(TOP) from $::env(NETLIST)"
 report_checks -path_delay max -group_path_count 10 -sort_by_slack -fields {slew cap fanout} -digits 1
