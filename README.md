@@ -1,0 +1,106 @@
+# Silverton-PMC
+
+Silverton-PMC is an eight-host pooled-memory controller for a CXL-class
+memory appliance, written in SystemVerilog. Eight hosts reach it through the
+link block of a CXL switch, four AXI4 memory ports connect it to DDR5
+subchannel controllers, and the fabric manager assigns capacity to hosts in
+256 MB blocks over APB.
+
+```
+ host 0..7                                                        memory 0..3
+ ----------+                                                      +-----------
+ REQ  RWD  | slv_hport --> slv_qos --> pipe 0: slv_decode --> slv_trk --+--> slv_mport --> AXI4
+ BIRSP     |   (x8)       (grant)      pipe 1: slv_decode --> slv_trk --+     (x4)
+ NDR  DRS  | <-- responses                                              |
+ BISNP     | <------------------ slv_dbuf (256 slots, 8 banks) <--------+
+ ----------+       slv_dcm (block table)   slv_ras (scrub, sanitize)   slv_csr (APB, irq)
+```
+
+## Features
+
+- Eight host ports with six credited channels each (REQ, RWD, NDR, DRS,
+  BISNP, BIRSP), 7-bit tags, tag checking and port reset with tags
+  outstanding.
+- Two request pipelines, each with its own half of a 256-entry tracker and of
+  a 256-slot data buffer, with same-line ordering by a hashed compare.
+- Per-host decoder ranges, a 2048-entry block table in SRAM, and channel
+  interleave of 1, 2 or 4 ways at 256 B to 4 KB.
+- Dynamic capacity: ADD, RELEASE, MOVE and SET_INTERLEAVE under traffic, with
+  a generation quiesce and sanitizing before reassignment.
+- Weighted round-robin grants, per-host token buckets, per-host minimum
+  entries and slots, and a load class in every response.
+- Poison from memory to the reader and from host writes to memory, patrol
+  scrub, and an error record queue.
+- Four AXI4 memory ports with 256-bit data.
+
+The snoop filter and back-invalidation for shared-coherent blocks are not
+built yet (see Known issues).
+
+## Documents
+
+The documents in `doc/` are reStructuredText. Start with `doc/index.rst`.
+
+| Document | Contents |
+|---|---|
+| Interface specification (`doc/interface.rst`) | Ports, messages, ordering, commands, resets and error cases |
+| Register reference (`doc/registers.rst`) | The APB register map, matched by `include/slv_regs.h` |
+| Design description (`doc/design.rst`) | How the RTL works |
+| Coherence models (`doc/coherence_model.rst`) | The Murphi models and the rules they settled |
+| Verification (`doc/verification.rst`) | Testbench, reference model and test plan |
+| Formal proofs (`doc/formal.rst`) | The SymbiYosys proofs and their depths |
+| Build flow (`doc/flow.rst`) | The make targets |
+| Design review (`doc/design_review.rst`) | Faults found in the plan and the tests that cover them |
+| Known issues (`doc/known_issues.rst`) | Everything that is missing or failing |
+
+## Building and testing
+
+The test command is `make ci`. It runs lint, elaboration, the unit and
+top-level tests and the mutant runs, and `.ci/run` calls it. It needs
+Verilator 5, slang, Yosys with read_slang and Python 3.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
+| `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
+| `make test` | Unit and top-level tests from `dv/tests.list` |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv` |
+| `make formal` | SymbiYosys proofs in `formal/` |
+| `make model` | rumur on the Murphi models in `model/` |
+| `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and timing report |
+| `make pnr` | Layout of the reduced build |
+
+## Results
+
+Every figure below was measured by the make target named beside it. The
+targets of the specification are kept as written, and a figure that misses
+its target is listed in Known issues.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Flip-flops at full size | at most 100,000 | 69,954 | `make synth` |
+| Standard cells at full size (ASAP7, before placement) | none | 819,044 | `make synth` |
+| Worst setup slack of data paths at 450 MHz, slow corner, before placement | 0 ps or more | -535.6 ps (missed) | `make synth` |
+| Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 11 cycles | `make test` (`private_accept`) |
+| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory | at least 1.8 lines a cycle | 1.469 lines a cycle (missed) | `make test` (`private_accept`) |
+| Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
+| Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress | all pass | 4 of 4 jobs pass, two of them bounded (depths 16 and 10) | `make formal` |
+| Lint of the full and reduced builds | clean | clean | `make lint` |
+| Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
+
+The delivery and latency figures were measured on the RTL before the last
+change to the tracker's issue stage, which lets a pipeline issue to one
+memory port on consecutive cycles. `make test` prints the current figures.
+`make pnr` has not been run.
+
+## Known issues
+
+The full list, with reasons, is in `doc/known_issues.rst`. In short:
+
+- The snoop filter and back-invalidation are not built, so shared-coherent
+  blocks are not yet coherent. Only private blocks are safe.
+- Aggregate delivery (1.469 lines a cycle) and the 450 MHz clock (worst
+  setup slack -535.6 ps before placement) miss their targets.
+- Several top-level tests fail and are listed as known issues
+  (`xfail:` in `dv/tests.list`).
+- `make pnr` and `make coverage` have not been run.
