@@ -39,34 +39,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``private_accept``
-     - Aggregate delivery is below its target (see Missed targets). Every
-       response matched the reference model.
    * - ``private_random_s1`` to ``_s3``, ``private_random_reduced_s1`` and
        ``_s2``
-     - With seed 1, after a deliberate credit overrun, REQ ready stayed low
-       while the host model held a credit. The other seeds are listed with
-       it because they run the same overrun and have not been seen to pass.
-   * - ``tag_reuse``
-     - The test records the first response of a tag at cycle 0, so its
-       reuse check fails. The fault is in the test.
-   * - ``read_after_write``, ``range_refused``
-     - The test checks fewer transactions than its own minimum.
+     - After a deliberate credit overrun the port returns a credit, and the
+       next REQ that the host sends with it finds ready low. With overrun
+       injection switched off (``+overruns=0``) every seed passes.
    * - ``move_mid_traffic``
-     - The test expects data for reads of the losing host that the device
-       answers with an access error before the command's result event. The
-       Interface specification allows either, so the test must be brought in
-       line with it.
-   * - ``port_reset_64``
-     - The test requires NDR and DRS valid to be held through the start of a
-       port reset. The Interface specification lets the reset abandon the
-       message, so the test must be brought in line with it.
-   * - ``port_reset_first_access``
-     - After a port reset the REQ credits are granted over nine cycles, not
-       one a cycle from the first cycle.
+     - The test expects data for requests of the losing host that were sent
+       before the MOVE's command write. The Interface specification lets the
+       device refuse such a request with an access error, so the test must be
+       brought in line with it.
    * - ``sanitize_full_block``
-     - Not yet seen to pass. Its run time at full block size is close to the
-       per-test time-out.
+     - Not yet run to completion. At about 1,000 simulated cycles a second,
+       sanitizing a 256 MB block takes about an hour, past the per-test
+       time-out of ``make test``.
    * - ``mport_full_ras_busy``
      - A sanitize write can wait more than eight cycles while both places of
        the memory port's write queue hold host writes whose data has not yet
@@ -85,13 +71,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - Aggregate delivery of at least 1.8 lines a cycle (``private_accept``,
-       ``make test``)
-     - 1.469 lines a cycle, measured before the tracker's issue stage was
-       allowed to issue to one memory port on consecutive cycles. The
-       bottleneck has not been found yet. Candidates are the host port's DRS
-       rate of one line every three cycles and the in-order write issue of
-       the memory port.
    * - 450 MHz clock (``make synth``, slow corner, before placement)
      - Worst setup slack of data paths -535.6 ps, total -795 ns. The worst
        path runs from the data buffer's DRS candidate pick through the host

@@ -14,7 +14,7 @@ The testbench top is ``slv_tb`` in ``dv/tb/slv_tb.sv``. It instantiates the
 device, one host model per host port, one AXI4 memory model per memory port and
 a control interface that carries the clock, the global reset, APB and the
 link-side port reset requests. The tests are methods of the class
-``slv_tb_tests``, which runs the APB requester, the fabric manager helpers and
+``slv_tb_tests``, which holds the APB requester, the fabric manager tasks and
 the final verdict.
 
 .. list-table::
@@ -48,8 +48,8 @@ the final verdict.
        returned as SLVERR.
    * - APB requester
      - ``dv/tb/slv_tb_apb.svh``
-     - One transfer at a time. Every helper fails the test on ``pslverr``.
-   * - Fabric manager helpers
+     - One transfer at a time. Every register task fails the test on ``pslverr``.
+   * - Fabric manager tasks
      - ``dv/tb/slv_tb_env.svh``
      - Commands with their result event, decoder range commits with the commit
        result and a read-back of the range registers, QoS settings, event log
@@ -170,6 +170,11 @@ sanitizes one 256 MB block.
 Test plan
 ---------
 
+Status is the result of the last run of each test on the RTL as it stood at
+that run. The tests that fail on a disagreement between the design and the
+specification are marked ``xfail:`` in ``dv/tests.list`` and listed under Known
+issues.
+
 .. list-table::
    :header-rows: 1
 
@@ -182,24 +187,25 @@ Test plan
        backpressure everywhere, then single reads on an idle device
      - Every response and memory access, delivery of at least 1.8 lines a
        cycle over 12,000 steady cycles, idle added latency of at most 14 cycles
-     - fails: delivery 1.463 lines a cycle
+     - passes
    * - ``private_random_*``
      - Random interleave per group (1, 2 and 4 ways, every granule), decode,
        access and opcode errors, poisoned reads and writes, write errors,
        duplicate tags, credit overrun, WrBack, a block shared by two hosts,
-       full and reduced builds
-     - Every response, memory access, event and error record
-     - fails: REQ ready low while hosts hold credits
+       tags reused last freed first, full and reduced builds
+     - Every response, memory access, event and error record, and that every
+       injected error happened
+     - fails (known issue 1)
    * - ``tag_reuse``
      - Tag reused in the cycle after its response, on REQ and RWD and across
        them, then random traffic that reuses the last freed tag
      - The reuse transfers in the next cycle and is answered
-     - not yet rerun after a testbench fix
+     - passes
    * - ``read_after_write``
      - A read sent after the write's memory write response while the write's
        NDR is held back, from the writer and from a second owner
      - Read returns the new data while the NDR is still held
-     - not yet rerun after a testbench fix
+     - passes
    * - ``one_token_two_pipes``
      - One token and requests in both pipelines, a host streaming into one
        pipeline at a quarter token a cycle
@@ -208,14 +214,14 @@ Test plan
      - passes
    * - ``interleave_refused``
      - SET_INTERLEAVE with an assigned block in the group, every refused
-       command, release of a group and a new interleave
+       command, release of a group and a new interleave, full and reduced
      - Result codes, data unchanged by refused commands, zeros after release
-     - passes (full), reduced not yet run
+     - passes
    * - ``move_mid_traffic``
      - MOVE from host 0 to host 1 while host 0 streams to the block
      - Host 0 completes or is refused, is refused after the result, host 1 reads
        zeros and its own data
-     - fails: requests accepted before the command refused
+     - fails (known issue 2)
    * - ``add_after_reset``
      - Block written, global reset with memory kept, ADD to another host
      - Sanitize of every line, zeros read
@@ -231,21 +237,21 @@ Test plan
        hosts run, then full traffic
      - Full credits afterwards, PORT_RESET_ACTIVE, load class 0 on an idle
        device with thresholds 4, 8 and 12, events
-     - not yet rerun after a testbench fix
+     - passes
    * - ``port_reset_first_access``
      - Link and register port resets, a read or write with the first credit
      - First credit within one cycle, eight credits in eight cycles, request
        answered correctly
-     - not yet rerun after a testbench fix
+     - passes
    * - ``range_refused``
      - HPA overlap, DPA overlap and bad bounds on commit
      - Commit result, RANGE_REFUSED event with range and reason, interrupt
        status, range unchanged, decode through the old range
-     - not yet rerun after a testbench fix
+     - passes
    * - ``sanitize_full_block``
      - ADD of a 256 MB block after reset, 4-way interleave
      - Every line written with zeros, random lines read as zeros
-     - not yet run
+     - not run (known issue 3)
 
 Measured figures
 ----------------
@@ -259,9 +265,28 @@ Measured figures
      - Measured by
    * - Aggregate delivery
      - at least 1.8 lines a cycle
-     - 1.463 lines a cycle
+     - 1.987 lines a cycle
      - ``make test TESTS=private_accept``
    * - Idle added latency
      - at most 14 cycles
      - 11 cycles
      - ``make test TESTS=private_accept``
+
+Known issues
+------------
+
+#. After a REQ message sent without a credit is accepted, the port returns a
+   credit for it, and the next REQ that the host sends with that credit waits
+   with ready low. The specification allows ready low only for the message
+   without a credit.
+#. Requests that a host transferred before the MOVE command was written are
+   answered with ``STATUS_ACCESS_ERR``. The specification lets only requests
+   accepted after the block became REVOKING be refused.
+#. ``sanitize_full_block`` writes 4,194,304 lines. At the simulation speed of
+   the full build (about 1,000 cycles a second) it is expected to run for
+   about an hour, past the 1200 s test time-out, and it has not been run.
+
+The following are not covered by the top-level tests: the shared-coherent
+mode, back-invalidation and BIRSP (the snoop filter is not built), patrol
+scrub, decoder range writes under traffic, the interrupt output, the load class
+beyond the idle check, and the host and tag fields of error records.

@@ -176,9 +176,7 @@ module slv_tb
   // Memory models
   for (genvar port = 0; port < NUM_MPORTS; port++) begin : mports
     slv_tb_mem #(
-        .PORT       (port),
-        .TRK_ENTRIES(TRK_ENTRIES),
-        .DBUF_SLOTS (DBUF_SLOTS)
+        .PORT(port)
     ) memory (
         .clk     (clk),
         .rst_n   (rst_n),

@@ -1,4 +1,4 @@
-// Register helpers, checks and verdict of a run
+// Register access, checks and verdict of a run
 
 class slv_tb_env;
   virtual slv_tb_ctrl_if vif;
@@ -125,8 +125,8 @@ class slv_tb_env;
 
   // Run one fabric manager command and wait for its result event
   task fm_command(input cmd_opcode_e opcode, input int block, input bit [7:0] owners,
-                            input bit coherent, input ways_e ways, input int granule,
-                            output int result);
+                  input bit coherent, input ways_e ways, input int granule,
+                  output int result);
     dcm_cmd_t command;
     cmd_result_e expected;
     int results_before;
@@ -168,8 +168,8 @@ class slv_tb_env;
 
   // Stage and commit one decoder range, then read it back
   task set_range(input int host, input int index, input bit enable,
-                           input longint hpa_base, input longint hpa_limit, input int dpa_base,
-                           output int result);
+                 input longint hpa_base, input longint hpa_limit, input int dpa_base,
+                 output int result);
     range_t value;
     int expected;
     bit [31:0] word;
@@ -229,7 +229,7 @@ class slv_tb_env;
   endtask
 
   task set_qos(input int host, input int weight, input int rate, input int burst,
-                         input int min_entries, input int min_slots);
+               input int min_entries, input int min_slots);
     bit [APB_ADDR_W-1:0] base;
     base = REG_QOS_BASE + APB_ADDR_W'(host) * QOS_HOST_STRIDE;
     reg_write(base + QOS_WEIGHT, 32'(weight));

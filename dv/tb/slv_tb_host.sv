@@ -321,11 +321,13 @@ module slv_tb_host
       // Host-to-device transfers
       if (req_valid && req_ready) begin
         if (in_port_reset) fail("REQ accepted while the port is in reset");
+        if (verbose && req_txn.overrun)
+          $display("host %0d at cycle %0d: message without a credit accepted", HOST, cycle);
         if (!req_txn.overrun) ctl.req_credits--;
         issue(req_txn);
         req_txn = null;
       end else if (req_valid && !req_txn.overrun && device_up && !in_port_reset && !port_reset_req)
-        fail("REQ ready low while the host holds a credit");
+        fail($sformatf("REQ ready low while the host holds %0d credits", ctl.req_credits));
       if (rwd_valid && rwd_ready) begin
         if (in_port_reset) fail("RWD accepted while the port is in reset");
         if (!rwd_second) begin

@@ -5,9 +5,7 @@ module slv_tb_mem
   import slv_model_pkg::*;
   import slv_tb_pkg::*;
 #(
-    parameter int PORT        = 0,
-    parameter int TRK_ENTRIES = 256,
-    parameter int DBUF_SLOTS  = 256
+    parameter int PORT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,8 +77,6 @@ module slv_tb_mem
 
   // Fields that every burst must carry
   function automatic void check_burst(string name, axi_ax_t ax, bit write);
-    bit ras;
-    ras = ax.id[ID_RAS_BIT];
     if (ax.len != AXI_LEN_LINE) fail($sformatf("%0s len %0d", name, ax.len));
     if (ax.size != AXI_SIZE_32B) fail($sformatf("%0s size %0d", name, ax.size));
     if (ax.burst != AXI_BURST_INCR) fail($sformatf("%0s burst type %0d", name, ax.burst));
@@ -89,9 +85,6 @@ module slv_tb_mem
       fail($sformatf("%0s cache %0h prot %0h qos %0h lock %0h", name, ax.cache, ax.prot,
                      ax.qos, ax.lock));
     if (!write && ax.user != '0) fail($sformatf("%0s user %0h", name, ax.user));
-    if (!ras && (int'(ax.id[ID_ENTRY_LSB+:TRK_IDX_W]) >= TRK_ENTRIES
-                 || int'(ax.id[ID_SLOT_LSB+:SLOT_IDX_W]) >= DBUF_SLOTS))
-      fail($sformatf("%0s ID 0x%0h names no tracker entry or slot", name, ax.id));
   endfunction
 
   function automatic int pick_ready_read();

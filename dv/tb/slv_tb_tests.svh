@@ -8,7 +8,6 @@ class slv_tb_tests extends slv_tb_env;
     first_block = num_mports;
   endfunction
 
-
   slv_tb_private_gen gens[MAX_HOSTS];
   int host_first_block[MAX_HOSTS];
   int shared_block = -1;
@@ -39,8 +38,8 @@ class slv_tb_tests extends slv_tb_env;
 
   // Give every host private blocks behind range 0, plus error ranges and a shared block
   task setup_private(input int blocks_per_host, input bit random_interleave,
-                               input ways_e ways, input int granule, input bit with_errors,
-                               input int lines_per_block);
+                     input ways_e ways, input int granule, input bit with_errors,
+                     input int lines_per_block);
     int result;
     int total;
     int groups;
@@ -91,7 +90,7 @@ class slv_tb_tests extends slv_tb_env;
 
   // Device line behind a host line, from the model tables
   task channel_of(input int host, input longint addr, output int port,
-                            output longint channel_addr);
+                  output longint channel_addr);
     longint dpa_line;
     int block;
     void'(model.ranges.translate(host, HPA_LINE_W'(addr), dpa_line, block));
@@ -125,7 +124,7 @@ class slv_tb_tests extends slv_tb_env;
 
   // Send one message and wait for its answer
   task do_request(input int host, input bit rwd, input int opcode, input longint addr,
-                            input slv_line_t data, output slv_model_txn txn);
+                  input slv_line_t data, output slv_model_txn txn);
     txn = host_ctl[host].send(rwd, 3'(opcode), HPA_LINE_W'(addr), data);
     wait_txn(txn, 20_000);
   endtask
@@ -255,13 +254,13 @@ class slv_tb_tests extends slv_tb_env;
     int overruns;
     required = '{"read data checked", "write completions checked", "memory reads matched",
                  "memory writes matched", "refusals checked", "poisoned reads checked"};
-    min_transactions = 4_000;
     per_host = 1500;
     dups = 1;
     overruns = 1;
     if ($value$plusargs("requests=%d", value)) per_host = value;
     if ($value$plusargs("dups=%d", value)) dups = value;
     if ($value$plusargs("overruns=%d", value)) overruns = value;
+    min_transactions = num_hosts * per_host * 9 / 10;
     setup_private(2, 1'b1, WAYS_1, 0, 1'b1, 64);
 
     // Error mix and host behaviour per host

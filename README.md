@@ -81,17 +81,15 @@ its target is listed in Known issues.
 | Standard cells at full size (ASAP7, before placement) | none | 819,044 | `make synth` |
 | Worst setup slack of data paths at 450 MHz, slow corner, before placement | 0 ps or more | -535.6 ps (missed) | `make synth` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 11 cycles | `make test` (`private_accept`) |
-| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory | at least 1.8 lines a cycle | 1.469 lines a cycle (missed) | `make test` (`private_accept`) |
+| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory | at least 1.8 lines a cycle | 1.987 lines a cycle | `make test` (`private_accept`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
 | Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
 | Proofs: tag responses, same-line order, entry and slot accounting, write-back progress | all pass | 4 of 4 jobs pass, two of them bounded (depths 16 and 10) | `make formal` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
-The delivery and latency figures were measured on the RTL before the last
-change to the tracker's issue stage, which lets a pipeline issue to one
-memory port on consecutive cycles. `make test` prints the current figures.
-`make pnr` has not been run.
+`make test` prints the delivery and latency figures each time it runs
+`private_accept`. `make pnr` has not been run.
 
 ## Known issues
 
@@ -99,8 +97,9 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
 - The snoop filter and back-invalidation are not built, so shared-coherent
   blocks are not yet coherent. Only private blocks are safe.
-- Aggregate delivery (1.469 lines a cycle) and the 450 MHz clock (worst
-  setup slack -535.6 ps before placement) miss their targets.
-- Several top-level tests fail and are listed as known issues
-  (`xfail:` in `dv/tests.list`).
+- The 450 MHz clock misses its target (worst setup slack -535.6 ps before
+  placement).
+- The random private-traffic tests fail after a deliberate credit overrun,
+  and a few other tests are listed as known issues (`xfail:` in the test
+  lists).
 - `make pnr` and `make coverage` have not been run.
