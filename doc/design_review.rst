@@ -32,7 +32,7 @@ Findings
        the same cycle.
      - Tracker unit tests ``trk_full_r1`` and ``trk_proof_r1``, the
        same-line order proof in Formal proofs, and top-level test
-       ``read_after_write`` (listed in Known issues)
+       ``read_after_write``
    * - R2
      - A full-set miss picks a victim whose hash equals the requester's. The
        eviction waits on the requester and the requester on the eviction.
@@ -93,7 +93,7 @@ Findings
      - Range writes are refused and logged while the host owns a
        shared-coherent block, and ranges of one host may not overlap.
      - Register unit test ``csr_smoke`` (both refusals), top-level test
-       ``range_refused`` (listed in Known issues)
+       ``range_refused``
    * - R9
      - Allocation compares 128 hashes and builds a 128-input blocker count in
        one stage.
@@ -184,5 +184,5 @@ Second reading
      - Each port has a reset-active output. While it is high both sides clear
        the port's tags and credits, and each receiver grants its full count
        only after it falls.
-     - Top-level tests ``port_reset_64`` and ``port_reset_first_access``
-       (both listed in Known issues), host port unit test ``hport_smoke``
+     - Top-level tests ``port_reset_64`` and ``port_reset_first_access``,
+       host port unit test ``hport_smoke``
