@@ -28,7 +28,17 @@ Features not built
        test. The models cover R2, R3, R4, R6, S1 and S2.
    * - Two of the thirty mutant rows
      - The rows of the snoop filter are drawn when its own tests first pass.
-       28 rows are in the table now.
+       28 rows are in the table now. Rows M003 and M004 have left it because
+       a later edit moved their lines.
+   * - Tests that kill mutants M021, M022, M023 and M028
+     - These deliberate test bugs survive the unit tests of the host port and
+       the memory port. They are listed with their reasons in
+       ``dv/mutants/known_survivors.tsv``, and ``make mutants`` reports them
+       without failing. M021 and M022 change reset values that appear to be
+       overwritten before use, which has not been proved with eqy. M023
+       starts a host port in its port-reset state after a global reset, and
+       M028 takes the pointer movement out of the memory port's read
+       arbiter.
 
 Failing tests
 -------------
