@@ -7,13 +7,11 @@ link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # Use the routed clock tree and parasitics where given
+# Before placement the synchronized reset net is not yet buffered, so it is left untimed.
 if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
   read_spef $::env(SPEF)
   set_propagated_clock [all_clocks]
-}
-
-# Leave the synchronized reset untimed before placement, where its net is not yet buffered
-if {![info exists ::env(SPEF)] || $::env(SPEF) eq ""} {
+} else {
   set_false_path -from [get_cells -hierarchical *reset_sync*]
 }
 
