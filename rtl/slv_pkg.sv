@@ -91,6 +91,7 @@ package slv_pkg;
     OP_RDE    = 3'd2,
     OP_WRNC   = 3'd3,
     OP_WRBACK = 3'd4,
+    OP_EVICT  = 3'd5,
     OP_BAD    = 3'd7
   } op_e;
 
@@ -249,6 +250,34 @@ package slv_pkg;
     logic [LINE_HASH_W-1:0] line_hash;
     logic [RWD_BUF_W-1:0]   rwd_buf;
   } trk_req_t;
+
+  // Snoop filter: a tracker entry's turn at the filter port
+  typedef struct packed {
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [HOST_W-1:0]     host;
+    op_e                   op;
+    logic [DPA_LINE_W-1:0] dpa_line;
+  } sf_lookup_t;
+
+  // Snoop filter outcome for the entry that looked up
+  typedef enum logic [2:0] {
+    SF_PROCEED = 3'd0,
+    SF_WAIT_BI = 3'd1,
+    SF_EVICT   = 3'd2,
+    SF_RETRY   = 3'd3,
+    SF_REFUSE  = 3'd4
+  } sf_outcome_e;
+
+  typedef struct packed {
+    logic [TRK_IDX_W-1:0]  entry;
+    sf_outcome_e           outcome;
+    logic [DPA_LINE_W-1:0] victim_line;
+    logic                  wake_valid;
+    logic [TRK_IDX_W-1:0]  wake_entry;
+  } sf_result_t;
+
+  // Back-invalidate tags carry the pipeline above the table index
+  localparam int unsigned BI_LOCAL_W = BI_IDX_W - 1;
 
   // Tracker to memory port
   typedef struct packed {
