@@ -23,6 +23,13 @@ rtl/dcm/slv_dcm.sv
 rtl/trk/slv_trk_issue.sv
 rtl/trk/slv_trk_resp.sv
 rtl/trk/slv_trk.sv
+rtl/sf/slv_sf_lookup.sv
+rtl/sf/slv_sf_decide.sv
+rtl/sf/slv_sf_evict.sv
+rtl/sf/slv_sf_table.sv
+rtl/sf/slv_sf_bisnp.sv
+rtl/sf/slv_sf_walk.sv
+rtl/sf/slv_sf.sv
 rtl/dbuf/slv_dbuf_bank.sv
 rtl/dbuf/slv_dbuf.sv
 rtl/mport/slv_mport.sv

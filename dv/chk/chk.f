@@ -28,3 +28,5 @@ dv/chk/slv_hport_proof_chk.sv
 dv/chk/slv_trk_proof_chk.sv
 dv/chk/slv_dbuf_proof_chk.sv
 dv/chk/slv_qos_proof_chk.sv
+dv/chk/slv_sf_chk.sv
+dv/chk/slv_sf_binds.sv
