@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top slv_hport_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_credit_rx.sv slv_credit_tx.sv slv_hport_credit.sv slv_hport_ingress.sv slv_hport_egress.sv slv_hport_snoop.sv slv_hport.sv slv_hport_formal.sv

@@ -38,8 +38,9 @@ module slv_dbuf_chk
     input logic [DBUF_SLOTS-1:0][BEATS-1:0] slot_written,
 
     // DRS offers
-    input logic [NUM_HOSTS-1:0] dbuf_hport_drs_valid,
-    input logic [NUM_HOSTS-1:0] hport_dbuf_drs_take
+    input logic       [NUM_HOSTS-1:0] dbuf_hport_drs_valid,
+    input drs_ready_t [NUM_HOSTS-1:0] dbuf_hport_drs,
+    input logic       [NUM_HOSTS-1:0] hport_dbuf_drs_take
 );
 
   localparam int unsigned POOL_SLOTS = DBUF_SLOTS / NUM_PIPES;
@@ -163,6 +164,26 @@ module slv_dbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         hport_dbuf_drs_take[host] |-> dbuf_hport_drs_valid[host])
     else $error("host %0d takes without an offer", host);
+
+    offer_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbuf_hport_drs_valid[host] && !hport_dbuf_drs_take[host] |=> dbuf_hport_drs_valid[host]
+        && $stable(
+        dbuf_hport_drs[host]
+    ))
+    else $error("host %0d offer withdrawn or changed before its take", host);
+
+    offer_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbuf_hport_drs_valid[host] |-> slot_allocated[phys_of(
+        dbuf_hport_drs[host].slot
+    )] && (&slot_written[phys_of(
+        dbuf_hport_drs[host].slot
+    )]))
+    else
+      $error(
+          "host %0d offers slot %0d that is not a complete line", host, dbuf_hport_drs[host].slot
+      );
   end
 
 endmodule

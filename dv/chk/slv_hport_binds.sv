@@ -3,7 +3,8 @@
 bind slv_hport slv_hport_chk #(
     .HOST_ID         (HOST_ID),
     .NUM_PIPES       (NUM_PIPES),
-    .LINK_CREDITS_MAX(LINK_CREDITS_MAX)
+    .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
+    .ORDER_COUNT_W   (ORDER_COUNT_W)
 ) u_slv_hport_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -44,14 +45,17 @@ bind slv_hport slv_hport_chk #(
     .hport_dbuf_wr         (hport_dbuf_wr),
     .dbuf_hport_wr_ready   (dbuf_hport_wr_ready),
     .dbuf_hport_drs_valid  (dbuf_hport_drs_valid),
+    .dbuf_hport_drs_tag    (dbuf_hport_drs.tag),
     .hport_dbuf_drs_take   (hport_dbuf_drs_take),
     .hport_dbuf_rd_valid   (hport_dbuf_rd_valid),
     .hport_dbuf_rd         (hport_dbuf_rd),
     .dbuf_hport_rd_ready   (dbuf_hport_rd_ready),
+    .dbuf_hport_rdata_valid(dbuf_hport_rdata_valid),
     .trk_hport_ndr_valid   (trk_hport_ndr_valid),
+    .trk_hport_ndr         (trk_hport_ndr),
     .hport_trk_ndr_take    (hport_trk_ndr_take),
     .sf_hport_bisnp_valid  (sf_hport_bisnp_valid),
-    .sf_hport_bisnp_tag    (sf_hport_bisnp.tag),
+    .sf_hport_bisnp        (sf_hport_bisnp),
     .hport_sf_bisnp_take   (hport_sf_bisnp_take),
     .req_tag_set_valid     (req_tag_set_valid),
     .rwd_tag_set_valid     (rwd_tag_set_valid),
@@ -68,7 +72,10 @@ bind slv_hport slv_hport_chk #(
     .rwd_buffer_alloc      (u_ingress.rwd_accept),
     .rwd_buffer_free_valid (u_ingress.buffer_free_valid),
     .rwd_buffer_busy       (u_ingress.buffer_busy_q),
-    .drs_push              (u_egress.drs_push),
-    .drs_tail_valid        (u_egress.drs_tail_valid_q),
-    .drs_transfer          (u_egress.drs_transfer)
+    .ndr_hold_valid        (u_egress.ndr_hold_valid_q),
+    .bisnp_hold_valid      (u_snoop.hold_valid_q),
+    .drs_spare_push        (u_egress.drs_spare_push),
+    .drs_spare_room        (u_egress.drs_spare_room),
+    .drs_return_valid      (u_egress.drs_return_valid_q),
+    .drs_inside            (u_egress.drs_inside_q)
 );

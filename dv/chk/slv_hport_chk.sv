@@ -6,6 +6,7 @@ module slv_hport_chk
     parameter  int unsigned HOST_ID          = 0,
     parameter  int unsigned NUM_PIPES        = 2,
     parameter  int unsigned LINK_CREDITS_MAX = 16,
+    parameter  int unsigned ORDER_COUNT_W    = 3,
     localparam int unsigned REQ_COUNT_W      = $clog2(REQ_CREDITS + 1),
     localparam int unsigned RWD_COUNT_W      = $clog2(RWD_CREDITS + 1),
     localparam int unsigned BIRSP_COUNT_W    = $clog2(BIRSP_CREDITS + 1),
@@ -58,15 +59,18 @@ module slv_hport_chk
     input dbuf_write_t                 hport_dbuf_wr,
     input logic                        dbuf_hport_wr_ready,
     input logic                        dbuf_hport_drs_valid,
+    input logic        [    TAG_W-1:0] dbuf_hport_drs_tag,
     input logic                        hport_dbuf_drs_take,
     input logic                        hport_dbuf_rd_valid,
     input dbuf_read_t                  hport_dbuf_rd,
     input logic                        dbuf_hport_rd_ready,
+    input logic                        dbuf_hport_rdata_valid,
     input logic        [NUM_PIPES-1:0] trk_hport_ndr_valid,
+    input ndr_ready_t  [NUM_PIPES-1:0] trk_hport_ndr,
     input logic        [NUM_PIPES-1:0] hport_trk_ndr_take,
-    input logic                        sf_hport_bisnp_valid,
-    input logic        [    TAG_W-1:0] sf_hport_bisnp_tag,
-    input logic                        hport_sf_bisnp_take,
+    input logic        [NUM_PIPES-1:0] sf_hport_bisnp_valid,
+    input bisnp_msg_t  [NUM_PIPES-1:0] sf_hport_bisnp,
+    input logic        [NUM_PIPES-1:0] hport_sf_bisnp_take,
 
     // Design state
     input logic                     req_tag_set_valid,
@@ -84,9 +88,12 @@ module slv_hport_chk
     input logic                     rwd_buffer_alloc,
     input logic                     rwd_buffer_free_valid,
     input logic [  RWD_CREDITS-1:0] rwd_buffer_busy,
-    input logic                     drs_push,
-    input logic                     drs_tail_valid,
-    input logic                     drs_transfer
+    input logic [    NUM_PIPES-1:0] ndr_hold_valid,
+    input logic [    NUM_PIPES-1:0] bisnp_hold_valid,
+    input logic                     drs_spare_push,
+    input logic                     drs_spare_room,
+    input logic                     drs_return_valid,
+    input logic [ORDER_COUNT_W-1:0] drs_inside
 );
 
   default clocking @(posedge clk);
@@ -410,25 +417,27 @@ module slv_hport_chk
     else $error("move addressed to a free RWD buffer line");
   end
 
-  // NDRs of the two pipelines alternate when both offer
-  if (NUM_PIPES == 2) begin : g_ndr_alternate
-    logic ndr_last_pipe_q;
-    logic ndr_take_one;
+  // An offer is taken as soon as its pipeline's holding register is free
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_take
+    a_ndr_take_free :
+    assert property (!hport_reset_active && trk_hport_ndr_valid[pipe] && !ndr_hold_valid[pipe]
+        |-> hport_trk_ndr_take[pipe])
+    else $error("NDR offer of pipeline %0d left waiting with its register free", pipe);
 
-    assign ndr_take_one = !hport_reset_active && (hport_trk_ndr_take != '0);
+    a_bisnp_take_free :
+    assert property (!hport_reset_active && sf_hport_bisnp_valid[pipe] && !bisnp_hold_valid[pipe]
+        |-> hport_sf_bisnp_take[pipe])
+    else $error("BISNP offer of pipeline %0d left waiting with its register free", pipe);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ndr_last_pipe_q <= 1'b1;
-      end else if (ndr_take_one) begin
-        ndr_last_pipe_q <= hport_trk_ndr_take[1];
-      end
-    end
+    a_bisnp_take_valid :
+    assert property (hport_sf_bisnp_take[pipe] |-> sf_hport_bisnp_valid[pipe])
+    else $error("BISNP taken without an offer");
 
-    a_ndr_alternate :
-    assert property (!hport_reset_active && (trk_hport_ndr_valid == 2'b11)
-        && (hport_trk_ndr_take != '0) |-> hport_trk_ndr_take[!ndr_last_pipe_q])
-    else $error("NDR pipelines did not alternate");
+    // Snoop tags index the back-invalidate table, with the pipeline above the local index
+    a_bisnp_tag_range :
+    assert property (sf_hport_bisnp_valid[pipe] |-> sf_hport_bisnp[pipe].tag < TAG_W'(BISNP_TAGS)
+        && (NUM_PIPES == 1 || sf_hport_bisnp[pipe].tag[BI_LOCAL_W] == 1'(pipe)))
+    else $error("BISNP tag %0h of pipeline %0d outside its table", sf_hport_bisnp[pipe].tag, pipe);
   end
 
   a_rwd_buffer_room :
@@ -436,21 +445,94 @@ module slv_hport_chk
   else $error("RWD buffer overflow");
 
   a_drs_buffer_room :
-  assert property (drs_push |-> !drs_tail_valid || drs_transfer)
-  else $error("DRS output buffer overflow");
+  assert property (drs_spare_push |-> drs_spare_room)
+  else $error("DRS beat buffer overflow");
+
+  a_drs_return :
+  assert property (dbuf_hport_rdata_valid == drs_return_valid)
+  else $error("data buffer read data not in the cycle after the grant");
 
   a_drs_take_valid :
   assert property (hport_dbuf_drs_take |-> dbuf_hport_drs_valid)
   else $error("DRS candidate taken without an offer");
 
-  a_bisnp_take_valid :
-  assert property (hport_sf_bisnp_take |-> sf_hport_bisnp_valid)
-  else $error("BISNP taken without an offer");
+  // Model the responses taken and not yet handed over, with the cycle of each take
+  logic [31:0] cycle_q;
+  logic [NUM_TAGS-1:0] response_inside_q;
+  logic [NUM_TAGS-1:0] response_drs_q;
+  logic [31:0] response_taken_q[NUM_TAGS];
+  logic [31:0] bisnp_taken_q[BISNP_TAGS];
+  logic [31:0] oldest_inside;
+  int unsigned drs_inside_model;
 
-  // Snoop tags index the back-invalidate table
-  a_bisnp_tag_range :
-  assert property (sf_hport_bisnp_valid |-> sf_hport_bisnp_tag < TAG_W'(BISNP_TAGS))
-  else $error("BISNP tag outside the back-invalidate table");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_inside_q <= '0;
+      response_drs_q <= '0;
+    end else if (hport_reset_active) begin
+      response_inside_q <= '0;
+      response_drs_q <= '0;
+    end else begin
+      if (ndr_transfer) response_inside_q[hport_lnk_ndr_msg.tag] <= 1'b0;
+      if (drs_last_transfer) response_inside_q[hport_lnk_drs_msg.tag] <= 1'b0;
+      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (hport_trk_ndr_take[pipe]) begin
+          response_inside_q[trk_hport_ndr[pipe].tag] <= 1'b1;
+          response_drs_q[trk_hport_ndr[pipe].tag] <= 1'b0;
+          response_taken_q[trk_hport_ndr[pipe].tag] <= cycle_q;
+        end
+      end
+      if (hport_dbuf_drs_take) begin
+        response_inside_q[dbuf_hport_drs_tag] <= 1'b1;
+        response_drs_q[dbuf_hport_drs_tag] <= 1'b1;
+        response_taken_q[dbuf_hport_drs_tag] <= cycle_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (hport_sf_bisnp_take[pipe]) begin
+        bisnp_taken_q[sf_hport_bisnp[pipe].tag[BI_IDX_W-1:0]] <= cycle_q;
+      end
+    end
+  end
+
+  always_comb begin
+    oldest_inside = '1;
+    drs_inside_model = 0;
+    for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+      if (response_inside_q[tag] && (response_taken_q[tag] < oldest_inside)) begin
+        oldest_inside = response_taken_q[tag];
+      end
+      if (response_inside_q[tag] && response_drs_q[tag]) drs_inside_model++;
+    end
+  end
+
+  // A BISNP never passes a response taken before it or in the same cycle
+  a_bisnp_order :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      bisnp_transfer |-> oldest_inside > bisnp_taken_q[hport_lnk_bisnp_msg.tag[BI_IDX_W-1:0]])
+  else
+    $error(
+        "BISNP tag %0d handed over while a response taken in cycle %0d is still inside",
+        hport_lnk_bisnp_msg.tag,
+        oldest_inside
+    );
+
+  // The port's own count of lines inside matches the model and never wraps
+  a_drs_inside :
+  assert property (disable iff (!rst_n || hport_reset_active)
+      32'(drs_inside) == drs_inside_model && drs_inside_model < (1 << ORDER_COUNT_W))
+  else $error("port counts %0d DRS lines inside, model %0d", drs_inside, drs_inside_model);
 
   // Control outputs are known after reset
   a_known :

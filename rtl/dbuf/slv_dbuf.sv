@@ -172,9 +172,13 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_written;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_pending;
 
-  // DRS candidates
+  // DRS candidates and offers
   logic          [   NUM_HOSTS-1:0][    DBUF_SLOTS-1:0]                   drs_grant;
   logic          [   NUM_HOSTS-1:0][        PHYS_W-1:0]                   drs_phys;
+  logic          [   NUM_HOSTS-1:0]                                       drs_pick_valid;
+  logic          [   NUM_HOSTS-1:0]                                       drs_offer_load;
+  logic          [   NUM_HOSTS-1:0]                                       drs_offer_valid_q;
+  drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_q;
 
   // Error records
   logic                                                                   error_pick_valid;
@@ -316,7 +320,7 @@ module slv_dbuf
         end
       end
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        slot_take_hit[phys] |= hport_dbuf_drs_take[host] && drs_grant[host][phys];
+        slot_take_hit[phys] |= drs_offer_load[host] && drs_grant[host][phys];
       end
     end
   end
@@ -441,15 +445,36 @@ module slv_dbuf
         .clk            (clk),
         .rst_n          (rst_n),
         .arb_req        (host_candidates),
-        .arb_advance    (hport_dbuf_drs_take[host]),
+        .arb_advance    (drs_offer_load[host]),
         .arb_grant      (drs_grant[host]),
         .arb_grant_idx  (drs_phys[host]),
-        .arb_grant_valid(dbuf_hport_drs_valid[host])
+        .arb_grant_valid(drs_pick_valid[host])
     );
 
-    assign dbuf_hport_drs[host].slot   = global_of(drs_phys[host]);
-    assign dbuf_hport_drs[host].tag    = slot_q[drs_phys[host]].tag;
-    assign dbuf_hport_drs[host].poison = slot_q[drs_phys[host]].poison;
+    // Register the pick as the host's offer, marking the slot taken, so the pick reaches no
+    // host port logic in its own cycle. An offer lasts until the port takes it.
+    assign drs_offer_load[host] = drs_pick_valid[host] && !drs_offer_valid_q[host];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drs_offer_valid_q[host] <= 1'b0;
+      end else if (drs_offer_load[host] || hport_dbuf_drs_take[host]) begin
+        drs_offer_valid_q[host] <= drs_offer_load[host];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drs_offer_q[host] <= '0;
+      end else if (drs_offer_load[host]) begin
+        drs_offer_q[host].slot   <= global_of(drs_phys[host]);
+        drs_offer_q[host].tag    <= slot_q[drs_phys[host]].tag;
+        drs_offer_q[host].poison <= slot_q[drs_phys[host]].poison;
+      end
+    end
+
+    assign dbuf_hport_drs_valid[host] = drs_offer_valid_q[host];
+    assign dbuf_hport_drs[host] = drs_offer_q[host];
   end
 
   // Report each poisoned read line once, lowest slot first

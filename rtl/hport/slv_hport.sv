@@ -74,12 +74,12 @@ module slv_hport
     input  ndr_ready_t [NUM_PIPES-1:0] trk_hport_ndr,
     output logic       [NUM_PIPES-1:0] hport_trk_ndr_take,
 
-    // Back-invalidation
-    input  logic                   sf_hport_bisnp_valid,
-    input  bisnp_msg_t             sf_hport_bisnp,
-    output logic                   hport_sf_bisnp_take,
-    output logic                   hport_sf_birsp_valid,
-    output logic       [TAG_W-1:0] hport_sf_birsp_tag,
+    // Back-invalidation, one BISNP offer per pipeline
+    input  logic       [NUM_PIPES-1:0] sf_hport_bisnp_valid,
+    input  bisnp_msg_t [NUM_PIPES-1:0] sf_hport_bisnp,
+    output logic       [NUM_PIPES-1:0] hport_sf_bisnp_take,
+    output logic                       hport_sf_birsp_valid,
+    output logic       [    TAG_W-1:0] hport_sf_birsp_tag,
 
     // Drain status for port reset
     input logic trk_hport_busy,
@@ -96,6 +96,9 @@ module slv_hport
 );
 
   localparam int unsigned LINK_CREDITS_MAX = 16;
+
+  // Responses a BISNP can find ahead of it inside the port
+  localparam int unsigned ORDER_COUNT_W = 3;
 
   // A grant reaches the tracker's busy flag within this many cycles
   localparam int unsigned GRANT_DRAIN_CYCLES = 8;
@@ -133,6 +136,11 @@ module slv_hport
   logic ingress_idle;
   logic egress_idle;
   logic snoop_idle;
+
+  logic [ORDER_COUNT_W-1:0] ndr_inside_next;
+  logic ndr_handover;
+  logic [ORDER_COUNT_W-1:0] drs_inside_next;
+  logic drs_handover;
 
   logic [NUM_TAGS-1:0] tag_outstanding_q;
   logic [NUM_TAGS-1:0] tag_set;
@@ -174,7 +182,7 @@ module slv_hport
   assign reset_start = reset_request && !reset_active_q;
 
   assign port_drained = !reset_request && !trk_hport_busy && !dbuf_hport_busy && !sf_hport_busy
-      && !sf_hport_bisnp_valid && ingress_idle && egress_idle && snoop_idle
+      && (sf_hport_bisnp_valid == '0) && ingress_idle && egress_idle && snoop_idle
       && (grant_drain_q == '0);
 
   assign reset_active_next = reset_active_q ? !port_drained : reset_request;
@@ -258,7 +266,8 @@ module slv_hport
   // Responses
   slv_hport_egress #(
       .NUM_PIPES       (NUM_PIPES),
-      .LINK_CREDITS_MAX(LINK_CREDITS_MAX)
+      .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
+      .ORDER_COUNT_W   (ORDER_COUNT_W)
   ) u_egress (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -288,12 +297,18 @@ module slv_hport
       .ndr_tag_clear         (ndr_tag_clear),
       .drs_tag_clear_valid   (drs_tag_clear_valid),
       .drs_tag_clear         (drs_tag_clear),
+      .ndr_inside_next       (ndr_inside_next),
+      .ndr_handover          (ndr_handover),
+      .drs_inside_next       (drs_inside_next),
+      .drs_handover          (drs_handover),
       .egress_idle           (egress_idle)
   );
 
   // Back-invalidation
   slv_hport_snoop #(
-      .LINK_CREDITS_MAX(LINK_CREDITS_MAX)
+      .NUM_PIPES       (NUM_PIPES),
+      .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
+      .ORDER_COUNT_W   (ORDER_COUNT_W)
   ) u_snoop (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -314,6 +329,10 @@ module slv_hport
       .hport_sf_bisnp_take   (hport_sf_bisnp_take),
       .hport_sf_birsp_valid  (hport_sf_birsp_valid),
       .hport_sf_birsp_tag    (hport_sf_birsp_tag),
+      .ndr_inside_next       (ndr_inside_next),
+      .ndr_handover          (ndr_handover),
+      .drs_inside_next       (drs_inside_next),
+      .drs_handover          (drs_handover),
       .birsp_overrun_valid   (birsp_overrun_valid),
       .birsp_bad_valid       (birsp_bad_valid),
       .snoop_idle            (snoop_idle)

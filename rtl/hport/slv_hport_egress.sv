@@ -4,7 +4,8 @@ module slv_hport_egress
   import slv_pkg::*;
 #(
     parameter int unsigned NUM_PIPES        = 2,
-    parameter int unsigned LINK_CREDITS_MAX = 16
+    parameter int unsigned LINK_CREDITS_MAX = 16,
+    parameter int unsigned ORDER_COUNT_W    = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,54 +46,120 @@ module slv_hport_egress
     output logic             drs_tag_clear_valid,
     output logic [TAG_W-1:0] drs_tag_clear,
 
+    // Responses inside the port, for the order of BISNP
+    output logic [ORDER_COUNT_W-1:0] ndr_inside_next,
+    output logic                     ndr_handover,
+    output logic [ORDER_COUNT_W-1:0] drs_inside_next,
+    output logic                     drs_handover,
+
     output logic egress_idle
 );
 
   localparam int unsigned LINK_COUNT_W = $clog2(LINK_CREDITS_MAX + 1);
-  localparam int unsigned PIPE_IDX_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
 
-  logic ndr_credit_available;
-  logic [NUM_PIPES-1:0] ndr_grant;
+  // Lines taken ahead of their reads, and beats held besides the output register
+  localparam int unsigned DRS_LINES = 2;
+  localparam int unsigned DRS_SPARE_BEATS = 2;
+  localparam int unsigned DRS_LINE_COUNT_W = $clog2(DRS_LINES + 1);
+  localparam int unsigned DRS_SPARE_COUNT_W = $clog2(DRS_SPARE_BEATS + 1);
+  localparam int unsigned DRS_BEAT_COUNT_W = 3;
 
-  // The bound checker reads the credit counts, and the grant is used one-hot
+  // A read is issued only when its beat has a place for certain on arrival
+  localparam logic [DRS_BEAT_COUNT_W-1:0] DRS_BEAT_PLACES = DRS_BEAT_COUNT_W'(DRS_SPARE_BEATS + 1);
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             poison;
+    logic             last;
+  } beat_info_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic              poison;
+    logic              last;
+    logic [BEAT_W-1:0] data;
+  } drs_beat_t;
+
+  logic flush;
+
+  // The bound checker reads the credit counts
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LINK_COUNT_W-1:0] ndr_credit_count;
   logic [LINK_COUNT_W-1:0] drs_credit_count;
-  logic [PIPE_IDX_W-1:0] ndr_grant_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic ndr_grant_valid;
-  logic ndr_room;
-  logic ndr_send;
-  logic ndr_valid_q;
-  logic ndr_valid_enable;
-  ndr_msg_t ndr_msg_q;
-  ndr_msg_t ndr_msg_next;
+  // NDR
+  logic ndr_credit_available;
+  logic [NUM_PIPES-1:0] ndr_take;
+  logic [NUM_PIPES-1:0] ndr_hold_valid_q;
+  logic [NUM_PIPES-1:0] ndr_hold_valid_next;
+  logic [NUM_PIPES-1:0] ndr_hold_enable;
+  ndr_ready_t [NUM_PIPES-1:0] ndr_hold_q;
+  logic [NUM_PIPES-1:0] ndr_hold_remain;
+  logic [NUM_PIPES-1:0] ndr_pick;
+  logic [NUM_PIPES-1:0] ndr_pop;
+  logic ndr_pick_valid;
+  ndr_ready_t ndr_pick_msg;
+  logic ndr_move;
   logic ndr_transfer;
+  logic ndr_out_free;
+  logic ndr_out_load;
+  logic ndr_out_valid_q;
+  logic ndr_out_valid_next;
+  ndr_msg_t ndr_out_q;
+  logic ndr_skid_load;
+  logic ndr_skid_valid_q;
+  logic ndr_skid_valid_next;
+  ndr_ready_t ndr_skid_q;
+  ndr_ready_t ndr_out_source;
 
+  // DRS
   logic drs_credit_available;
-  logic drs_transfer;
-  logic drs_room;
-  logic drs_take_send;
-  logic drs_take_drop;
   logic drs_take;
-  logic drs_read;
-  logic drs_busy_q;
-  logic drs_busy_enable;
-  logic drs_reading_q;
+  logic drs_line_valid;
+  logic drs_line_room;
+  drs_ready_t drs_line_head;
+  logic [DRS_LINE_COUNT_W-1:0] drs_line_count;
+  logic drs_line_pop;
   logic drs_read_beat_q;
-  logic drs_arrive_beat_q;
-  logic drs_drop_q;
-  logic drs_push;
-  drs_ready_t drs_line_q;
-  drs_msg_t drs_beat;
-  logic drs_head_valid_q;
-  logic drs_tail_valid_q;
-  drs_msg_t drs_head_q;
-  drs_msg_t drs_tail_q;
-  logic drs_head_load;
-  logic drs_tail_load;
-  logic drs_buffer_enable;
+  logic drs_source_valid;
+  drs_ready_t drs_source;
+  logic drs_source_beat;
+  logic drs_read_free;
+  logic drs_read_grant;
+  logic [DRS_BEAT_COUNT_W-1:0] drs_beats_committed;
+  logic drs_beat_room;
+  logic drs_issue;
+  logic drs_read_valid_q;
+  dbuf_read_t drs_read_q;
+  beat_info_t drs_read_info_q;
+  logic drs_return_valid_q;
+  beat_info_t drs_return_info_q;
+  logic drs_arrive;
+  drs_beat_t drs_arrive_beat;
+  logic drs_spare_valid;
+  logic drs_spare_push;
+  logic drs_spare_pop;
+  drs_beat_t drs_spare_head;
+  logic [DRS_SPARE_COUNT_W-1:0] drs_spare_count;
+  logic drs_candidate_valid;
+  drs_beat_t drs_candidate;
+  logic drs_out_free;
+  logic drs_out_load;
+  logic drs_out_valid_q;
+  logic drs_out_valid_enable;
+  drs_msg_t drs_out_q;
+  logic drs_transfer;
+  logic drs_credit_spend;
+  logic [ORDER_COUNT_W-1:0] drs_inside_q;
+
+  // Room follows from the beat count, as the bound checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic drs_spare_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Drop every response held for the link as a port reset starts
+  assign flush = reset_active || reset_active_next;
 
   // NDR credits from the link block
   slv_credit_tx #(
@@ -102,68 +169,146 @@ module slv_hport_egress
       .rst_n        (rst_n),
       .crd_init     (reset_active),
       .crd_return   (lnk_hport_ndr_credit),
-      .crd_consume  (ndr_send),
+      .crd_consume  (ndr_move),
       .crd_available(ndr_credit_available),
       .crd_count    (ndr_credit_count)
   );
 
-  // Alternate pipelines when both offer
-  slv_rr_arb #(
-      .N(NUM_PIPES)
-  ) u_ndr_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (trk_hport_ndr_valid),
-      .arb_advance    (ndr_send),
-      .arb_grant      (ndr_grant),
-      .arb_grant_idx  (ndr_grant_idx),
-      .arb_grant_valid(ndr_grant_valid)
-  );
+  // Take each pipeline's NDR into its own register, or drop it during a port reset
+  assign ndr_take = trk_hport_ndr_valid & (reset_active ? '1 : (~ndr_hold_valid_q | ndr_pop));
+  assign hport_trk_ndr_take = ndr_take;
 
-  assign ndr_transfer = ndr_valid_q && lnk_hport_ndr_ready;
-  assign ndr_room = !ndr_valid_q || lnk_hport_ndr_ready;
-  assign ndr_send = !reset_active_next && !reset_active && ndr_grant_valid && ndr_credit_available
-      && ndr_room;
+  assign ndr_hold_remain = ndr_hold_valid_q & ~ndr_pop;
+  assign ndr_hold_valid_next = flush ? '0 : (ndr_hold_remain | ndr_take);
+  assign ndr_hold_enable = {NUM_PIPES{flush}} | ndr_take | ndr_pop;
 
-  // Drop every offered NDR during a port reset
-  assign hport_trk_ndr_take = reset_active ? trk_hport_ndr_valid : (ndr_send ? ndr_grant : '0);
-
-  // Register the NDR
-  always_comb begin
-    ndr_msg_next = '0;
-    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (ndr_grant[pipe]) begin
-        ndr_msg_next.tag = trk_hport_ndr[pipe].tag;
-        ndr_msg_next.status = trk_hport_ndr[pipe].status;
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_ndr_hold
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ndr_hold_valid_q[pipe] <= 1'b0;
+      end else if (ndr_hold_enable[pipe]) begin
+        ndr_hold_valid_q[pipe] <= ndr_hold_valid_next[pipe];
       end
     end
-    ndr_msg_next.load_class = qos_hport_load_class;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ndr_hold_q[pipe] <= '0;
+      end else if (ndr_take[pipe]) begin
+        ndr_hold_q[pipe] <= trk_hport_ndr[pipe];
+      end
+    end
   end
 
-  // Clear the output as the port reset starts
-  assign ndr_valid_enable = reset_active_next || ndr_send || ndr_transfer;
+  // Send the older of the two held NDRs first, so NDRs leave in the order they were taken
+  if (NUM_PIPES > 1) begin : g_ndr_age
+    logic first_q;
+    logic first_next;
+    logic tie_next_q;
+
+    always_comb begin
+      if (ndr_hold_remain[0] && ndr_hold_remain[1]) begin
+        first_next = first_q;
+      end else if (ndr_hold_remain[0]) begin
+        first_next = 1'b0;
+      end else if (ndr_hold_remain[1]) begin
+        first_next = 1'b1;
+      end else begin
+        first_next = tie_next_q;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_q <= 1'b0;
+      end else begin
+        first_q <= first_next;
+      end
+    end
+
+    // Alternate pipelines between NDRs taken in one cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tie_next_q <= 1'b0;
+      end else if (ndr_move) begin
+        tie_next_q <= !ndr_pick[1];
+      end
+    end
+
+    assign ndr_pick[0] = ndr_hold_valid_q[0] && (!ndr_hold_valid_q[1] || !first_q);
+    assign ndr_pick[1] = ndr_hold_valid_q[1] && (!ndr_hold_valid_q[0] || first_q);
+  end else begin : g_ndr_single
+    assign ndr_pick = ndr_hold_valid_q;
+  end
+
+  assign ndr_pick_valid = (ndr_hold_valid_q != '0);
+
+  always_comb begin
+    ndr_pick_msg = '0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (ndr_pick[pipe]) ndr_pick_msg = ndr_hold_q[pipe];
+    end
+  end
+
+  // Move the pick on while the skid register is free, so the link's ready never reaches a take.
+  // An NDR moved as a port reset starts is dropped with the output.
+  assign ndr_move = !reset_active && ndr_pick_valid && ndr_credit_available && !ndr_skid_valid_q;
+  assign ndr_pop = ndr_move ? ndr_pick : '0;
+
+  // Output register with a skid register behind it
+  assign ndr_transfer = ndr_out_valid_q && lnk_hport_ndr_ready;
+  assign ndr_out_free = !ndr_out_valid_q || ndr_transfer;
+  assign ndr_out_load = !flush && ndr_out_free && (ndr_skid_valid_q || ndr_move);
+  assign ndr_skid_load = !flush && ndr_move && !ndr_out_free;
+  assign ndr_out_source = ndr_skid_valid_q ? ndr_skid_q : ndr_pick_msg;
+
+  assign ndr_out_valid_next = !flush && (ndr_out_load || (ndr_out_valid_q && !ndr_transfer));
+  assign ndr_skid_valid_next = !flush && (ndr_skid_load || (ndr_skid_valid_q && !ndr_out_free));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ndr_valid_q <= 1'b0;
-    end else if (ndr_valid_enable) begin
-      ndr_valid_q <= ndr_send;
+      ndr_out_valid_q  <= 1'b0;
+      ndr_skid_valid_q <= 1'b0;
+    end else begin
+      ndr_out_valid_q  <= ndr_out_valid_next;
+      ndr_skid_valid_q <= ndr_skid_valid_next;
+    end
+  end
+
+  // Stamp the load class as the NDR enters the output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ndr_out_q <= '0;
+    end else if (ndr_out_load) begin
+      ndr_out_q.tag <= ndr_out_source.tag;
+      ndr_out_q.status <= ndr_out_source.status;
+      ndr_out_q.load_class <= qos_hport_load_class;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ndr_msg_q <= '0;
-    end else if (ndr_send) begin
-      ndr_msg_q <= ndr_msg_next;
+      ndr_skid_q <= '0;
+    end else if (ndr_skid_load) begin
+      ndr_skid_q <= ndr_pick_msg;
     end
   end
 
-  assign hport_lnk_ndr_valid = ndr_valid_q;
-  assign hport_lnk_ndr_msg = ndr_msg_q;
+  assign hport_lnk_ndr_valid = ndr_out_valid_q;
+  assign hport_lnk_ndr_msg = ndr_out_q;
 
   assign ndr_tag_clear_valid = ndr_transfer;
-  assign ndr_tag_clear = ndr_msg_q.tag;
+  assign ndr_tag_clear = ndr_out_q.tag;
+
+  // Count NDRs inside the port
+  always_comb begin
+    ndr_inside_next = ORDER_COUNT_W'(ndr_out_valid_next) + ORDER_COUNT_W'(ndr_skid_valid_next);
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      ndr_inside_next += ORDER_COUNT_W'(ndr_hold_valid_next[pipe]);
+    end
+  end
+
+  assign ndr_handover = ndr_transfer;
 
   // DRS credits from the link block
   slv_credit_tx #(
@@ -173,121 +318,178 @@ module slv_hport_egress
       .rst_n        (rst_n),
       .crd_init     (reset_active),
       .crd_return   (lnk_hport_drs_credit),
-      .crd_consume  (drs_take_send),
+      .crd_consume  (drs_credit_spend),
       .crd_available(drs_credit_available),
       .crd_count    (drs_credit_count)
   );
 
-  // Take a line only when the output buffer will hold both beats
-  assign drs_transfer = drs_head_valid_q && lnk_hport_drs_ready;
-  assign drs_room = !drs_tail_valid_q && (!drs_head_valid_q || lnk_hport_drs_ready);
-  assign drs_take_send = !reset_active_next && !reset_active && dbuf_hport_drs_valid && !drs_busy_q
-      && drs_credit_available && drs_room;
-  assign drs_take_drop = reset_active && dbuf_hport_drs_valid && !drs_busy_q;
-  assign drs_take = drs_take_send || drs_take_drop;
+  // Take a ready line whenever the line queue has room, credit or not
+  assign drs_take = dbuf_hport_drs_valid && drs_line_room;
   assign hport_dbuf_drs_take = drs_take;
 
-  // Read beat 0 in the take cycle, then beat 1 with release
-  assign hport_dbuf_rd_valid = drs_take || (drs_busy_q && drs_reading_q);
-  assign hport_dbuf_rd.slot = drs_take ? dbuf_hport_drs.slot : drs_line_q.slot;
-  assign hport_dbuf_rd.beat = !drs_take && drs_read_beat_q;
-  assign hport_dbuf_rd.release_slot = !drs_take && drs_read_beat_q;
-  assign drs_read = hport_dbuf_rd_valid && dbuf_hport_rd_ready;
+  slv_fifo #(
+      .WIDTH($bits(drs_ready_t)),
+      .DEPTH(DRS_LINES)
+  ) u_drs_lines (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (drs_take),
+      .in_ready  (drs_line_room),
+      .in_data   (dbuf_hport_drs),
+      .out_valid (drs_line_valid),
+      .out_ready (drs_line_pop),
+      .out_data  (drs_line_head),
+      .fifo_count(drs_line_count)
+  );
 
-  // Hold the line being returned
+  // Read the head line's beats in turn, starting a line just taken at once
+  assign drs_source_valid = drs_line_valid || drs_take;
+  assign drs_source = drs_line_valid ? drs_line_head : dbuf_hport_drs;
+  assign drs_source_beat = drs_line_valid && drs_read_beat_q;
+
+  // Count beats read or held, against the places left when each arrives
+  assign drs_beats_committed = DRS_BEAT_COUNT_W'(drs_out_valid_q)
+      + DRS_BEAT_COUNT_W'(drs_spare_count) + DRS_BEAT_COUNT_W'(drs_read_valid_q)
+      + DRS_BEAT_COUNT_W'(drs_return_valid_q);
+  assign drs_beat_room = flush
+      || (drs_beats_committed < (DRS_BEAT_PLACES + DRS_BEAT_COUNT_W'(drs_transfer)));
+
+  // Spend the line's credit on its beat 0 read, so no beat waits for a credit after its read
+  assign drs_read_grant = drs_read_valid_q && dbuf_hport_rd_ready;
+  assign drs_read_free = !drs_read_valid_q || dbuf_hport_rd_ready;
+  assign drs_issue = drs_read_free && drs_source_valid && drs_beat_room
+      && (flush || drs_source_beat || drs_credit_available);
+  assign drs_credit_spend = drs_issue && !drs_source_beat && !flush;
+  assign drs_line_pop = drs_issue && drs_source_beat;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_line_q <= '0;
-    end else if (drs_take) begin
-      drs_line_q <= dbuf_hport_drs;
-    end
-  end
-
-  assign drs_busy_enable = drs_take || (dbuf_hport_rdata_valid && drs_arrive_beat_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drs_busy_q <= 1'b0;
-    end else if (drs_busy_enable) begin
-      drs_busy_q <= drs_take;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drs_reading_q   <= 1'b0;
       drs_read_beat_q <= 1'b0;
-    end else if (drs_take || drs_read) begin
-      drs_reading_q   <= !(drs_read && drs_read_beat_q && !drs_take);
-      drs_read_beat_q <= drs_read || (drs_read_beat_q && !drs_take);
+    end else if (drs_issue) begin
+      drs_read_beat_q <= !drs_source_beat;
+    end
+  end
+
+  // Register each beat read, so no pick reaches a bank arbiter in its own cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_read_valid_q <= 1'b0;
+    end else if (drs_issue || drs_read_grant) begin
+      drs_read_valid_q <= drs_issue;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_arrive_beat_q <= 1'b0;
-    end else if (dbuf_hport_rdata_valid) begin
-      drs_arrive_beat_q <= !drs_arrive_beat_q;
+      drs_read_q      <= '0;
+      drs_read_info_q <= '0;
+    end else if (drs_issue) begin
+      drs_read_q.slot         <= drs_source.slot;
+      drs_read_q.beat         <= drs_source_beat;
+      drs_read_q.release_slot <= drs_source_beat;
+      drs_read_info_q.tag     <= drs_source.tag;
+      drs_read_info_q.poison  <= drs_source.poison;
+      drs_read_info_q.last    <= drs_source_beat;
     end
   end
 
-  // Drop the data of a line taken or caught by a port reset
+  assign hport_dbuf_rd_valid = drs_read_valid_q;
+  assign hport_dbuf_rd = drs_read_q;
+
+  // Follow each granted read to its data in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_drop_q <= 1'b0;
-    end else if (drs_take || reset_active) begin
-      drs_drop_q <= reset_active;
-    end
-  end
-
-  // Queue arriving beats in the two-beat output buffer
-  assign drs_push = dbuf_hport_rdata_valid && !drs_drop_q && !reset_active;
-
-  assign drs_beat.tag = drs_line_q.tag;
-  assign drs_beat.poison = drs_line_q.poison || dbuf_hport_rdata.poison;
-  assign drs_beat.last = drs_arrive_beat_q;
-  assign drs_beat.load_class = qos_hport_load_class;
-  assign drs_beat.data = dbuf_hport_rdata.data;
-
-  assign drs_head_load = drs_transfer ? (drs_tail_valid_q || drs_push)
-      : (!drs_head_valid_q && drs_push);
-  assign drs_tail_load = drs_push && drs_head_valid_q && (drs_tail_valid_q || !drs_transfer);
-  assign drs_buffer_enable = reset_active_next || drs_transfer || drs_push;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drs_head_valid_q <= 1'b0;
-      drs_tail_valid_q <= 1'b0;
-    end else if (drs_buffer_enable) begin
-      drs_head_valid_q <= !reset_active_next
-          && (drs_head_load || (drs_head_valid_q && !drs_transfer));
-      drs_tail_valid_q <= !reset_active_next
-          && (drs_tail_load || (drs_tail_valid_q && !drs_transfer));
+      drs_return_valid_q <= 1'b0;
+    end else begin
+      drs_return_valid_q <= drs_read_grant;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_head_q <= '0;
-    end else if (drs_head_load) begin
-      drs_head_q <= drs_tail_valid_q ? drs_tail_q : drs_beat;
+      drs_return_info_q <= '0;
+    end else if (drs_read_grant) begin
+      drs_return_info_q <= drs_read_info_q;
     end
   end
+
+  // Form the arriving beat, dropping data during a port reset
+  assign drs_arrive = dbuf_hport_rdata_valid && !flush;
+  assign drs_arrive_beat.tag = drs_return_info_q.tag;
+  assign drs_arrive_beat.poison = drs_return_info_q.poison || dbuf_hport_rdata.poison;
+  assign drs_arrive_beat.last = drs_return_info_q.last;
+  assign drs_arrive_beat.data = dbuf_hport_rdata.data;
+
+  // Feed the output register from the spare beats first, then from the arriving beat
+  assign drs_candidate_valid = drs_spare_valid || drs_arrive;
+  assign drs_candidate = drs_spare_valid ? drs_spare_head : drs_arrive_beat;
+
+  assign drs_transfer = drs_out_valid_q && lnk_hport_drs_ready;
+  assign drs_out_free = !drs_out_valid_q || drs_transfer;
+  assign drs_out_load = !flush && drs_out_free && drs_candidate_valid;
+
+  assign drs_spare_push = drs_arrive && (drs_spare_valid || !drs_out_load);
+  assign drs_spare_pop = drs_spare_valid && (flush || drs_out_load);
+
+  slv_fifo #(
+      .WIDTH($bits(drs_beat_t)),
+      .DEPTH(DRS_SPARE_BEATS)
+  ) u_drs_spare (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (drs_spare_push),
+      .in_ready  (drs_spare_room),
+      .in_data   (drs_arrive_beat),
+      .out_valid (drs_spare_valid),
+      .out_ready (drs_spare_pop),
+      .out_data  (drs_spare_head),
+      .fifo_count(drs_spare_count)
+  );
+
+  assign drs_out_valid_enable = flush || drs_out_load || drs_transfer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_tail_q <= '0;
-    end else if (drs_tail_load) begin
-      drs_tail_q <= drs_beat;
+      drs_out_valid_q <= 1'b0;
+    end else if (drs_out_valid_enable) begin
+      drs_out_valid_q <= drs_out_load;
     end
   end
 
-  assign hport_lnk_drs_valid = drs_head_valid_q;
-  assign hport_lnk_drs_msg = drs_head_q;
+  // Stamp the load class as the beat enters the output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_out_q <= '0;
+    end else if (drs_out_load) begin
+      drs_out_q.tag <= drs_candidate.tag;
+      drs_out_q.poison <= drs_candidate.poison;
+      drs_out_q.last <= drs_candidate.last;
+      drs_out_q.load_class <= qos_hport_load_class;
+      drs_out_q.data <= drs_candidate.data;
+    end
+  end
 
-  assign drs_tag_clear_valid = drs_transfer && drs_head_q.last;
-  assign drs_tag_clear = drs_head_q.tag;
+  assign hport_lnk_drs_valid = drs_out_valid_q;
+  assign hport_lnk_drs_msg = drs_out_q;
 
-  assign egress_idle = !drs_busy_q;
+  assign drs_tag_clear_valid = drs_transfer && drs_out_q.last;
+  assign drs_tag_clear = drs_out_q.tag;
+
+  // Count lines taken and not yet sent to their last beat
+  assign drs_handover = drs_transfer && drs_out_q.last;
+  assign drs_inside_next = flush ? '0
+      : (drs_inside_q + ORDER_COUNT_W'(drs_take) - ORDER_COUNT_W'(drs_handover));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_inside_q <= '0;
+    end else begin
+      drs_inside_q <= drs_inside_next;
+    end
+  end
+
+  assign egress_idle = (ndr_hold_valid_q == '0) && !ndr_out_valid_q && !ndr_skid_valid_q
+      && (drs_line_count == '0) && !drs_read_valid_q && !drs_return_valid_q
+      && (drs_spare_count == '0) && !drs_out_valid_q;
 
 endmodule

@@ -3,7 +3,10 @@
 module slv_hport_snoop
   import slv_pkg::*;
 #(
-    parameter int unsigned LINK_CREDITS_MAX = 16
+    parameter  int unsigned NUM_PIPES        = 2,
+    parameter  int unsigned LINK_CREDITS_MAX = 16,
+    parameter  int unsigned ORDER_COUNT_W    = 3,
+    localparam int unsigned PIPE_IDX_W       = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,12 +27,18 @@ module slv_hport_snoop
     output bisnp_msg_t hport_lnk_bisnp_msg,
     input  logic       lnk_hport_bisnp_credit,
 
-    // Snoop filter
-    input  logic                   sf_hport_bisnp_valid,
-    input  bisnp_msg_t             sf_hport_bisnp,
-    output logic                   hport_sf_bisnp_take,
-    output logic                   hport_sf_birsp_valid,
-    output logic       [TAG_W-1:0] hport_sf_birsp_tag,
+    // Snoop filter, one offer per pipeline
+    input  logic       [NUM_PIPES-1:0] sf_hport_bisnp_valid,
+    input  bisnp_msg_t [NUM_PIPES-1:0] sf_hport_bisnp,
+    output logic       [NUM_PIPES-1:0] hport_sf_bisnp_take,
+    output logic                       hport_sf_birsp_valid,
+    output logic       [    TAG_W-1:0] hport_sf_birsp_tag,
+
+    // Responses still inside the port, for the order of BISNP behind them
+    input logic [ORDER_COUNT_W-1:0] ndr_inside_next,
+    input logic                     ndr_handover,
+    input logic [ORDER_COUNT_W-1:0] drs_inside_next,
+    input logic                     drs_handover,
 
     // Protocol errors
     output logic birsp_overrun_valid,
@@ -43,17 +52,36 @@ module slv_hport_snoop
 
   logic bisnp_credit_available;
 
-  // The bound checker reads the credit count
+  // The bound checker reads the credit count, and the grant is used one-hot
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LINK_COUNT_W-1:0] bisnp_credit_count;
+  logic [PIPE_IDX_W-1:0] hold_grant_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic bisnp_room;
-  logic bisnp_send;
-  logic bisnp_take;
+
+  logic flush;
+  logic [NUM_PIPES-1:0] bisnp_take;
+  logic [NUM_PIPES-1:0] hold_valid_q;
+  logic [NUM_PIPES-1:0] hold_valid_enable;
+  bisnp_msg_t [NUM_PIPES-1:0] hold_q;
+  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_ndr_ahead_q;
+  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_drs_ahead_q;
+  logic [NUM_PIPES-1:0] hold_clear;
+  logic [NUM_PIPES-1:0] hold_grant;
+  logic [NUM_PIPES-1:0] hold_pop;
+  logic hold_grant_valid;
+  bisnp_msg_t hold_pick;
+
+  logic bisnp_move;
+  logic out_valid_q;
+  logic out_free;
+  logic out_load;
+  logic out_valid_enable;
+  bisnp_msg_t out_q;
+  logic skid_valid_q;
+  logic skid_load;
+  logic skid_valid_enable;
+  bisnp_msg_t skid_q;
   logic bisnp_transfer;
-  logic bisnp_valid_q;
-  logic bisnp_valid_enable;
-  bisnp_msg_t bisnp_msg_q;
 
   logic birsp_ready;
   logic birsp_transfer;
@@ -70,6 +98,9 @@ module slv_hport_snoop
   logic [BISNP_TAGS-1:0] walker_onehot;
   logic walker_ack;
 
+  // Drop everything queued for the link as a port reset starts
+  assign flush = reset_active || reset_active_next;
+
   // BISNP credits from the link block
   slv_credit_tx #(
       .MAX_CREDITS(LINK_CREDITS_MAX)
@@ -78,40 +109,117 @@ module slv_hport_snoop
       .rst_n        (rst_n),
       .crd_init     (reset_active),
       .crd_return   (lnk_hport_bisnp_credit),
-      .crd_consume  (bisnp_send),
+      .crd_consume  (bisnp_move),
       .crd_available(bisnp_credit_available),
       .crd_count    (bisnp_credit_count)
   );
 
-  // Pass a BISNP on, or take it for the host during a port reset
-  assign bisnp_transfer = bisnp_valid_q && lnk_hport_bisnp_ready;
-  assign bisnp_room = !bisnp_valid_q || lnk_hport_bisnp_ready;
-  assign bisnp_send = !reset_active_next && !reset_active && sf_hport_bisnp_valid
-      && bisnp_credit_available && bisnp_room;
-  assign bisnp_take = bisnp_send || (reset_active && sf_hport_bisnp_valid);
+  // Take each pipeline's offer into its own register, or for the host during a port reset
+  assign bisnp_take = sf_hport_bisnp_valid & (reset_active ? '1 : (~hold_valid_q | hold_pop));
   assign hport_sf_bisnp_take = bisnp_take;
 
-  // Clear the output as the port reset starts
-  assign bisnp_valid_enable = reset_active_next || bisnp_send || bisnp_transfer;
+  // Hold each snoop behind the responses taken before it
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_hold
+    assign hold_clear[pipe] = hold_valid_q[pipe] && (hold_ndr_ahead_q[pipe] == '0)
+        && (hold_drs_ahead_q[pipe] == '0);
+    assign hold_valid_enable[pipe] = flush || bisnp_take[pipe] || hold_pop[pipe];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_valid_q[pipe] <= 1'b0;
+      end else if (hold_valid_enable[pipe]) begin
+        hold_valid_q[pipe] <= !flush && bisnp_take[pipe];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[pipe] <= '0;
+      end else if (bisnp_take[pipe]) begin
+        hold_q[pipe] <= sf_hport_bisnp[pipe];
+      end
+    end
+
+    // Count the responses ahead, which leave in the order they were taken
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_ndr_ahead_q[pipe] <= '0;
+        hold_drs_ahead_q[pipe] <= '0;
+      end else if (bisnp_take[pipe]) begin
+        hold_ndr_ahead_q[pipe] <= ndr_inside_next;
+        hold_drs_ahead_q[pipe] <= drs_inside_next;
+      end else begin
+        if (ndr_handover && (hold_ndr_ahead_q[pipe] != '0)) begin
+          hold_ndr_ahead_q[pipe] <= hold_ndr_ahead_q[pipe] - 1'b1;
+        end
+        if (drs_handover && (hold_drs_ahead_q[pipe] != '0)) begin
+          hold_drs_ahead_q[pipe] <= hold_drs_ahead_q[pipe] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Alternate pipelines among the snoops that are clear to go
+  slv_rr_arb #(
+      .N(NUM_PIPES)
+  ) u_hold_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req        (hold_clear),
+      .arb_advance    (bisnp_move),
+      .arb_grant      (hold_grant),
+      .arb_grant_idx  (hold_grant_idx),
+      .arb_grant_valid(hold_grant_valid)
+  );
+
+  // Move the winner on while the skid register is free, so the link's ready never reaches a take.
+  // A snoop moved as a port reset starts is dropped with the output and answered by the walker.
+  assign bisnp_move = !reset_active && hold_grant_valid && bisnp_credit_available && !skid_valid_q;
+  assign hold_pop   = bisnp_move ? hold_grant : '0;
+
+  always_comb begin
+    hold_pick = '0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (hold_grant[pipe]) hold_pick = hold_q[pipe];
+    end
+  end
+
+  // Output register with a skid register behind it
+  assign bisnp_transfer = out_valid_q && lnk_hport_bisnp_ready;
+  assign out_free = !out_valid_q || bisnp_transfer;
+  assign out_load = !flush && out_free && (skid_valid_q || bisnp_move);
+  assign skid_load = !flush && bisnp_move && !out_free;
+  assign out_valid_enable = flush || out_load || bisnp_transfer;
+  assign skid_valid_enable = flush || skid_load || (skid_valid_q && out_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bisnp_valid_q <= 1'b0;
-    end else if (bisnp_valid_enable) begin
-      bisnp_valid_q <= bisnp_send;
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (out_valid_enable) out_valid_q <= out_load;
+      if (skid_valid_enable) skid_valid_q <= skid_load;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bisnp_msg_q <= '0;
-    end else if (bisnp_send) begin
-      bisnp_msg_q <= sf_hport_bisnp;
+      out_q <= '0;
+    end else if (out_load) begin
+      out_q <= skid_valid_q ? skid_q : hold_pick;
     end
   end
 
-  assign hport_lnk_bisnp_valid = bisnp_valid_q;
-  assign hport_lnk_bisnp_msg   = bisnp_msg_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_q <= '0;
+    end else if (skid_load) begin
+      skid_q <= hold_pick;
+    end
+  end
+
+  assign hport_lnk_bisnp_valid = out_valid_q;
+  assign hport_lnk_bisnp_msg   = out_q;
 
   // BIRSP credits, returned as each response is taken
   slv_hport_credit #(
@@ -154,7 +262,9 @@ module slv_hport_snoop
 
   always_comb begin
     pending_set = '0;
-    pending_set[sf_hport_bisnp.tag[BI_IDX_W-1:0]] = bisnp_take;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      pending_set[sf_hport_bisnp[pipe].tag[BI_IDX_W-1:0]] |= bisnp_take[pipe];
+    end
     pending_clear = walker_ack ? walker_onehot : '0;
     pending_clear[lnk_hport_birsp_msg.tag[BI_IDX_W-1:0]] |= birsp_good;
   end
@@ -162,7 +272,7 @@ module slv_hport_snoop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
-    end else if (bisnp_take || walker_ack || birsp_good) begin
+    end else if ((bisnp_take != '0) || walker_ack || birsp_good) begin
       pending_q <= (pending_q & ~pending_clear) | pending_set;
     end
   end
@@ -187,6 +297,6 @@ module slv_hport_snoop
   assign hport_sf_birsp_valid = birsp_valid_q;
   assign hport_sf_birsp_tag = birsp_tag_q;
 
-  assign snoop_idle = (pending_q == '0) && !bisnp_valid_q;
+  assign snoop_idle = (pending_q == '0) && (hold_valid_q == '0) && !out_valid_q && !skid_valid_q;
 
 endmodule

@@ -130,6 +130,9 @@ module slv_dbuf_tb
   logic         [BEAT_W-1:0] model_data          [DBUF_SLOTS] [        2];
   logic                      model_tag_used      [ NUM_HOSTS] [ NUM_TAGS];
   logic                      model_busy_previous [ NUM_HOSTS];
+  logic                      offer_valid_previous[ NUM_HOSTS];
+  drs_ready_t                offer_previous      [ NUM_HOSTS];
+  logic                      take_previous       [ NUM_HOSTS];
 
   // Requester agents, host ports before memory ports
   write_job_t                write_queue         [     PORTS] [        $];
@@ -359,18 +362,25 @@ module slv_dbuf_tb
       logic waiting;
       hport_dbuf_drs_take[host] = 1'b0;
 
-      // Offer a line the cycle after its last beat, or with its poison record
+      // Offer a line two cycles after its last beat, or the cycle after its poison record,
+      // except in the cycle after a take, when the offer register refills
       waiting = 1'b0;
       for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
         if (model_allocated[slot] && model_read[slot] && (model_host[slot] == host) &&
             !model_taken[slot] && (model_written[slot] == 2'b11) &&
-            (model_poison[slot] ? model_record_seen[slot] && (cycle >= model_record_cycle[slot]) :
-                                  (cycle >= model_complete_cycle[slot] + 1))) begin
+            (model_poison[slot] ? model_record_seen[slot] && (cycle >= model_record_cycle[slot] + 1) :
+                                  (cycle >= model_complete_cycle[slot] + 2))) begin
           waiting = 1'b1;
         end
       end
-      if (waiting && !dbuf_hport_drs_valid[host]) begin
+      if (waiting && !dbuf_hport_drs_valid[host] && !take_previous[host]) begin
         fail($sformatf("host %0d has a complete line but no DRS offer", host));
+      end
+
+      // Hold an offer until it is taken
+      if (offer_valid_previous[host] && !take_previous[host] &&
+          (!dbuf_hport_drs_valid[host] || (dbuf_hport_drs[host] != offer_previous[host]))) begin
+        fail($sformatf("host %0d withdrew or changed its DRS offer before the take", host));
       end
 
       if (dbuf_hport_drs_valid[host]) begin
@@ -409,6 +419,9 @@ module slv_dbuf_tb
           hport_dbuf_drs_take[host] = 1'b1;
         end
       end
+      offer_valid_previous[host] = dbuf_hport_drs_valid[host];
+      offer_previous[host] = dbuf_hport_drs[host];
+      take_previous[host] = hport_dbuf_drs_take[host];
     end
   endtask
 
@@ -702,6 +715,9 @@ module slv_dbuf_tb
     end
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       model_busy_previous[host] = 1'b0;
+      offer_valid_previous[host] = 1'b0;
+      offer_previous[host] = '0;
+      take_previous[host] = 1'b0;
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) model_tag_used[host][tag] = 1'b0;
     end
     for (int unsigned port = 0; port < PORTS; port++) begin

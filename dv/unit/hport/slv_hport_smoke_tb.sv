@@ -69,9 +69,9 @@ module slv_hport_smoke_tb;
   logic [NUM_PIPES-1:0] trk_hport_ndr_valid;
   ndr_ready_t [NUM_PIPES-1:0] trk_hport_ndr;
   logic [NUM_PIPES-1:0] hport_trk_ndr_take;
-  logic sf_hport_bisnp_valid;
-  bisnp_msg_t sf_hport_bisnp;
-  logic hport_sf_bisnp_take;
+  logic [NUM_PIPES-1:0] sf_hport_bisnp_valid;
+  bisnp_msg_t [NUM_PIPES-1:0] sf_hport_bisnp;
+  logic [NUM_PIPES-1:0] hport_sf_bisnp_take;
   logic hport_sf_birsp_valid;
   logic [TAG_W-1:0] hport_sf_birsp_tag;
   logic trk_hport_busy;
@@ -228,7 +228,8 @@ module slv_hport_smoke_tb;
 
   logic [BISNP_TAGS-1:0] sf_pending;
   logic [TAG_W-1:0] host_bisnp_queue[$];
-  bisnp_msg_t sf_sent_queue[$];
+  bisnp_msg_t sf_sent[BISNP_TAGS];
+  logic [BISNP_TAGS-1:0] sf_sent_valid;
   int unsigned birsp_count;
   int unsigned bisnp_sent;
 
@@ -408,7 +409,7 @@ module slv_hport_smoke_tb;
     rwd_second_beat = 1'b0;
     drs_second_beat = 1'b0;
     host_bisnp_queue.delete();
-    sf_sent_queue.delete();
+    sf_sent_valid = '0;
     lnk_hport_req_valid   <= 1'b0;
     lnk_hport_rwd_valid   <= 1'b0;
     lnk_hport_birsp_valid <= 1'b0;
@@ -671,8 +672,14 @@ module slv_hport_smoke_tb;
       end
 
       if (hport_lnk_bisnp_valid && lnk_hport_bisnp_ready) begin
-        if (sf_sent_queue.size() == 0) fail("BISNP that the filter did not send");
-        else if (hport_lnk_bisnp_msg != sf_sent_queue.pop_front()) fail("BISNP changed on its way");
+        logic [BI_IDX_W-1:0] tag;
+        tag = hport_lnk_bisnp_msg.tag[BI_IDX_W-1:0];
+        if (hport_lnk_bisnp_msg.tag >= TAG_W'(BISNP_TAGS) || !sf_sent_valid[tag]) begin
+          fail("BISNP that the filter did not send");
+        end else if (hport_lnk_bisnp_msg != sf_sent[tag]) begin
+          fail("BISNP changed on its way");
+        end
+        sf_sent_valid[tag] = 1'b0;
         bisnp_return_owed++;
         host_bisnp_queue.push_back(hport_lnk_bisnp_msg.tag);
       end
@@ -784,11 +791,18 @@ module slv_hport_smoke_tb;
       dbuf_hport_rd_ready <= chance(75);
 
       // Snoop filter
-      if (hport_sf_bisnp_take) begin
-        if (!in_port_reset && !hport_reset_active) sf_sent_queue.push_back(sf_hport_bisnp);
-        sf_pending[sf_hport_bisnp.tag[BI_IDX_W-1:0]] = 1'b1;
-        bisnp_sent++;
-        sf_hport_bisnp_valid <= 1'b0;
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (hport_sf_bisnp_take[pipe]) begin
+          logic [BI_IDX_W-1:0] tag;
+          tag = sf_hport_bisnp[pipe].tag[BI_IDX_W-1:0];
+          if (!in_port_reset && !hport_reset_active) begin
+            sf_sent[tag] = sf_hport_bisnp[pipe];
+            sf_sent_valid[tag] = 1'b1;
+          end
+          sf_pending[tag] = 1'b1;
+          bisnp_sent++;
+          sf_hport_bisnp_valid[pipe] <= 1'b0;
+        end
       end
       if (hport_sf_birsp_valid) begin
         if (!sf_pending[hport_sf_birsp_tag[BI_IDX_W-1:0]]) begin
@@ -797,14 +811,19 @@ module slv_hport_smoke_tb;
         sf_pending[hport_sf_birsp_tag[BI_IDX_W-1:0]] = 1'b0;
         birsp_count++;
       end
-      if (snoops_on && !sf_hport_bisnp_valid && !hport_sf_bisnp_take && chance(15)) begin
-        logic [BI_IDX_W-1:0] tag;
-        tag = BI_IDX_W'($urandom);
-        if (!sf_pending[tag]) begin
-          sf_hport_bisnp_valid <= 1'b1;
-          sf_hport_bisnp.tag <= TAG_W'(tag);
-          sf_hport_bisnp.opcode <= BISNP_BIINV;
-          sf_hport_bisnp.addr <= HPA_LINE_W'({$urandom, $urandom});
+      // Each pipeline offers snoops with its own half of the tags
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (snoops_on && !sf_hport_bisnp_valid[pipe] && !hport_sf_bisnp_take[pipe] && chance(
+                15
+            )) begin
+          logic [BI_IDX_W-1:0] tag;
+          tag = {1'(pipe), BI_LOCAL_W'($urandom)};
+          if (!sf_pending[tag]) begin
+            sf_hport_bisnp_valid[pipe] <= 1'b1;
+            sf_hport_bisnp[pipe].tag <= TAG_W'(tag);
+            sf_hport_bisnp[pipe].opcode <= BISNP_BIINV;
+            sf_hport_bisnp[pipe].addr <= HPA_LINE_W'({$urandom, $urandom});
+          end
         end
       end
 
@@ -947,8 +966,9 @@ module slv_hport_smoke_tb;
     dbuf_hport_rd_ready = 1'b0;
     dbuf_hport_rdata_valid = 1'b0;
     dbuf_hport_rdata = '0;
-    sf_hport_bisnp_valid = 1'b0;
+    sf_hport_bisnp_valid = '0;
     sf_hport_bisnp = '0;
+    sf_sent_valid = '0;
     qos_hport_load_class = '0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       host_tag[tag].kind = KIND_NONE;
