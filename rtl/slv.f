@@ -22,6 +22,13 @@ rtl/decode/slv_decode.sv
 rtl/dcm/slv_dcm.sv
 rtl/trk/slv_trk_issue.sv
 rtl/trk/slv_trk_resp.sv
+rtl/trk/slv_trk_entry.sv
+rtl/trk/slv_trk_order.sv
+rtl/trk/slv_trk_evict.sv
+rtl/trk/slv_trk_lookup.sv
+rtl/trk/slv_trk_retire.sv
+rtl/trk/slv_trk_move.sv
+rtl/trk/slv_trk_account.sv
 rtl/trk/slv_trk.sv
 rtl/sf/slv_sf_lookup.sv
 rtl/sf/slv_sf_decide.sv

@@ -7,9 +7,10 @@ module slv_trk_chk
     parameter int unsigned ENTRIES = 128,
     parameter int unsigned NUM_HOSTS = 8,
     parameter int unsigned NUM_MPORTS = 4,
+    parameter int unsigned EVICT_RESERVE = 2,
     localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned LANES = 2 * NUM_MPORTS,
-    localparam int unsigned LANE_SUM_W = $clog2(LANES + 1)
+    localparam int unsigned LANES = 2 * NUM_MPORTS + 2,
+    localparam int unsigned LOWER_W = $clog2(LANES + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,23 +32,60 @@ module slv_trk_chk
     input logic      [ NUM_HOSTS-1:0] trk_hport_ndr_valid,
     input logic      [ NUM_HOSTS-1:0] hport_trk_ndr_take,
 
+    // Snoop filter ports
+    input logic                                       trk_sf_lookup_valid,
+    input logic                                       sf_trk_read_ready,
+    input logic                                       sf_trk_wrback_ready,
+    input logic                                       sf_trk_result_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Lines and hosts are checked by the testbench, and the completion's pipeline by the filter.
+    input sf_lookup_t                                 trk_sf_lookup,
+    input sf_result_t                                 sf_trk_result,
+    input logic       [TRK_IDX_W-1:0]                 sf_trk_bi_done_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       trk_sf_evict_valid,
+    input logic       [TRK_IDX_W-1:0]                 trk_sf_evict_entry,
+    input logic                                       sf_trk_bi_done_valid,
+    input logic       [NUM_HOSTS-1:0]                 hport_trk_drs_take,
+    input logic       [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] hport_trk_drs_slot,
+
     // Entry table
-    input logic [ENTRIES-1:0][           1:0] entry_state_q,
-    input logic [ENTRIES-1:0][   LOCAL_W-1:0] entry_count_q,
-    input logic [ENTRIES-1:0]                 entry_woken_q,
-    input logic [ENTRIES-1:0]                 entry_wrback,
-    input logic [ENTRIES-1:0]                 entry_write,
-    input logic [ENTRIES-1:0]                 entry_wait,
-    input logic [ENTRIES-1:0][LANE_SUM_W-1:0] entry_wake_sum,
-    input logic [ENTRIES-1:0]                 wrback_hold,
-    input logic [ENTRIES-1:0]                 build_set,
-    input logic [ENTRIES-1:0]                 alloc_set,
-    input logic [ENTRIES-1:0]                 issue_set,
-    input logic [ENTRIES-1:0]                 take_free,
-    input logic                               alloc_found,
-    input logic [LOCAL_W-1:0]                 alloc_index,
-    input logic                               fresh_issue,
-    input logic                               request_blocked
+    input logic [  ENTRIES-1:0][           2:0] entry_state,
+    input logic [  ENTRIES-1:0][   LOCAL_W-1:0] entry_count,
+    input logic [  ENTRIES-1:0]                 entry_woken,
+    input logic [  ENTRIES-1:0]                 entry_passed,
+    input logic [  ENTRIES-1:0]                 entry_wrback,
+    input logic [  ENTRIES-1:0]                 entry_coherent_read,
+    input logic [  ENTRIES-1:0]                 entry_evict,
+    input logic [  ENTRIES-1:0]                 entry_write,
+    input op_e  [  ENTRIES-1:0]                 entry_op,
+    input logic [  ENTRIES-1:0]                 entry_lowerable,
+    input logic [  ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+    input logic [  ENTRIES-1:0][   LOWER_W-1:0] entry_lower_sum,
+    input logic [  ENTRIES-1:0]                 wrback_hold,
+    input logic [  ENTRIES-1:0]                 evict_raise,
+    input logic [  ENTRIES-1:0]                 build_set,
+    input logic [  ENTRIES-1:0]                 evict_build_set,
+    input logic [  ENTRIES-1:0]                 alloc_set,
+    input logic [  ENTRIES-1:0]                 evict_alloc_set,
+    input logic [  ENTRIES-1:0]                 issue_set,
+    input logic [  ENTRIES-1:0]                 lookup_set,
+    input logic [  ENTRIES-1:0]                 retire_set,
+    input logic [  ENTRIES-1:0]                 take_free,
+    input logic                                 alloc_found,
+    input logic [  LOCAL_W-1:0]                 alloc_index,
+    input logic                                 evict_alloc_valid,
+    input logic                                 evict_alloc_found,
+    input logic [  LOCAL_W-1:0]                 evict_alloc_index,
+    input logic [LINE_HASH_W:0]                 evict_alloc_key,
+    input logic                                 record_found,
+    input logic                                 fresh_issue,
+    input logic                                 request_blocked,
+    input logic                                 lookup_wrback_waiting,
+    input logic                                 lookup_wrback_go,
+    input logic [  LOCAL_W-1:0]                 lookup_wrback_pick,
+    input logic                                 lookup_read_go,
+    input logic [  LOCAL_W-1:0]                 lookup_read_pick
 );
 
   default clocking @(posedge clk);
@@ -55,10 +93,14 @@ module slv_trk_chk
 
   default disable iff (!rst_n);
 
-  localparam logic [1:0] STATE_FREE = 2'd0;
-  localparam logic [1:0] STATE_WAIT = 2'd1;
-  localparam logic [1:0] STATE_ISSUED = 2'd2;
-  localparam logic [1:0] STATE_NDR = 2'd3;
+  localparam logic [2:0] STATE_FREE = 3'd0;
+  localparam logic [2:0] STATE_WAIT = 3'd1;
+  localparam logic [2:0] STATE_ISSUED = 3'd2;
+  localparam logic [2:0] STATE_NDR = 3'd3;
+  localparam logic [2:0] STATE_LOOKUP = 3'd4;
+  localparam logic [2:0] STATE_HELD = 3'd5;
+  localparam logic [2:0] STATE_DRS = 3'd6;
+  localparam logic [2:0] STATE_RETIRE = 3'd7;
 
   // Decode completions of this pipeline
   logic [ENTRIES-1:0] read_hit;
@@ -91,14 +133,23 @@ module slv_trk_chk
     end
   end
 
-  // Allocate only free entries
+  // Allocate only free entries, eviction entries beside requests
   alloc_entry_free :
-  assert property (dec_trk_valid |-> alloc_found && (entry_state_q[alloc_index] == STATE_FREE))
+  assert property (dec_trk_valid |-> alloc_found && (entry_state[alloc_index] == STATE_FREE))
   else $error("entry %0d allocated while in use", alloc_index);
 
   alloc_with_slot :
   assert property (dec_trk_valid |-> dbuf_trk_slot_valid)
   else $error("request allocated without a slot offer");
+
+  evict_entry_free :
+  assert property (evict_alloc_valid |-> evict_alloc_found && record_found &&
+                   (entry_state[evict_alloc_index] == STATE_FREE))
+  else $error("eviction entry %0d allocated without a free entry or record", evict_alloc_index);
+
+  evict_apart_from_request :
+  assert property (evict_alloc_valid && dec_trk_valid |-> evict_alloc_index != alloc_index)
+  else $error("eviction and request both allocated entry %0d", alloc_index);
 
   // Free only valid entries
   logic [ENTRIES-1:0] issued_read;
@@ -107,9 +158,9 @@ module slv_trk_chk
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      issued_read[entry] = (entry_state_q[entry] == STATE_ISSUED) && !entry_write[entry];
-      issued_write[entry] = (entry_state_q[entry] == STATE_ISSUED) && entry_write[entry];
-      ndr_entry[entry] = (entry_state_q[entry] == STATE_NDR);
+      issued_read[entry] = (entry_state[entry] == STATE_ISSUED) && !entry_write[entry];
+      issued_write[entry] = (entry_state[entry] == STATE_ISSUED) && entry_write[entry];
+      ndr_entry[entry] = (entry_state[entry] == STATE_NDR);
     end
   end
 
@@ -133,29 +184,43 @@ module slv_trk_chk
     );
 
   // Wake each entry exactly once
+  logic [ENTRIES-1:0] evict_done;
+
+  always_comb begin
+    evict_done = '0;
+    if (sf_trk_bi_done_valid) begin
+      evict_done[sf_trk_bi_done_entry[LOCAL_W-1:0]] =
+          entry_evict[sf_trk_bi_done_entry[LOCAL_W-1:0]];
+    end
+  end
+
   one_completion_per_entry :
   assert property (lane_collision == '0)
   else $error("two completions for entries %h in one cycle", lane_collision);
 
   wake_once :
-  assert property (((read_hit | write_hit) & entry_woken_q) == '0)
-  else $error("second wake broadcast from entries %h", (read_hit | write_hit) & entry_woken_q);
+  assert property (((read_hit | write_hit | retire_set | evict_done) & entry_woken) == '0)
+  else $error("second wake from entries %h", (read_hit | write_hit | retire_set) & entry_woken);
 
   free_after_wake :
-  assert property ((take_free & ~entry_woken_q) == '0)
-  else $error("entries %h freed before their wake broadcast", take_free & ~entry_woken_q);
+  assert property ((take_free & ~entry_woken) == '0)
+  else $error("entries %h freed before their wake broadcast", take_free & ~entry_woken);
 
   // Keep the counts from wrapping
   logic [ENTRIES-1:0] count_underflow;
   logic [ENTRIES-1:0] count_overflow;
+  logic [ENTRIES-1:0] count_rewritten;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      count_underflow[entry] = entry_wait[entry] && !entry_wrback[entry] &&
-          !alloc_set[entry] && !build_set[entry] &&
-          (32'(entry_wake_sum[entry]) > 32'(entry_count_q[entry]) + 32'(wrback_hold[entry]));
-      count_overflow[entry] = wrback_hold[entry] && !alloc_set[entry] && !build_set[entry] &&
-          (32'(entry_count_q[entry]) == ENTRIES - 1);
+      count_rewritten[entry] = alloc_set[entry] || evict_alloc_set[entry] || build_set[entry] ||
+          evict_build_set[entry];
+      count_underflow[entry] = entry_lowerable[entry] && !count_rewritten[entry] &&
+          (32'(entry_lower_sum[entry]) > 32'(entry_count[entry]) + 32'(wrback_hold[entry]) +
+           32'(evict_raise[entry]));
+      count_overflow[entry] = !count_rewritten[entry] &&
+          (32'(entry_count[entry]) + 32'(wrback_hold[entry]) + 32'(evict_raise[entry]) >
+           ENTRIES - 1);
     end
   end
 
@@ -167,19 +232,53 @@ module slv_trk_chk
   assert property (count_overflow == '0)
   else $error("blocker count overflow in entries %h", count_overflow);
 
-  // Issue only unblocked entries
+  // Issue only unblocked entries that the filter has passed
   logic [ENTRIES-1:0] issue_blocked;
+  logic [ENTRIES-1:0] lookup_blocked;
+  logic [ENTRIES-1:0] lookup_unpicked;
+  logic [ENTRIES-1:0] lookup_pick;
+  logic [ENTRIES-1:0] lookup_pick_q;
+
+  always_comb begin
+    lookup_pick = '0;
+    if (lookup_wrback_go) lookup_pick[lookup_wrback_pick] = 1'b1;
+    if (lookup_read_go) lookup_pick[lookup_read_pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_pick_q <= '0;
+    end else begin
+      lookup_pick_q <= lookup_pick;
+    end
+  end
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       issue_blocked[entry] = issue_set[entry] &&
-          ((entry_state_q[entry] != STATE_WAIT) || (entry_count_q[entry] != '0));
+          ((entry_state[entry] != STATE_WAIT) || (entry_count[entry] != '0) ||
+           entry_evict[entry] ||
+           ((entry_coherent_read[entry] || entry_wrback[entry]) && !entry_passed[entry]));
+      // Pick only at the head of the line. A count raised before the pick loads is allowed.
+      lookup_blocked[entry] = lookup_pick[entry] &&
+          ((entry_state[entry] != STATE_WAIT) || entry_passed[entry] ||
+           (!entry_wrback[entry] && (entry_count[entry] != '0)) ||
+           !(entry_coherent_read[entry] || entry_wrback[entry] || entry_evict[entry]));
+      lookup_unpicked[entry] = lookup_set[entry] && !lookup_pick_q[entry];
     end
   end
 
   release_unblocked :
   assert property (issue_blocked == '0)
   else $error("blocked entries %h released", issue_blocked);
+
+  lookup_at_head :
+  assert property (lookup_blocked == '0)
+  else $error("entries %h looked up away from the head of their line", lookup_blocked);
+
+  lookup_as_picked :
+  assert property (lookup_unpicked == '0)
+  else $error("entries %h moved to lookup without a pick", lookup_unpicked);
 
   bypass_unblocked :
   assert property (fresh_issue |-> dec_trk_valid && !request_blocked)
@@ -188,6 +287,236 @@ module slv_trk_chk
   mport_valid_onehot :
   assert property ($onehot0(trk_mport_valid))
   else $error("trk_mport_valid %b not one-hot", trk_mport_valid);
+
+  // Model the filter exchange from the ports
+  logic lookup_fire;
+  logic lookup_read;
+  logic [LOCAL_W-1:0] lookup_entry;
+  logic [LOCAL_W-1:0] result_entry;
+  logic [LOCAL_W-1:0] wake_entry;
+  logic [LOCAL_W-1:0] done_entry;
+  logic [ENTRIES-1:0] outstanding_q;
+  logic [ENTRIES-1:0] bi_wait_q;
+  logic [ENTRIES-1:0] wake_wait_q;
+  logic [ENTRIES-1:0] retry_wait_q;
+  logic [ENTRIES-1:0] go_q;
+  logic [ENTRIES-1:0] refused_q;
+  logic [ENTRIES-1:0] taken_q;
+  logic [ENTRIES-1:0] evict_live_q;
+  logic [1:0] evict_report_q;
+  int evictions_q;
+  logic evict_retired;
+
+  assign lookup_read = (trk_sf_lookup.op == OP_RDNC) || (trk_sf_lookup.op == OP_RDS) ||
+      (trk_sf_lookup.op == OP_RDE);
+  assign lookup_fire = trk_sf_lookup_valid &&
+      (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
+  assign lookup_entry = trk_sf_lookup.entry[LOCAL_W-1:0];
+  assign result_entry = sf_trk_result.entry[LOCAL_W-1:0];
+  assign wake_entry = sf_trk_result.wake_entry[LOCAL_W-1:0];
+  assign done_entry = sf_trk_bi_done_entry[LOCAL_W-1:0];
+  assign evict_retired = sf_trk_bi_done_valid && evict_live_q[done_entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q  <= '0;
+      bi_wait_q      <= '0;
+      wake_wait_q    <= '0;
+      retry_wait_q   <= '0;
+      go_q           <= '0;
+      refused_q      <= '0;
+      taken_q        <= '0;
+      evict_live_q   <= '0;
+      evict_report_q <= '0;
+      evictions_q    <= 0;
+    end else begin
+      evict_report_q <= {
+        evict_report_q[0], sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT)
+      };
+      evictions_q <= evictions_q +
+          int'(sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT)) - int'(evict_retired);
+      if (evict_retired || (evictions_q == 0)) begin
+        retry_wait_q <= '0;
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (alloc_set[entry] || evict_alloc_set[entry]) begin
+          go_q[entry] <= 1'b0;
+          refused_q[entry] <= 1'b0;
+          taken_q[entry] <= 1'b0;
+        end
+      end
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (hport_trk_drs_take[host] && (hport_trk_drs_slot[host] == entry_slot[entry]) &&
+              (entry_state[entry] == STATE_DRS)) begin
+            taken_q[entry] <= 1'b1;
+          end
+        end
+      end
+      if (lookup_fire) begin
+        outstanding_q[lookup_entry] <= 1'b1;
+      end
+      if (trk_sf_evict_valid) begin
+        evict_live_q[trk_sf_evict_entry[LOCAL_W-1:0]] <= 1'b1;
+      end
+      if (sf_trk_result_valid) begin
+        outstanding_q[result_entry] <= 1'b0;
+        unique case (sf_trk_result.outcome)
+          SF_PROCEED: go_q[result_entry] <= 1'b1;
+          SF_WAIT_BI: begin
+            go_q[result_entry] <= 1'b1;
+            bi_wait_q[result_entry] <= !(sf_trk_bi_done_valid && (done_entry == result_entry));
+          end
+          SF_EVICT: wake_wait_q[result_entry] <= 1'b1;
+          SF_RETRY: retry_wait_q[result_entry] <= !evict_retired && (evictions_q != 0);
+          SF_REFUSE: refused_q[result_entry] <= 1'b1;
+          default: ;
+        endcase
+        if (sf_trk_result.wake_valid) begin
+          wake_wait_q[wake_entry] <= 1'b0;
+          go_q[wake_entry] <= 1'b1;
+        end
+      end
+      if (sf_trk_bi_done_valid) begin
+        bi_wait_q[done_entry] <= 1'b0;
+        evict_live_q[done_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // One lookup at a time per entry and exactly one outcome for each
+  lookup_from_lookup_state :
+  assert property (trk_sf_lookup_valid |->
+                   (trk_sf_lookup.entry[TRK_IDX_W-1] == PIPE[0]) &&
+                   (entry_state[lookup_entry] == STATE_LOOKUP))
+  else $error("lookup presented for entry %0d not in its lookup state", lookup_entry);
+
+  lookup_once :
+  assert property (lookup_fire |-> !outstanding_q[lookup_entry])
+  else $error("second lookup of entry %0d before its outcome", lookup_entry);
+
+  result_for_lookup :
+  assert property (sf_trk_result_valid |-> outstanding_q[result_entry] &&
+                   (sf_trk_result.entry[TRK_IDX_W-1] == PIPE[0]))
+  else $error("outcome for entry %0d without an outstanding lookup", result_entry);
+
+  lookup_read_ready :
+  assert property (trk_sf_lookup_valid && lookup_read |-> sf_trk_read_ready)
+  else $error("read lookup presented without sf_trk_read_ready");
+
+  lookup_wrback_first :
+  assert property (trk_sf_lookup_valid && lookup_read |-> !(lookup_wrback_waiting &&
+                                                            sf_trk_wrback_ready))
+  else $error("read lookup presented ahead of a WrBack that the filter could take");
+
+  lookup_after_retry :
+  assert property (lookup_fire |-> !retry_wait_q[lookup_entry])
+  else $error("entry %0d looked up again before an eviction retired", lookup_entry);
+
+  // Outcomes and completions arrive only where the contract allows them
+  outcome_legal :
+  assert property (sf_trk_result_valid |->
+                   (entry_evict[result_entry] ? (sf_trk_result.outcome == SF_WAIT_BI) :
+                    entry_wrback[result_entry] ?
+                        (sf_trk_result.outcome inside {SF_PROCEED, SF_REFUSE}) :
+                    (entry_coherent_read[result_entry] &&
+                     (sf_trk_result.outcome inside {SF_PROCEED, SF_WAIT_BI, SF_RETRY, SF_EVICT})
+                     && ((sf_trk_result.outcome != SF_EVICT) ||
+                         (entry_op[result_entry] != OP_RDNC)))))
+  else $error("outcome %0d not allowed for entry %0d", sf_trk_result.outcome, result_entry);
+
+  wake_for_requester :
+  assert property (sf_trk_result_valid && sf_trk_result.wake_valid |->
+                   wake_wait_q[wake_entry] && (entry_state[wake_entry] == STATE_HELD))
+  else $error("wake for entry %0d that waits for no eviction", wake_entry);
+
+  bi_done_for_waiter :
+  assert property (sf_trk_bi_done_valid |->
+                   (bi_wait_q[done_entry] && (entry_state[done_entry] == STATE_HELD)) ||
+                   (sf_trk_result_valid && (result_entry == done_entry) &&
+                    (sf_trk_result.outcome == SF_WAIT_BI)))
+  else $error("back-invalidate completion for entry %0d that waits for none", done_entry);
+
+  // Eviction entries stay within the reserve and are reported two cycles after their outcome
+  logic [31:0] live_evictions;
+
+  always_comb begin
+    live_evictions = 0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      live_evictions += 32'(entry_evict[entry] && (entry_state[entry] != STATE_FREE));
+    end
+  end
+
+  evictions_in_reserve :
+  assert property (live_evictions <= EVICT_RESERVE)
+  else $error("%0d eviction entries live, reserve %0d", live_evictions, EVICT_RESERVE);
+
+  evict_reported :
+  assert property (trk_sf_evict_valid == evict_report_q[1])
+  else $error("eviction entry report not two cycles after its outcome");
+
+  evict_report_entry :
+  assert property (trk_sf_evict_valid |->
+                   (trk_sf_evict_entry[TRK_IDX_W-1] == PIPE[0]) &&
+                   entry_evict[trk_sf_evict_entry[LOCAL_W-1:0]] &&
+                   (entry_state[trk_sf_evict_entry[LOCAL_W-1:0]] != STATE_FREE))
+  else $error("reported eviction entry %0d is not a live eviction", trk_sf_evict_entry);
+
+  // Go to memory only after the filter, its back-invalidates and the eviction
+  logic issue_fire;
+  logic [LOCAL_W-1:0] issue_entry;
+
+  assign issue_fire  = (trk_mport_valid & mport_trk_ready) != '0;
+  assign issue_entry = trk_mport_req.entry[LOCAL_W-1:0];
+
+  issue_after_filter :
+  assert property (issue_fire && (entry_coherent_read[issue_entry] || entry_wrback[issue_entry])
+                   |-> go_q[issue_entry] && !bi_wait_q[issue_entry] &&
+                   !wake_wait_q[issue_entry] && !refused_q[issue_entry])
+  else $error("coherent entry %0d issued before the filter let it", issue_entry);
+
+  evict_never_issues :
+  assert property ((issue_set & entry_evict) == '0)
+  else $error("eviction entries %h issued to memory", issue_set & entry_evict);
+
+  // Free a coherent read only after its DRS take
+  logic [  ENTRIES-1:0] retire_early;
+  logic [NUM_HOSTS-1:0] take_ambiguous;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      retire_early[entry] = retire_set[entry] && entry_coherent_read[entry] && !taken_q[entry];
+    end
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      int slot_matches;
+      slot_matches = 0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        slot_matches += int'((entry_state[entry] == STATE_DRS) &&
+                        (hport_trk_drs_slot[host] == entry_slot[entry]));
+      end
+      take_ambiguous[host] = hport_trk_drs_take[host] && (slot_matches > 1);
+    end
+  end
+
+  logic [ENTRIES-1:0] retire_state;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      retire_state[entry] = (entry_state[entry] == STATE_RETIRE);
+    end
+  end
+
+  retire_from_retire_state :
+  assert property ((retire_set & ~retire_state) == '0)
+  else $error("entries %h retired outside their retire state", retire_set & ~retire_state);
+
+  read_freed_at_take :
+  assert property (retire_early == '0)
+  else $error("coherent reads %h retired before their DRS take", retire_early);
+
+  take_matches_once :
+  assert property (take_ambiguous == '0)
+  else $error("DRS take of hosts %b slot_matches more than one entry", take_ambiguous);
 
   // Shadow allocation order and completion
   logic [63:0] alloc_sequence_q;
@@ -198,11 +527,13 @@ module slv_trk_chk
   logic [ENTRIES-1:0] shadow_handed_q;
   logic [ENTRIES-1:0] shadow_woken_q;
   logic [ENTRIES-1:0][LINE_HASH_W:0] shadow_key_q;
-  logic issue_fire;
-  logic [LOCAL_W-1:0] issue_entry;
+  logic [ENTRIES-1:0] shadow_wake;
+  logic [ENTRIES-1:0] shadow_free;
 
-  assign issue_fire  = (trk_mport_valid & mport_trk_ready) != '0;
-  assign issue_entry = trk_mport_req.entry[LOCAL_W-1:0];
+  // Private reads wake at their data, coherent reads at their retirement
+  assign shadow_wake = (read_hit & ~entry_coherent_read) | write_hit | retire_set | evict_done;
+  assign shadow_free = (read_hit & ~entry_coherent_read) | take_free |
+      (retire_set & ~entry_write) | evict_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,13 +542,16 @@ module slv_trk_chk
       shadow_handed_q  <= '0;
       shadow_woken_q   <= '0;
     end else begin
-      shadow_woken_q <= shadow_woken_q | read_hit | write_hit;
-      shadow_valid_q <= shadow_valid_q & ~read_hit & ~take_free;
+      shadow_woken_q <= shadow_woken_q | shadow_wake;
+      shadow_valid_q <= shadow_valid_q & ~shadow_free;
       if (issue_fire) begin
         shadow_handed_q[issue_entry] <= 1'b1;
       end
+      // A refused WrBack never reaches memory and counts as handed
+      if (sf_trk_result_valid && (sf_trk_result.outcome == SF_REFUSE)) begin
+        shadow_handed_q[result_entry] <= 1'b1;
+      end
       if (dec_trk_valid) begin
-        alloc_sequence_q <= alloc_sequence_q + 1'b1;
         entry_sequence_q[alloc_index] <= alloc_sequence_q;
         shadow_valid_q[alloc_index] <= 1'b1;
         shadow_ok_q[alloc_index] <= (dec_trk_req.status == STATUS_OK);
@@ -226,6 +560,17 @@ module slv_trk_chk
         shadow_woken_q[alloc_index] <= (dec_trk_req.status != STATUS_OK);
         shadow_key_q[alloc_index] <= {dec_trk_req.coherent, dec_trk_req.line_hash};
       end
+      // Evictions never reach memory, and retire only after the older entries they count
+      if (evict_alloc_valid) begin
+        entry_sequence_q[evict_alloc_index] <= alloc_sequence_q + 64'(dec_trk_valid);
+        shadow_valid_q[evict_alloc_index] <= 1'b1;
+        shadow_ok_q[evict_alloc_index] <= 1'b0;
+        shadow_wrback_q[evict_alloc_index] <= 1'b0;
+        shadow_handed_q[evict_alloc_index] <= 1'b1;
+        shadow_woken_q[evict_alloc_index] <= 1'b0;
+        shadow_key_q[evict_alloc_index] <= evict_alloc_key;
+      end
+      alloc_sequence_q <= alloc_sequence_q + 64'(dec_trk_valid) + 64'(evict_alloc_valid);
     end
   end
 
@@ -237,12 +582,11 @@ module slv_trk_chk
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       older_unhanded[entry] = 1'b0;
       older_unwoken[entry]  = 1'b0;
-      if (issue_fire && shadow_valid_q[entry] && shadow_ok_q[entry] &&
-          (LOCAL_W'(entry) != issue_entry) &&
+      if (issue_fire && shadow_valid_q[entry] && (LOCAL_W'(entry) != issue_entry) &&
           (shadow_key_q[entry] == shadow_key_q[issue_entry]) &&
           (entry_sequence_q[entry] < entry_sequence_q[issue_entry]) &&
           !shadow_wrback_q[issue_entry]) begin
-        older_unhanded[entry] = !shadow_handed_q[entry];
+        older_unhanded[entry] = shadow_ok_q[entry] && !shadow_handed_q[entry];
         older_unwoken[entry]  = !shadow_woken_q[entry];
       end
     end

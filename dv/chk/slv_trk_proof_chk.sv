@@ -24,7 +24,12 @@ module slv_trk_proof_chk
     input logic          [ NUM_HOSTS-1:0][     3:0] trk_qos_entry_free_count,
     input logic          [   COUNT_W-1:0]           trk_qos_occupancy,
     input logic          [   ENTRIES-1:0]           entry_valid,
-    input logic          [   LOCAL_W-1:0]           alloc_index
+    input logic          [   LOCAL_W-1:0]           alloc_index,
+
+    // Entries the filter path opens and closes inside the tracker
+    input logic [ENTRIES-1:0] evict_alloc_set,
+    input logic [ENTRIES-1:0] evict_retire,
+    input logic [ENTRIES-1:0] retire_set
 );
 
   default clocking @(posedge clk);
@@ -36,11 +41,14 @@ module slv_trk_proof_chk
   logic [ENTRIES-1:0] model_valid_q;
   logic [ENTRIES-1:0][HOST_W-1:0] model_host_q;
   logic [ENTRIES-1:0][TAG_W-1:0] model_tag_q;
+  logic [ENTRIES-1:0] model_evict_q;
+  logic [ENTRIES-1:0] model_coherent_read_q;
   logic [ENTRIES-1:0] read_free;
   logic [ENTRIES-1:0] ndr_free;
   int charged_q;
   int valid_count;
   int reported_frees;
+  int evict_count;
 
   always_comb begin
     read_free = '0;
@@ -49,6 +57,14 @@ module slv_trk_proof_chk
       if (mport_trk_rd_done_valid[port] &&
           (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0])) begin
         read_free[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] = 1'b1;
+      end
+    end
+
+    // Coherent reads leave at their DRS take and evictions at their last BIAck
+    read_free &= ~model_coherent_read_q;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (model_valid_q[entry] && (retire_set[entry] || evict_retire[entry])) begin
+        ndr_free[entry] = 1'b1;
       end
     end
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -61,8 +77,10 @@ module slv_trk_proof_chk
       end
     end
     valid_count = 0;
+    evict_count = 0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       valid_count += int'(model_valid_q[entry]);
+      evict_count += int'(model_valid_q[entry] && model_evict_q[entry]);
     end
     reported_frees = 0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -73,6 +91,8 @@ module slv_trk_proof_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_valid_q <= '0;
+      model_evict_q <= '0;
+      model_coherent_read_q <= '0;
       charged_q <= 0;
     end else begin
       charged_q <= charged_q + int'(dec_trk_valid) - reported_frees;
@@ -81,6 +101,17 @@ module slv_trk_proof_chk
         model_valid_q[alloc_index] <= 1'b1;
         model_host_q[alloc_index] <= dec_trk_req.host;
         model_tag_q[alloc_index] <= dec_trk_req.tag;
+        model_evict_q[alloc_index] <= 1'b0;
+        model_coherent_read_q[alloc_index] <= dec_trk_req.coherent &&
+            (dec_trk_req.status == STATUS_OK) && ((dec_trk_req.op == OP_RDNC) ||
+            (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (evict_alloc_set[entry]) begin
+          model_valid_q[entry] <= 1'b1;
+          model_evict_q[entry] <= 1'b1;
+          model_coherent_read_q[entry] <= 1'b0;
+        end
       end
     end
   end
@@ -97,11 +128,11 @@ module slv_trk_proof_chk
 
   // Report every free once
   charge_conserved :
-  assert property (charged_q == valid_count + reported_frees)
+  assert property (charged_q == valid_count - evict_count + reported_frees)
   else
     $error(
-        "%0d entries charged, %0d valid and %0d frees reported", charged_q, valid_count,
-        reported_frees
+        "%0d entries charged, %0d valid, %0d of them evictions, and %0d frees reported",
+        charged_q, valid_count, evict_count, reported_frees
     );
 
   occupancy_matches :
@@ -127,5 +158,8 @@ bind slv_trk slv_trk_proof_chk #(
     .trk_qos_entry_free_count(trk_qos_entry_free_count),
     .trk_qos_occupancy       (trk_qos_occupancy),
     .entry_valid             (entry_valid),
-    .alloc_index             (alloc_index)
+    .alloc_index             (alloc_index),
+    .evict_alloc_set         (evict_alloc_set),
+    .evict_retire            (evict_retire),
+    .retire_set              (retire_set)
 );

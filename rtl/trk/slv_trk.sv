@@ -15,7 +15,7 @@ module slv_trk
 
     input logic     dec_trk_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The DPA line and block index serve the snoop filter, which takes coherent requests later.
+    // The block index is not needed after decode.
     input trk_req_t dec_trk_req,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -60,23 +60,42 @@ module slv_trk
     output logic [NUM_HOSTS-1:0]      trk_hport_busy,
 
     output logic          trk_ras_error_valid,
-    output error_record_t trk_ras_error
+    output error_record_t trk_ras_error,
+
+    // Snoop filter lookups
+    output logic       trk_sf_lookup_valid,
+    output sf_lookup_t trk_sf_lookup,
+    input  logic       sf_trk_read_ready,
+    input  logic       sf_trk_wrback_ready,
+
+    // Snoop filter outcomes
+    input logic       sf_trk_result_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The entry bits above the local index carry only the pipeline.
+    input sf_result_t sf_trk_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Eviction entries and back-invalidate completion
+    output logic                 trk_sf_evict_valid,
+    output logic [TRK_IDX_W-1:0] trk_sf_evict_entry,
+    input  logic                 sf_trk_bi_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The entry bits above the local index carry only the pipeline.
+    input  logic [TRK_IDX_W-1:0] sf_trk_bi_done_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // DRS lines handed to the host ports
+    input logic [NUM_HOSTS-1:0]                 hport_trk_drs_take,
+    input logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] hport_trk_drs_slot
 );
 
   localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned ORDER_W = LOCAL_W;
-  localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
-  localparam int unsigned LANES = 2 * NUM_MPORTS;
-  localparam int unsigned LANE_SUM_W = $clog2(LANES + 1);
-  localparam int unsigned FREE_SUM_W = $clog2(LANES + NUM_HOSTS + 1);
-  localparam int unsigned PAYLOAD_W = 64;
-
-  typedef enum logic [1:0] {
-    ENTRY_FREE   = 2'd0,
-    ENTRY_WAIT   = 2'd1,
-    ENTRY_ISSUED = 2'd2,
-    ENTRY_NDR    = 2'd3
-  } entry_state_e;
+  localparam int unsigned MPORT_LANES = 2 * NUM_MPORTS;
+  localparam int unsigned RETIRE_LANES = 2;
+  localparam int unsigned LANES = MPORT_LANES + RETIRE_LANES;
+  localparam int unsigned LOWER_W = $clog2(LANES + 2);
+  localparam int unsigned FREES = NUM_MPORTS + RETIRE_LANES;
 
   typedef struct packed {
     logic                   coherent;
@@ -89,68 +108,115 @@ module slv_trk
     op_e                   op;
     logic [MPORT_W-1:0]    mport;
     logic [SLOT_IDX_W-1:0] slot;
+    logic [RWD_BUF_W-1:0]  rwd_buf;
     logic                  generation;
     order_key_t            key;
   } entry_info_t;
 
   typedef struct packed {
-    logic [PAYLOAD_W-MEM_LINE_W-1:0] spare;
-    logic [MEM_LINE_W-1:0]           mem_line;
+    logic [DPA_LINE_W-1:0] dpa_line;
+    logic [MEM_LINE_W-1:0] mem_line;
   } payload_t;
 
   // Check the build
-  if ((ENTRIES < 2) || (ENTRIES > (1 << (TRK_IDX_W - 1))) || ((ENTRIES & (ENTRIES - 1)) != 0))
+  if ((ENTRIES < 4) || (ENTRIES > (1 << (TRK_IDX_W - 1))) || ((ENTRIES & (ENTRIES - 1)) != 0))
   begin : g_bad_entries
-    $error("slv_trk: ENTRIES must be a power of two from 2 to %0d", 1 << (TRK_IDX_W - 1));
+    $error("slv_trk: ENTRIES must be a power of two from 4 to %0d", 1 << (TRK_IDX_W - 1));
   end
-  if (ENTRIES <= RWD_RESERVE + EVICT_RESERVE) begin : g_bad_reserve
-    $error("slv_trk: the reserves fill the tracker half");
+  if ((EVICT_RESERVE < 1) || (ENTRIES <= RWD_RESERVE + EVICT_RESERVE)) begin : g_bad_reserve
+    $error("slv_trk: EVICT_RESERVE must be at least 1 and the reserves must leave room");
   end
   if ((NUM_HOSTS > MAX_HOSTS) || (NUM_MPORTS > MAX_MPORTS)) begin : g_bad_ports
     $error("slv_trk: more host or memory ports than the package allows");
   end
 
   // Entry table
-  entry_state_e [ENTRIES-1:0]                 entry_state_q;
-  entry_info_t  [ENTRIES-1:0]                 entry_info_q;
-  logic         [ENTRIES-1:0][   ORDER_W-1:0] entry_count_q;
-  logic         [ENTRIES-1:0]                 entry_woken_q;
-  status_e      [ENTRIES-1:0]                 entry_status_q;
-  logic         [ENTRIES-1:0]                 entry_error_pending_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bound checker reads the raw state.
+  logic        [ENTRIES-1:0][           2:0] entry_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_info_t [ENTRIES-1:0]                 entry_info_q;
+  logic        [ENTRIES-1:0][   ORDER_W-1:0] entry_count;
+  logic        [ENTRIES-1:0]                 entry_woken;
+  logic        [ENTRIES-1:0]                 entry_passed;
+  logic        [ENTRIES-1:0]                 entry_retry;
+  logic        [ENTRIES-1:0]                 entry_skip;
+  logic        [ENTRIES-1:0]                 entry_move_pending;
+  logic        [ENTRIES-1:0]                 entry_release_pending;
+  status_e     [ENTRIES-1:0]                 entry_status;
+  logic        [ENTRIES-1:0]                 entry_error_pending;
+  logic        [ENTRIES-1:0]                 entry_valid;
+  logic        [ENTRIES-1:0]                 entry_wait;
+  logic        [ENTRIES-1:0]                 entry_lookup;
+  logic        [ENTRIES-1:0]                 entry_held;
+  logic        [ENTRIES-1:0]                 entry_drs;
+  logic        [ENTRIES-1:0]                 entry_retire;
+  logic        [ENTRIES-1:0]                 entry_ndr;
+  logic        [ENTRIES-1:0]                 entry_lowerable;
 
-  logic         [ENTRIES-1:0]                 entry_valid;
-  logic         [ENTRIES-1:0]                 entry_wait;
-  logic         [ENTRIES-1:0]                 entry_wrback;
-  logic         [ENTRIES-1:0]                 entry_write;
-  logic         [ENTRIES-1:0]                 entry_candidate;
-  logic         [ENTRIES-1:0]                 entry_ndr_ready;
-  logic         [ENTRIES-1:0][    HOST_W-1:0] entry_host;
-  logic         [ENTRIES-1:0][     TAG_W-1:0] entry_tag;
-  logic         [ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
-  logic         [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
-  order_key_t   [ENTRIES-1:0]                 entry_key;
+  logic        [ENTRIES-1:0]                 entry_wrback;
+  logic        [ENTRIES-1:0]                 entry_coherent_read;
+  logic        [ENTRIES-1:0]                 entry_evict;
+  logic        [ENTRIES-1:0]                 entry_filtered;
+  logic        [ENTRIES-1:0]                 entry_write;
+  logic        [ENTRIES-1:0]                 entry_candidate;
+  logic        [ENTRIES-1:0]                 entry_wrback_candidate;
+  logic        [ENTRIES-1:0]                 entry_read_candidate;
+  logic        [ENTRIES-1:0]                 entry_ndr_ready;
+  logic        [ENTRIES-1:0]                 entry_owned;
+  logic        [ENTRIES-1:0]                 entry_cleared;
+  logic        [ENTRIES-1:0]                 issue_set;
+  logic        [ENTRIES-1:0][    HOST_W-1:0] entry_host;
+  logic        [ENTRIES-1:0][     TAG_W-1:0] entry_tag;
+  op_e         [ENTRIES-1:0]                 entry_op;
+  logic        [ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
+  logic        [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
+  logic        [ENTRIES-1:0]                 entry_generation;
+  order_key_t  [ENTRIES-1:0]                 entry_key;
+  rwd_move_t   [ENTRIES-1:0]                 entry_move;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_valid[entry] = (entry_state_q[entry] != ENTRY_FREE);
-      entry_wait[entry] = (entry_state_q[entry] == ENTRY_WAIT);
-      entry_wrback[entry] = (entry_info_q[entry].op == OP_WRBACK) && entry_info_q[entry].key.coherent;
-      entry_write[entry] = (entry_info_q[entry].op == OP_WRNC) ||
-          (entry_info_q[entry].op == OP_WRBACK);
-      entry_candidate[entry] = entry_wait[entry] && (entry_count_q[entry] == '0);
-      entry_ndr_ready[entry] = (entry_state_q[entry] == ENTRY_NDR) && !entry_error_pending_q[entry];
+      entry_op[entry] = entry_info_q[entry].op;
       entry_host[entry] = entry_info_q[entry].host;
       entry_tag[entry] = entry_info_q[entry].tag;
       entry_mport[entry] = entry_info_q[entry].mport;
       entry_slot[entry] = entry_info_q[entry].slot;
+      entry_generation[entry] = entry_info_q[entry].generation;
       entry_key[entry] = entry_info_q[entry].key;
+
+      entry_wrback[entry] = (entry_op[entry] == OP_WRBACK) && entry_key[entry].coherent;
+      entry_coherent_read[entry] = entry_key[entry].coherent && ((entry_op[entry] == OP_RDNC) ||
+          (entry_op[entry] == OP_RDS) || (entry_op[entry] == OP_RDE));
+      entry_evict[entry] = (entry_op[entry] == OP_EVICT);
+      entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
+          entry_evict[entry];
+      entry_write[entry] = (entry_op[entry] == OP_WRNC) || (entry_op[entry] == OP_WRBACK);
+      entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
+
+      // Issue private requests at the head of their line, filtered ones once the filter passed them
+      entry_candidate[entry] = entry_wait[entry] && (entry_count[entry] == '0) &&
+          (!entry_filtered[entry] || (entry_passed[entry] && !entry_evict[entry]));
+      entry_wrback_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
+          (entry_wrback[entry] || (entry_evict[entry] && (entry_count[entry] == '0)));
+      entry_read_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
+          entry_coherent_read[entry] && (entry_count[entry] == '0) && !entry_retry[entry];
+
+      // Answer once the slot release, data move and error record are out
+      entry_ndr_ready[entry] = entry_ndr[entry] && !entry_error_pending[entry] &&
+          !entry_move_pending[entry] && !entry_release_pending[entry];
+
+      entry_move[entry].host = entry_host[entry];
+      entry_move[entry].rwd_buf = entry_info_q[entry].rwd_buf;
+      entry_move[entry].slot = entry_slot[entry];
+      entry_move[entry].discard = (entry_status[entry] != STATUS_OK);
     end
   end
 
   // Decode completion lanes, reads first
-  logic [LANES-1:0] lane_valid;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_entry;
-  logic [LANES-1:0] lane_error;
+  logic [MPORT_LANES-1:0] lane_valid;
+  logic [MPORT_LANES-1:0][LOCAL_W-1:0] lane_entry;
+  logic [MPORT_LANES-1:0] lane_error;
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
@@ -165,7 +231,6 @@ module slv_trk
     end
   end
 
-  logic [ENTRIES-1:0] wake_now;
   logic [ENTRIES-1:0] read_done;
   logic [ENTRIES-1:0] write_done;
   logic [ENTRIES-1:0] write_error;
@@ -174,7 +239,7 @@ module slv_trk
     read_done   = '0;
     write_done  = '0;
     write_error = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (lane_valid[lane] && (lane_entry[lane] == LOCAL_W'(entry))) begin
           if (lane < NUM_MPORTS) begin
@@ -186,27 +251,85 @@ module slv_trk
         end
       end
     end
-    wake_now = read_done | write_done;
   end
 
-  // Lower the counts one cycle after a completion to keep the key mux and the compare in
-  // separate stages. Allocation already leaves the completing entry out through wake_now.
-  logic [LANES-1:0] broadcast_valid_q;
-  order_key_t [LANES-1:0] broadcast_key_q;
+  // Decode filter events
+  logic result_proceed;
+  logic result_wait_bi;
+  logic result_evict;
+  logic result_retry;
+  logic result_refuse;
+  logic [ENTRIES-1:0] result_hit;
+  logic [ENTRIES-1:0] wake_hit;
+  logic [ENTRIES-1:0] bi_done_hit;
+  logic [ENTRIES-1:0] evict_retire;
+  logic evict_retire_any;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      broadcast_valid_q <= '0;
-    end else begin
-      broadcast_valid_q <= lane_valid;
+  assign result_proceed = (sf_trk_result.outcome == SF_PROCEED);
+  assign result_wait_bi = (sf_trk_result.outcome == SF_WAIT_BI);
+  assign result_evict   = (sf_trk_result.outcome == SF_EVICT);
+  assign result_retry   = (sf_trk_result.outcome == SF_RETRY);
+  assign result_refuse  = (sf_trk_result.outcome == SF_REFUSE);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      result_hit[entry] = sf_trk_result_valid &&
+          (sf_trk_result.entry[LOCAL_W-1:0] == LOCAL_W'(entry));
+      wake_hit[entry] = sf_trk_result_valid && sf_trk_result.wake_valid &&
+          (sf_trk_result.wake_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
+      bi_done_hit[entry] = sf_trk_bi_done_valid &&
+          (sf_trk_bi_done_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_broadcast
-    always_ff @(posedge clk) begin
-      if (lane_valid[lane]) begin
-        broadcast_key_q[lane] <= entry_key[lane_entry[lane]];
-      end
+  // Retire an eviction at its back-invalidate completion, even one that arrives with its outcome
+  assign evict_retire = bi_done_hit & entry_evict &
+      (entry_held | (entry_lookup & result_hit & {ENTRIES{result_wait_bi}}));
+  assign evict_retire_any = (evict_retire != '0);
+
+  // Retire coherent reads at their DRS take, and refused WrBacks
+  logic [ENTRIES-1:0] take_hit;
+  logic [RETIRE_LANES-1:0] retire_valid;
+  logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index;
+  logic [ENTRIES-1:0] retire_set;
+
+  slv_trk_retire #(
+      .ENTRIES  (ENTRIES),
+      .NUM_HOSTS(NUM_HOSTS),
+      .LANES    (RETIRE_LANES)
+  ) u_retire (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_drs         (entry_drs),
+      .entry_retire      (entry_retire),
+      .entry_slot        (entry_slot),
+      .hport_trk_drs_take(hport_trk_drs_take),
+      .hport_trk_drs_slot(hport_trk_drs_slot),
+      .take_hit          (take_hit),
+      .retire_valid      (retire_valid),
+      .retire_index      (retire_index),
+      .retire_set        (retire_set)
+  );
+
+  // Wake each entry once: private reads at their data, writes at their response, coherent reads
+  // at their DRS take, refused WrBacks at their outcome and evictions at their completion
+  logic [ENTRIES-1:0] wake_now;
+
+  assign wake_now = (read_done & ~entry_coherent_read) | write_done | retire_set | evict_retire;
+
+  // Collect the wakes that lower blocker counts
+  logic [LANES-1:0] lane_wake;
+  logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
+      lane_wake_entry[lane] = lane_entry[lane];
+      lane_wake[lane] = lane_valid[lane] &&
+          !((lane < NUM_MPORTS) && entry_coherent_read[lane_entry[lane]]);
+    end
+    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
+      lane_wake_entry[MPORT_LANES+lane] = retire_index[lane];
+      lane_wake[MPORT_LANES+lane] = retire_valid[lane];
     end
   end
 
@@ -237,8 +360,10 @@ module slv_trk
   logic request_ok;
   logic request_wrback;
   logic request_write;
+  logic request_coherent_read;
+  logic request_filtered;
+  logic request_evict_hit;
   logic request_blocked;
-  logic [ENTRIES-1:0] alloc_match;
 
   assign request_key.coherent = dec_trk_req.coherent;
   assign request_key.line_hash = dec_trk_req.line_hash;
@@ -246,16 +371,9 @@ module slv_trk
   // Only a coherent WrBack skips the line order; on a private block it is an ordinary write
   assign request_wrback = (dec_trk_req.op == OP_WRBACK) && dec_trk_req.coherent;
   assign request_write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
-
-  // Match older live entries of the same line hash and class
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      alloc_match[entry] = entry_valid[entry] && !entry_woken_q[entry] && !wake_now[entry] &&
-          (entry_key[entry] == request_key);
-    end
-  end
-
-  assign request_blocked = request_ok && !request_wrback && (|alloc_match);
+  assign request_coherent_read = dec_trk_req.coherent && ((dec_trk_req.op == OP_RDNC) ||
+      (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
+  assign request_filtered = request_ok && (request_coherent_read || request_wrback);
 
   // Offer the slot record
   assign trk_dbuf_alloc_valid = alloc_fire;
@@ -264,32 +382,38 @@ module slv_trk
   assign trk_dbuf_alloc.tag = dec_trk_req.tag;
   assign trk_dbuf_alloc.read = request_ok && !request_write;
 
-  // Build the bypass request
+  // Build the bypass requests, to memory for private requests and to the filter otherwise
   logic fresh_valid;
   logic fresh_issue;
   mem_req_t fresh_req;
+  logic lookup_fresh_valid;
+  logic lookup_fresh_take;
+  sf_lookup_t lookup_fresh;
 
-  assign fresh_valid = alloc_fire && request_ok && !request_blocked;
+  assign fresh_valid = alloc_fire && request_ok && !request_blocked && !request_filtered;
   assign fresh_req.write = request_write;
   assign fresh_req.entry = global_entry(alloc_index);
   assign fresh_req.slot = dbuf_trk_slot;
   assign fresh_req.mem_line = dec_trk_req.mem_line;
 
+  assign lookup_fresh_valid = alloc_fire && request_filtered && !request_blocked;
+  assign lookup_fresh.entry = global_entry(alloc_index);
+  assign lookup_fresh.host = dec_trk_req.host;
+  assign lookup_fresh.op = dec_trk_req.op;
+  assign lookup_fresh.dpa_line = dec_trk_req.dpa_line;
+
   // Write the payload
   payload_t ram_wdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The spare payload bits fill the regfile macro width.
   payload_t ram_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ram_ren;
   logic [LOCAL_W-1:0] ram_raddr;
 
-  assign ram_wdata.spare = '0;
+  assign ram_wdata.dpa_line = dec_trk_req.dpa_line;
   assign ram_wdata.mem_line = dec_trk_req.mem_line;
 
   slv_ram_1r1w #(
       .WORDS(ENTRIES),
-      .WIDTH(PAYLOAD_W)
+      .WIDTH($bits(payload_t))
   ) u_payload_ram (
       .clk      (clk),
       .ram_ren  (ram_ren),
@@ -300,100 +424,155 @@ module slv_trk
       .ram_wdata(ram_wdata)
   );
 
-  // Build stage registers
-  logic alloc_valid_q;
-  logic alloc_blocked_q;
-  logic alloc_wrback_q;
-  logic [LOCAL_W-1:0] alloc_index_q;
-  logic [ENTRIES-1:0] alloc_match_q;
-  logic release_valid_q;
-  logic [SLOT_IDX_W-1:0] release_slot_q;
-  logic move_valid_q;
-  rwd_move_t move_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_valid_q   <= 1'b0;
-      release_valid_q <= 1'b0;
-      move_valid_q    <= 1'b0;
-    end else begin
-      alloc_valid_q   <= alloc_fire && request_ok;
-      release_valid_q <= alloc_fire && !request_ok;
-      move_valid_q    <= alloc_fire && dec_trk_req.rwd;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_fire) begin
-      alloc_blocked_q <= request_blocked;
-      alloc_wrback_q <= request_wrback;
-      alloc_index_q <= alloc_index;
-      alloc_match_q <= alloc_match;
-      release_slot_q <= dbuf_trk_slot;
-      move_q.host <= dec_trk_req.host;
-      move_q.rwd_buf <= dec_trk_req.rwd_buf;
-      move_q.slot <= dbuf_trk_slot;
-      move_q.discard <= !request_ok;
-    end
-  end
-
-  // Release a refused request's slot the cycle after its allocation, so that the data buffer
-  // never sees an allocation and a release of one slot together
-  assign trk_dbuf_release_valid = release_valid_q;
-  assign trk_dbuf_release_slot = release_slot_q;
-  assign trk_hport_move_valid = move_valid_q;
-  assign trk_hport_move = move_q;
-
-  // Count the blockers of the previous allocation
-  logic [MATCH_SUM_W-1:0] build_sum;
-  logic [ORDER_W-1:0] build_count;
+  // Order requests of one line
   logic [ENTRIES-1:0] build_set;
+  logic [ORDER_W-1:0] build_count;
   logic [ENTRIES-1:0] wrback_hold;
+  logic [ENTRIES-1:0] evict_lower;
+  logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum;
+
+  slv_trk_order #(
+      .ENTRIES(ENTRIES),
+      .LANES  (LANES)
+  ) u_order (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_valid      (entry_valid),
+      .entry_woken      (entry_woken),
+      .entry_wake_now   (wake_now),
+      .entry_lowerable  (entry_lowerable),
+      .entry_evict      (entry_evict),
+      .entry_skip       (entry_skip),
+      .entry_key        (entry_key),
+      .alloc_fire       (alloc_fire),
+      .alloc_index      (alloc_index),
+      .request_ok       (request_ok),
+      .request_wrback   (request_wrback),
+      .request_key      (request_key),
+      .request_evict_hit(request_evict_hit),
+      .request_blocked  (request_blocked),
+      .build_set        (build_set),
+      .build_count      (build_count),
+      .wrback_hold      (wrback_hold),
+      .lane_wake        (lane_wake),
+      .lane_wake_entry  (lane_wake_entry),
+      .evict_wake       (evict_retire_any),
+      .evict_wake_entry (sf_trk_bi_done_entry[LOCAL_W-1:0]),
+      .evict_lower      (evict_lower),
+      .entry_lower_sum  (entry_lower_sum)
+  );
+
+  // Allocate eviction entries and count what they wait for
+  logic evict_alloc_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reserve held back at the grant stage guarantees a free entry and a free record, and the
+  // bound checker asserts both and reads the index.
+  logic evict_alloc_found;
+  logic record_found;
+  logic [LOCAL_W-1:0] evict_alloc_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ENTRIES-1:0] evict_alloc_set;
+  order_key_t evict_alloc_key;
+  logic [HOST_W-1:0] evict_alloc_host;
+  logic evict_alloc_blocked;
+  logic [ENTRIES-1:0] evict_skip_set;
+  logic [ENTRIES-1:0] evict_build_set;
+  logic [ORDER_W-1:0] evict_build_count;
+  logic [ENTRIES-1:0] evict_raise;
+  logic [EVICT_RESERVE-1:0] record_valid;
+  logic [EVICT_RESERVE-1:0][LOCAL_W-1:0] record_entry;
+  logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line;
+  logic evict_idle;
+
+  // Count an entry that skips the filter as passed once it issues. While it waits, an eviction
+  // holds it like an entry that has not looked up, to avoid a circular wait.
+  assign entry_cleared = entry_passed | (~entry_filtered & (~entry_wait | issue_set));
+
+  slv_trk_evict #(
+      .PIPE         (PIPE),
+      .ENTRIES      (ENTRIES),
+      .EVICT_RESERVE(EVICT_RESERVE)
+  ) u_evict (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sf_trk_result_valid(sf_trk_result_valid),
+      .sf_trk_result      (sf_trk_result),
+      .entry_valid        (entry_valid),
+      .entry_woken        (entry_woken),
+      .entry_wake_now     (wake_now),
+      .entry_passed       (entry_cleared),
+      .entry_wrback       (entry_wrback),
+      .entry_evict        (entry_evict),
+      .entry_lowerable    (entry_lowerable),
+      .entry_key          (entry_key),
+      .entry_host         (entry_host),
+      .alloc_fire         (alloc_fire),
+      .request_ok         (request_ok),
+      .request_wrback     (request_wrback),
+      .request_key        (request_key),
+      .request_evict_hit  (request_evict_hit),
+      .evict_alloc_valid  (evict_alloc_valid),
+      .evict_alloc_found  (evict_alloc_found),
+      .evict_alloc_index  (evict_alloc_index),
+      .evict_alloc_set    (evict_alloc_set),
+      .evict_alloc_key    (evict_alloc_key),
+      .evict_alloc_host   (evict_alloc_host),
+      .evict_alloc_blocked(evict_alloc_blocked),
+      .evict_skip_set     (evict_skip_set),
+      .evict_build_set    (evict_build_set),
+      .evict_build_count  (evict_build_count),
+      .evict_raise        (evict_raise),
+      .evict_retire       (evict_retire),
+      .record_valid       (record_valid),
+      .record_entry       (record_entry),
+      .record_line        (record_line),
+      .record_found       (record_found),
+      .evict_idle         (evict_idle),
+      .trk_sf_evict_valid (trk_sf_evict_valid),
+      .trk_sf_evict_entry (trk_sf_evict_entry)
+  );
+
+  // Share the payload read port in turn between error records, issue and lookups
+  localparam int unsigned RAM_ERROR = 0;
+  localparam int unsigned RAM_ISSUE = 1;
+  localparam int unsigned RAM_LOOKUP = 2;
+
+  logic [2:0] ram_want;
+  logic [2:0] ram_grant;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The grant vector selects the user instead.
+  logic [1:0] ram_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LOCAL_W-1:0] error_ram_raddr;
+  logic [LOCAL_W-1:0] issue_ram_raddr;
+  logic [LOCAL_W-1:0] lookup_ram_raddr;
+
+  slv_rr_arb #(
+      .N(3)
+  ) u_ram_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req        (ram_want),
+      .arb_advance    (1'b1),
+      .arb_grant      (ram_grant),
+      .arb_grant_idx  (ram_grant_index),
+      .arb_grant_valid(ram_ren)
+  );
 
   always_comb begin
-    build_sum = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_sum = build_sum + MATCH_SUM_W'(alloc_match_q[entry]);
-    end
-  end
-
-  // The sum of older entries never reaches ENTRIES, so the top bit is always clear.
-  assign build_count = alloc_blocked_q ? ORDER_W'(build_sum) : '0;
-
-  // Write every new entry's count, blocked or not, because the broadcasts registered in its
-  // allocate cycle are already left out of its match and must not lower it again.
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_set[entry] = alloc_valid_q && (alloc_index_q == LOCAL_W'(entry));
-    end
-  end
-
-  // Make unissued entries of a WrBack's line wait for it
-  assign wrback_hold = alloc_match_q & entry_wait & ~entry_wrback &
-      {ENTRIES{alloc_valid_q && alloc_wrback_q}};
-
-  // Count matching broadcasts per entry
-  logic [ENTRIES-1:0][LANE_SUM_W-1:0] entry_wake_sum;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_wake_sum[entry] = '0;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        entry_wake_sum[entry] = entry_wake_sum[entry] + LANE_SUM_W'(broadcast_valid_q[lane] &&
-            (broadcast_key_q[lane] == entry_key[entry]));
-      end
+    if (ram_grant[RAM_ERROR]) begin
+      ram_raddr = error_ram_raddr;
+    end else if (ram_grant[RAM_ISSUE]) begin
+      ram_raddr = issue_ram_raddr;
+    end else begin
+      ram_raddr = lookup_ram_raddr;
     end
   end
 
   // Issue and response stages
-  logic [ENTRIES-1:0] issue_set;
-  logic [ENTRIES-1:0] take_free;
+  logic [  ENTRIES-1:0] take_free;
   logic [NUM_HOSTS-1:0] take_valid;
-  logic [ENTRIES-1:0] error_clear;
-  logic error_ram_ren;
-  logic [LOCAL_W-1:0] error_ram_raddr;
-  logic issue_ram_ren;
-  logic [LOCAL_W-1:0] issue_ram_raddr;
+  logic [  ENTRIES-1:0] error_clear;
 
   slv_trk_issue #(
       .PIPE      (PIPE),
@@ -403,12 +582,12 @@ module slv_trk
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_candidate(entry_candidate),
-      .entry_hold     (wrback_hold),
+      .entry_hold     (wrback_hold | evict_raise),
       .entry_write    (entry_write),
       .entry_mport    (entry_mport),
       .entry_slot     (entry_slot),
-      .ram_busy       (error_ram_ren),
-      .issue_ram_ren  (issue_ram_ren),
+      .issue_ram_want (ram_want[RAM_ISSUE]),
+      .issue_ram_grant(ram_grant[RAM_ISSUE]),
       .issue_ram_raddr(issue_ram_raddr),
       .ram_mem_line   (ram_rdata.mem_line),
       .fresh_valid    (fresh_valid),
@@ -428,12 +607,13 @@ module slv_trk
       .clk                (clk),
       .rst_n              (rst_n),
       .entry_ndr_ready    (entry_ndr_ready),
-      .entry_error_pending(entry_error_pending_q),
+      .entry_error_pending(entry_error_pending),
       .entry_host         (entry_host),
       .entry_tag          (entry_tag),
-      .entry_status       (entry_status_q),
+      .entry_status       (entry_status),
       .entry_mport        (entry_mport),
-      .error_ram_ren      (error_ram_ren),
+      .error_ram_want     (ram_want[RAM_ERROR]),
+      .error_ram_grant    (ram_grant[RAM_ERROR]),
       .error_ram_raddr    (error_ram_raddr),
       .ram_mem_line       (ram_rdata.mem_line),
       .error_clear        (error_clear),
@@ -446,223 +626,226 @@ module slv_trk
       .trk_ras_error      (trk_ras_error)
   );
 
-  // Share the payload read port, error records first
-  assign ram_ren   = error_ram_ren || issue_ram_ren;
-  assign ram_raddr = error_ram_ren ? error_ram_raddr : issue_ram_raddr;
+  // Look up coherent entries at the filter
+  logic [ENTRIES-1:0] lookup_set;
+
+  slv_trk_lookup #(
+      .PIPE         (PIPE),
+      .ENTRIES      (ENTRIES),
+      .EVICT_RESERVE(EVICT_RESERVE)
+  ) u_lookup (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .entry_wrback_candidate(entry_wrback_candidate),
+      .entry_read_candidate  (entry_read_candidate),
+      .entry_evict           (entry_evict),
+      .entry_host            (entry_host),
+      .entry_op              (entry_op),
+      .lookup_set            (lookup_set),
+      .record_valid          (record_valid),
+      .record_entry          (record_entry),
+      .record_line           (record_line),
+      .lookup_ram_want       (ram_want[RAM_LOOKUP]),
+      .lookup_ram_grant      (ram_grant[RAM_LOOKUP]),
+      .lookup_ram_raddr      (lookup_ram_raddr),
+      .ram_dpa_line          (ram_rdata.dpa_line),
+      .fresh_valid           (lookup_fresh_valid),
+      .fresh_wrback          (request_wrback),
+      .fresh_lookup          (lookup_fresh),
+      .fresh_take            (lookup_fresh_take),
+      .trk_sf_lookup_valid   (trk_sf_lookup_valid),
+      .trk_sf_lookup         (trk_sf_lookup),
+      .sf_trk_read_ready     (sf_trk_read_ready),
+      .sf_trk_wrback_ready   (sf_trk_wrback_ready)
+  );
+
+  // Send write data moves and slot releases
+  logic alloc_move_valid;
+  rwd_move_t alloc_move;
+  logic alloc_move_taken;
+  logic alloc_release_valid;
+  logic alloc_release_taken;
+  logic [ENTRIES-1:0] move_clear;
+  logic [ENTRIES-1:0] release_clear;
+
+  // A coherent WrBack moves its data only once the filter has accepted or refused it
+  assign alloc_move_valid = alloc_fire && dec_trk_req.rwd && !request_filtered;
+  assign alloc_move.host = dec_trk_req.host;
+  assign alloc_move.rwd_buf = dec_trk_req.rwd_buf;
+  assign alloc_move.slot = dbuf_trk_slot;
+  assign alloc_move.discard = !request_ok;
+  assign alloc_release_valid = alloc_fire && !request_ok;
+
+  slv_trk_move #(
+      .ENTRIES(ENTRIES)
+  ) u_move (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .entry_move_pending    (entry_move_pending),
+      .entry_move            (entry_move),
+      .entry_release_pending (entry_release_pending),
+      .entry_slot            (entry_slot),
+      .alloc_move_valid      (alloc_move_valid),
+      .alloc_move            (alloc_move),
+      .alloc_move_taken      (alloc_move_taken),
+      .alloc_release_valid   (alloc_release_valid),
+      .alloc_release_slot    (dbuf_trk_slot),
+      .alloc_release_taken   (alloc_release_taken),
+      .move_clear            (move_clear),
+      .release_clear         (release_clear),
+      .trk_hport_move_valid  (trk_hport_move_valid),
+      .trk_hport_move        (trk_hport_move),
+      .trk_dbuf_release_valid(trk_dbuf_release_valid),
+      .trk_dbuf_release_slot (trk_dbuf_release_slot)
+  );
 
   // Update each entry
-  entry_state_e alloc_state;
-  entry_info_t  alloc_info;
+  entry_info_t alloc_info;
+  entry_info_t evict_info;
+  logic retry_release;
 
   always_comb begin
-    if (!request_ok) begin
-      alloc_state = ENTRY_NDR;
-    end else if (fresh_issue) begin
-      alloc_state = ENTRY_ISSUED;
-    end else begin
-      alloc_state = ENTRY_WAIT;
-    end
     alloc_info.host = dec_trk_req.host;
     alloc_info.tag = dec_trk_req.tag;
     alloc_info.op = dec_trk_req.op;
     alloc_info.mport = dec_trk_req.mport;
     alloc_info.slot = dbuf_trk_slot;
+    alloc_info.rwd_buf = dec_trk_req.rwd_buf;
     alloc_info.generation = dec_trk_req.generation;
     alloc_info.key = request_key;
+    evict_info.host = evict_alloc_host;
+    evict_info.tag = '0;
+    evict_info.op = OP_EVICT;
+    evict_info.mport = '0;
+    evict_info.slot = '0;
+    evict_info.rwd_buf = '0;
+    evict_info.generation = 1'b0;
+    evict_info.key = evict_alloc_key;
   end
 
+  // Look up again after an eviction retires, or at once when none is live, because the one
+  // behind the outcome may have retired before the outcome arrived
+  assign retry_release = evict_retire_any || evict_idle;
+
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    entry_state_e state_next;
-    logic state_enable;
-    logic [ORDER_W-1:0] count_next;
-    logic count_enable;
-    logic count_lowered;
-    logic woken_enable;
-    logic status_enable;
-    logic error_enable;
-
-    // Advance the state
-    always_comb begin
-      state_next = entry_state_q[entry];
-      if (alloc_set[entry]) begin
-        state_next = alloc_state;
-      end else if (issue_set[entry]) begin
-        state_next = ENTRY_ISSUED;
-      end else if (read_done[entry] || take_free[entry]) begin
-        state_next = ENTRY_FREE;
-      end else if (write_done[entry]) begin
-        state_next = ENTRY_NDR;
-      end
-    end
-
-    assign state_enable = alloc_set[entry] || issue_set[entry] || read_done[entry] ||
-        write_done[entry] || take_free[entry];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_state_q[entry] <= ENTRY_FREE;
-      end else if (state_enable) begin
-        entry_state_q[entry] <= state_next;
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (alloc_set[entry]) begin
         entry_info_q[entry] <= alloc_info;
+      end else if (evict_alloc_set[entry]) begin
+        entry_info_q[entry] <= evict_info;
       end
     end
 
-    // Track the blocker count
-    assign count_lowered = entry_wait[entry] && !entry_wrback[entry];
-
-    always_comb begin
-      if (alloc_set[entry]) begin
-        count_next = ORDER_W'(request_blocked);
-      end else if (build_set[entry]) begin
-        count_next = build_count;
-      end else begin
-        count_next = entry_count_q[entry] + ORDER_W'(wrback_hold[entry]) -
-            (count_lowered ? ORDER_W'(entry_wake_sum[entry]) : ORDER_W'(0));
-      end
-    end
-
-    assign count_enable = alloc_set[entry] || build_set[entry] || wrback_hold[entry] ||
-        (count_lowered && (entry_wake_sum[entry] != '0));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_count_q[entry] <= '0;
-      end else if (count_enable) begin
-        entry_count_q[entry] <= count_next;
-      end
-    end
-
-    // Set woken on the broadcast; a refused request is woken at allocation
-    assign woken_enable = alloc_set[entry] || wake_now[entry];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_woken_q[entry] <= 1'b0;
-      end else if (woken_enable) begin
-        entry_woken_q[entry] <= alloc_set[entry] ? !request_ok : 1'b1;
-      end
-    end
-
-    // Record the response status
-    assign status_enable = alloc_set[entry] || write_done[entry];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_status_q[entry] <= STATUS_OK;
-      end else if (status_enable) begin
-        if (alloc_set[entry]) begin
-          entry_status_q[entry] <= dec_trk_req.status;
-        end else begin
-          entry_status_q[entry] <= write_error[entry] ? STATUS_WRITE_ERR : STATUS_OK;
-        end
-      end
-    end
-
-    assign error_enable = alloc_set[entry] || write_done[entry] || error_clear[entry];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_error_pending_q[entry] <= 1'b0;
-      end else if (error_enable) begin
-        entry_error_pending_q[entry] <= write_done[entry] && write_error[entry];
-      end
-    end
+    slv_trk_entry #(
+        .ORDER_W(ORDER_W),
+        .LOWER_W(LOWER_W)
+    ) u_entry (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .alloc_set            (alloc_set[entry]),
+        .alloc_refused        (!request_ok),
+        .alloc_issue          (fresh_issue),
+        .alloc_lookup         (lookup_fresh_take),
+        .alloc_status         (dec_trk_req.status),
+        .alloc_blocked        (request_blocked),
+        .alloc_move           (alloc_move_valid && !alloc_move_taken),
+        .alloc_release        (alloc_release_valid && !alloc_release_taken),
+        .evict_alloc_set      (evict_alloc_set[entry]),
+        .evict_alloc_blocked  (evict_alloc_blocked),
+        .entry_coherent_read  (entry_coherent_read[entry]),
+        .entry_wrback         (entry_wrback[entry]),
+        .entry_evict          (entry_evict[entry]),
+        .entry_write          (entry_write[entry]),
+        .build_set            (build_set[entry]),
+        .build_count          (build_count),
+        .evict_build_set      (evict_build_set[entry]),
+        .evict_build_count    (evict_build_count),
+        .wrback_hold          (wrback_hold[entry]),
+        .evict_raise          (evict_raise[entry]),
+        .lower_sum            (entry_lower_sum[entry]),
+        .evict_lower          (evict_lower[entry]),
+        .skip_set             (evict_skip_set[entry]),
+        .issue_set            (issue_set[entry]),
+        .lookup_set           (lookup_set[entry]),
+        .result_hit           (result_hit[entry]),
+        .result_proceed       (result_proceed),
+        .result_wait_bi       (result_wait_bi),
+        .result_evict         (result_evict),
+        .result_retry         (result_retry),
+        .result_refuse        (result_refuse),
+        .wake_hit             (wake_hit[entry]),
+        .bi_done_hit          (bi_done_hit[entry]),
+        .evict_retire         (evict_retire[entry]),
+        .retry_release        (retry_release),
+        .read_done            (read_done[entry]),
+        .write_done           (write_done[entry]),
+        .write_error          (write_error[entry]),
+        .take_hit             (take_hit[entry]),
+        .retire_set           (retire_set[entry]),
+        .take_free            (take_free[entry]),
+        .wake_now             (wake_now[entry]),
+        .error_clear          (error_clear[entry]),
+        .move_clear           (move_clear[entry]),
+        .release_clear        (release_clear[entry]),
+        .entry_state          (entry_state[entry]),
+        .entry_valid          (entry_valid[entry]),
+        .entry_wait           (entry_wait[entry]),
+        .entry_lookup         (entry_lookup[entry]),
+        .entry_held           (entry_held[entry]),
+        .entry_drs            (entry_drs[entry]),
+        .entry_retire         (entry_retire[entry]),
+        .entry_ndr            (entry_ndr[entry]),
+        .entry_lowerable      (entry_lowerable[entry]),
+        .entry_count          (entry_count[entry]),
+        .entry_woken          (entry_woken[entry]),
+        .entry_passed         (entry_passed[entry]),
+        .entry_retry          (entry_retry[entry]),
+        .entry_skip           (entry_skip[entry]),
+        .entry_move_pending   (entry_move_pending[entry]),
+        .entry_release_pending(entry_release_pending[entry]),
+        .entry_status         (entry_status[entry]),
+        .entry_error_pending  (entry_error_pending[entry])
+    );
   end
 
-  // Count frees per host
-  logic [NUM_HOSTS-1:0][3:0] free_count;
-  logic [FREE_SUM_W-1:0] free_total;
-  logic [LANES-1:0][HOST_W-1:0] lane_host;
+  // Report frees, occupancy and busy flags
+  logic [FREES-1:0] free_valid;
+  logic [FREES-1:0][HOST_W-1:0] free_host;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_host[lane] = entry_host[lane_entry[lane]];
-    end
-    free_total = '0;
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      free_count[host] = 4'(take_valid[host]);
-      free_total = free_total + FREE_SUM_W'(take_valid[host]);
-    end
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      free_total = free_total + FREE_SUM_W'(lane_valid[port]);
-      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (lane_valid[port] && (lane_host[port] == HOST_W'(host))) begin
-          free_count[host] = free_count[host] + 4'd1;
-        end
-      end
+      free_valid[port] = lane_valid[port] && !entry_coherent_read[lane_entry[port]];
+      free_host[port]  = entry_host[lane_entry[port]];
+    end
+    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
+      free_valid[NUM_MPORTS+lane] = retire_valid[lane] && !entry_write[retire_index[lane]];
+      free_host[NUM_MPORTS+lane]  = entry_host[retire_index[lane]];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_qos_entry_free_count <= '0;
-    end else begin
-      trk_qos_entry_free_count <= free_count;
-    end
-  end
-
-  // Track occupancy
-  logic [COUNT_W-1:0] occupancy_q;
-  logic occupancy_enable;
-
-  assign occupancy_enable = alloc_fire || (free_total != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occupancy_q <= '0;
-    end else if (occupancy_enable) begin
-      occupancy_q <= occupancy_q + COUNT_W'(alloc_fire) - COUNT_W'(free_total);
-    end
-  end
-
-  assign trk_qos_occupancy = occupancy_q;
-
-  // Report busy hosts and generations, counting the entry being allocated
-  logic [NUM_HOSTS-1:0] host_busy;
-  logic [NUM_HOSTS-1:0] host_busy_q;
-  logic [1:0] generation_busy;
-  logic [1:0] generation_busy_q;
-
-  always_comb begin
-    host_busy = '0;
-    generation_busy = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (entry_valid[entry] && (entry_info_q[entry].host == HOST_W'(host))) begin
-          host_busy[host] = 1'b1;
-        end
-      end
-      if (entry_valid[entry]) begin
-        generation_busy[entry_info_q[entry].generation] = 1'b1;
-      end
-    end
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      if (alloc_fire && (dec_trk_req.host == HOST_W'(host))) begin
-        host_busy[host] = 1'b1;
-      end
-    end
-    if (alloc_fire) begin
-      generation_busy[dec_trk_req.generation] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_busy_q <= '0;
-      generation_busy_q <= '0;
-    end else begin
-      host_busy_q <= host_busy;
-      generation_busy_q <= generation_busy;
-    end
-  end
-
-  assign trk_hport_busy   = host_busy_q;
-  assign trk_dcm_gen_busy = generation_busy_q;
+  slv_trk_account #(
+      .ENTRIES  (ENTRIES),
+      .NUM_HOSTS(NUM_HOSTS),
+      .FREES    (FREES)
+  ) u_account (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .entry_owned             (entry_owned),
+      .entry_host              (entry_host),
+      .entry_generation        (entry_generation),
+      .alloc_fire              (alloc_fire),
+      .alloc_host              (dec_trk_req.host),
+      .alloc_generation        (dec_trk_req.generation),
+      .evict_alloc_valid       (evict_alloc_valid),
+      .ndr_free                (take_valid),
+      .free_valid              (free_valid),
+      .free_host               (free_host),
+      .evict_free              (evict_retire_any),
+      .trk_qos_entry_free_count(trk_qos_entry_free_count),
+      .trk_qos_occupancy       (trk_qos_occupancy),
+      .trk_dcm_gen_busy        (trk_dcm_gen_busy),
+      .trk_hport_busy          (trk_hport_busy)
+  );
 
   function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
     logic [TRK_IDX_W-1:0] index;

@@ -19,8 +19,8 @@ module slv_trk_issue
     input logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
 
     // Payload read
-    input  logic                  ram_busy,
-    output logic                  issue_ram_ren,
+    output logic                  issue_ram_want,
+    input  logic                  issue_ram_grant,
     output logic [   LOCAL_W-1:0] issue_ram_raddr,
     input  logic [MEM_LINE_W-1:0] ram_mem_line,
 
@@ -94,8 +94,7 @@ module slv_trk_issue
     end
   end
 
-  assign pick_request = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot &
-      {ENTRIES{!ram_busy}};
+  assign pick_request = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot;
 
   slv_rr_arb #(
       .N(ENTRIES)
@@ -103,25 +102,28 @@ module slv_trk_issue
       .clk            (clk),
       .rst_n          (rst_n),
       .arb_req        (pick_request),
-      .arb_advance    (1'b1),
+      .arb_advance    (issue_ram_grant),
       .arb_grant      (pick_grant),
       .arb_grant_idx  (pick_index),
       .arb_grant_valid(pick_valid)
   );
 
-  assign issue_ram_ren   = pick_valid;
+  logic issue_ram_ren;
+
+  assign issue_ram_want  = pick_valid;
+  assign issue_ram_ren   = pick_valid && issue_ram_grant;
   assign issue_ram_raddr = pick_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
     end else begin
-      release_valid_q <= pick_valid;
+      release_valid_q <= issue_ram_ren;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
+    if (issue_ram_ren) begin
       release_index_q <= pick_index;
     end
   end

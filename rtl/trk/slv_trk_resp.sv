@@ -19,7 +19,8 @@ module slv_trk_resp
     input logic    [ENTRIES-1:0][MPORT_W-1:0] entry_mport,
 
     // Payload read for the error record
-    output logic                  error_ram_ren,
+    output logic                  error_ram_want,
+    input  logic                  error_ram_grant,
     output logic [   LOCAL_W-1:0] error_ram_raddr,
     input  logic [MEM_LINE_W-1:0] ram_mem_line,
     output logic [   ENTRIES-1:0] error_clear,
@@ -126,7 +127,10 @@ module slv_trk_resp
       .ffs_onehot(error_pick_onehot)
   );
 
-  assign error_ram_ren   = error_found && !error_busy_q;
+  logic error_ram_ren;
+
+  assign error_ram_want  = error_found && !error_busy_q;
+  assign error_ram_ren   = error_ram_want && error_ram_grant;
   assign error_ram_raddr = error_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,10 @@ module slv_trk_tb
   localparam int unsigned PIPE = 0;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned LINE_COUNT = 6;
+  localparam int unsigned LOCAL_W = $clog2(ENTRIES);
+  localparam int OUTCOME_RANDOM = -1;
+  localparam int ENTRY_FREE = -1;
+  localparam int SEND_HELD = 32'h7fff_ffff;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -47,6 +51,18 @@ module slv_trk_tb
   logic [NUM_HOSTS-1:0] trk_hport_busy;
   logic trk_ras_error_valid;
   error_record_t trk_ras_error;
+  logic trk_sf_lookup_valid;
+  sf_lookup_t trk_sf_lookup;
+  logic sf_trk_read_ready;
+  logic sf_trk_wrback_ready;
+  logic sf_trk_result_valid;
+  sf_result_t sf_trk_result;
+  logic trk_sf_evict_valid;
+  logic [TRK_IDX_W-1:0] trk_sf_evict_entry;
+  logic sf_trk_bi_done_valid;
+  logic [TRK_IDX_W-1:0] sf_trk_bi_done_entry;
+  logic [NUM_HOSTS-1:0] hport_trk_drs_take;
+  logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] hport_trk_drs_slot;
 
   slv_trk #(
       .PIPE         (PIPE),
@@ -83,7 +99,19 @@ module slv_trk_tb
       .trk_dcm_gen_busy        (trk_dcm_gen_busy),
       .trk_hport_busy          (trk_hport_busy),
       .trk_ras_error_valid     (trk_ras_error_valid),
-      .trk_ras_error           (trk_ras_error)
+      .trk_ras_error           (trk_ras_error),
+      .trk_sf_lookup_valid     (trk_sf_lookup_valid),
+      .trk_sf_lookup           (trk_sf_lookup),
+      .sf_trk_read_ready       (sf_trk_read_ready),
+      .sf_trk_wrback_ready     (sf_trk_wrback_ready),
+      .sf_trk_result_valid     (sf_trk_result_valid),
+      .sf_trk_result           (sf_trk_result),
+      .trk_sf_evict_valid      (trk_sf_evict_valid),
+      .trk_sf_evict_entry      (trk_sf_evict_entry),
+      .sf_trk_bi_done_valid    (sf_trk_bi_done_valid),
+      .sf_trk_bi_done_entry    (sf_trk_bi_done_entry),
+      .hport_trk_drs_take      (hport_trk_drs_take),
+      .hport_trk_drs_slot      (hport_trk_drs_slot)
   );
 
   // Request records of the reference model
@@ -101,6 +129,10 @@ module slv_trk_tb
     logic [RWD_BUF_W-1:0] rwd_buf;
     int send_cycle;
     bit hold_memory;
+    int outcome;
+    logic [DPA_LINE_W-1:0] victim;
+    bit hold_take;
+    bit hold_bi;
   } stimulus_t;
 
   typedef struct {
@@ -108,13 +140,15 @@ module slv_trk_tb
     bit ok;
     bit write;
     bit wrback;
+    bit coherent_read;
+    bit filtered;
     int unsigned slot;
+    int unsigned entry;
     longint alloc_cycle;
     bit presented;
     longint present_cycle;
     bit issued;
     longint issue_cycle;
-    int unsigned entry;
     bit woken;
     longint woken_cycle;
     bit done_error;
@@ -126,7 +160,44 @@ module slv_trk_tb
     bit completed;
     bit hold_memory;
     longint release_cycle;
+    int lookups;
+    longint lookup_cycle;
+    bit lookup_pending;
+    bit go;
+    longint go_cycle;
+    bit bi_wait;
+    bit wake_wait;
+    longint wake_cycle;
+    bit retry_wait;
+    bit filter_refused;
+    bit hold_bi;
+    bit data_done;
+    bit taken;
+    longint take_cycle;
+    bit hold_take;
   } record_t;
+
+  typedef struct {
+    int requester;
+    logic [DPA_LINE_W-1:0] line;
+    longint outcome_cycle;
+    bit reported;
+    int unsigned entry;
+    longint alloc_cycle;
+    bit looked_up;
+    longint lookup_cycle;
+    bit executed;
+    bit retired;
+    longint retire_cycle;
+    bit hold_bi;
+  } eviction_t;
+
+  // A lookup at the filter, or a back-invalidate waiting to finish
+  typedef struct {
+    bit eviction;
+    int id;
+    longint due_cycle;
+  } filter_item_t;
 
   typedef struct {
     int id;
@@ -136,6 +207,13 @@ module slv_trk_tb
   record_t records[$];
   stimulus_t stimulus_queue[$];
   memory_item_t memory_pending[NUM_MPORTS][$];
+  memory_item_t take_pending[NUM_HOSTS][$];
+  eviction_t evictions[$];
+  int unreported_evictions[$];
+  int retry_waiters[$];
+  bit rwd_busy[NUM_HOSTS][1 << RWD_BUF_W];
+  filter_item_t filter_pending[$];
+  filter_item_t done_pending[$];
   int slot_owner[1 << SLOT_IDX_W];
   int entry_owner[1 << TRK_IDX_W];
   int tag_owner[NUM_HOSTS][NUM_TAGS];
@@ -147,6 +225,8 @@ module slv_trk_tb
   longint last_progress;
   int unsigned errors;
   int unsigned entries_in_use;
+  int unsigned requests_in_use;
+  int unsigned evict_slots;
   int unsigned live_by_host[NUM_HOSTS];
   int unsigned live_by_generation[2];
   int unsigned expected_free_count[NUM_HOSTS];
@@ -161,7 +241,20 @@ module slv_trk_tb
   int unsigned refuse_rate;
   int unsigned write_error_rate;
   int unsigned long_latency_rate;
-  bit traffic_done;
+  int unsigned coherent_rate;
+  int unsigned sf_read_rate;
+  int unsigned sf_wrback_rate;
+  int unsigned sf_latency;
+  int unsigned bi_delay;
+  int unsigned drs_delay;
+  int unsigned wait_bi_rate;
+  int unsigned evict_rate;
+  int unsigned retry_rate;
+  int unsigned wrback_refuse_rate;
+  int unsigned evictions_started;
+  int unsigned retries_sent;
+  int unsigned refusals_sent;
+  bit pair_pending;
   string test_name;
   int unsigned seed;
   int unsigned request_total;
@@ -185,6 +278,14 @@ module slv_trk_tb
 
   function automatic bit chance(input int unsigned percent);
     return draw(100) < percent;
+  endfunction
+
+  function automatic logic [TRK_IDX_W-1:0] global_entry(input int unsigned local_index);
+    return TRK_IDX_W'(local_index) | TRK_IDX_W'(PIPE << (TRK_IDX_W - 1));
+  endfunction
+
+  function automatic bit is_read(input op_e op);
+    return (op == OP_RDNC) || (op == OP_RDS) || (op == OP_RDE);
   endfunction
 
   // Build a line set in which pairs of lines share a hash
@@ -219,6 +320,10 @@ module slv_trk_tb
     stim.rwd_buf = RWD_BUF_W'(draw(4));
     stim.send_cycle = -1;
     stim.hold_memory = 1'b0;
+    stim.outcome = OUTCOME_RANDOM;
+    stim.victim = '0;
+    stim.hold_take = 1'b0;
+    stim.hold_bi = 1'b0;
     return stim;
   endfunction
 
@@ -238,7 +343,7 @@ module slv_trk_tb
       status = (pick == 0) ? STATUS_DECODE_ERR : (pick == 1) ? STATUS_ACCESS_ERR : STATUS_OPCODE_ERR;
       if (status == STATUS_OPCODE_ERR) op = OP_BAD;
     end
-    return make_stimulus(draw(NUM_HOSTS), op, status, 1'(draw(2)), draw(LINE_COUNT));
+    return make_stimulus(draw(NUM_HOSTS), op, status, 1'(chance(coherent_rate)), draw(LINE_COUNT));
   endfunction
 
   function automatic int free_tag(input int unsigned host);
@@ -262,6 +367,26 @@ module slv_trk_tb
       fail($sformatf("slot %0d has no request", slot));
     end
     return slot_owner[slot];
+  endfunction
+
+  // Entries are named by record number, by -2 minus the eviction number, or free
+  function automatic int eviction_owner(input int index);
+    return -2 - index;
+  endfunction
+
+  function automatic void claim_entry(input int unsigned entry, input int owner);
+    if (entry_owner[entry] != ENTRY_FREE) begin
+      fail($sformatf("entry %0d allocated while it holds owner %0d", entry, entry_owner[entry]));
+    end
+    entry_owner[entry] = owner;
+  endfunction
+
+  // Count live evictions of a line
+  function automatic bit line_under_eviction(input logic [DPA_LINE_W-1:0] line);
+    foreach (evictions[index]) begin
+      if (!evictions[index].retired && (evictions[index].line == line)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Check same-line order when a request first reaches a memory port
@@ -294,6 +419,94 @@ module slv_trk_tb
     end
   endfunction
 
+  // Check that a lookup comes at the head of its line
+  function automatic void check_lookup_order(input int id);
+    for (int other = 0; other < records.size(); other++) begin
+      if ((other == id) || !records[other].ok || records[other].completed) continue;
+      if ((records[other].stim.line != records[id].stim.line) || !records[other].stim.coherent)
+        continue;
+      if ((records[other].alloc_cycle < records[id].alloc_cycle) && !records[id].wrback &&
+          !records[other].woken) begin
+        fail($sformatf("request %0d looked up before older request %0d of its line woke", id, other
+             ));
+      end
+    end
+    // An eviction of the line allocated no later than the request holds it
+    foreach (evictions[index]) begin
+      if (!records[id].wrback && evictions[index].reported && !evictions[index].retired &&
+          (evictions[index].line == records[id].stim.line) &&
+          (evictions[index].alloc_cycle <= records[id].alloc_cycle)) begin
+        fail($sformatf("request %0d looked up while eviction %0d of its line is live", id, index));
+      end
+    end
+  endfunction
+
+  // Check that an eviction looks up after the passed entries of its victim
+  // The eviction counts entries that passed the filter before it was allocated, WrBacks, and
+  // entries that skip the filter once released to memory, which is a cycle before they show.
+  function automatic void check_eviction_order(input int index);
+    bit older;
+    bit counted;
+    longint start;
+    start = evictions[index].alloc_cycle;
+    for (int other = 0; other < records.size(); other++) begin
+      if (!records[other].ok || records[other].completed || records[other].woken) continue;
+      if ((records[other].stim.line != evictions[index].line) || !records[other].stim.coherent)
+        continue;
+      older = (records[other].alloc_cycle < start) ||
+          ((records[other].alloc_cycle == start) && records[other].wrback);
+      counted = records[other].wrback || (records[other].go && (records[other].go_cycle < start)) ||
+          (!records[other].filtered && records[other].presented &&
+           (records[other].present_cycle <= start + 1));
+      if (older && counted) begin
+        fail($sformatf(
+             "eviction %0d looked up before passed request %0d of its victim", index, other));
+      end
+    end
+  endfunction
+
+  // Pick the filter outcome of a lookup
+  function automatic sf_outcome_e pick_outcome(input int id);
+    int unsigned pick;
+    if ((records[id].stim.outcome != OUTCOME_RANDOM) && (records[id].lookups == 1)) begin
+      return sf_outcome_e'(records[id].stim.outcome);
+    end
+    if (records[id].wrback) begin
+      return chance(wrback_refuse_rate) ? SF_REFUSE : SF_PROCEED;
+    end
+    pick = draw(100);
+    if ((pick < evict_rate) && (records[id].stim.op != OP_RDNC) &&
+        (evict_slots < EVICT_RESERVE)) begin
+      return SF_EVICT;
+    end
+    if ((pick < evict_rate + retry_rate) && (evict_slots != 0)) begin
+      return SF_RETRY;
+    end
+    if (pick < evict_rate + retry_rate + wait_bi_rate) begin
+      return SF_WAIT_BI;
+    end
+    return SF_PROCEED;
+  endfunction
+
+  function automatic logic [DPA_LINE_W-1:0] pick_victim(input int id, output bit found);
+    int start;
+    logic [DPA_LINE_W-1:0] line;
+    found = 1'b0;
+    if ((records[id].stim.outcome == int'(SF_EVICT)) && (records[id].lookups == 1)) begin
+      found = 1'b1;
+      return records[id].stim.victim;
+    end
+    start = draw(LINE_COUNT);
+    for (int offset = 0; offset < LINE_COUNT; offset++) begin
+      line = lines[(start+offset)%LINE_COUNT];
+      if ((line != records[id].stim.line) && !line_under_eviction(line)) begin
+        found = 1'b1;
+        return line;
+      end
+    end
+    return '0;
+  endfunction
+
   // Observe the cycle that ends, then drive the next one
   always @(posedge clk) begin
     if (rst_n) begin
@@ -306,6 +519,36 @@ module slv_trk_tb
     begin
       int id;
       record_t record;
+
+      // Eviction entries reported in this cycle
+      if (trk_sf_evict_valid) begin
+        if (unreported_evictions.size() == 0) begin
+          fail("eviction entry reported without an eviction outcome");
+        end else begin
+          id = unreported_evictions.pop_front();
+          if (evictions[id].outcome_cycle != cycle - 2) begin
+            fail($sformatf(
+                 "eviction %0d reported %0d cycles after its outcome",
+                 id,
+                 cycle - evictions[id].outcome_cycle
+                 ));
+          end
+          if (trk_sf_evict_entry[TRK_IDX_W-1] != 1'(PIPE)) fail("eviction entry of the other pipe");
+          evictions[id].reported = 1'b1;
+          evictions[id].entry = trk_sf_evict_entry;
+          evictions[id].alloc_cycle = cycle - 1;
+          claim_entry(trk_sf_evict_entry, eviction_owner(id));
+          entries_in_use++;
+          last_progress = cycle;
+        end
+      end
+      foreach (unreported_evictions[index]) begin
+        if (evictions[unreported_evictions[index]].outcome_cycle < cycle - 2) begin
+          fail($sformatf("eviction %0d not reported within two cycles", unreported_evictions[index]
+               ));
+        end
+      end
+
       // Compare the accounting outputs
       if (trk_qos_occupancy != COUNT_W'(entries_in_use)) begin
         fail($sformatf("occupancy %0d, expected %0d", trk_qos_occupancy, entries_in_use));
@@ -348,7 +591,11 @@ module slv_trk_tb
         record.ok = (record.stim.status == STATUS_OK);
         record.write = (record.stim.op == OP_WRNC) || (record.stim.op == OP_WRBACK);
         record.wrback = (record.stim.op == OP_WRBACK) && record.stim.coherent;
+        record.coherent_read = is_read(record.stim.op) && record.stim.coherent;
+        record.filtered = record.ok && (record.wrback || record.coherent_read);
         record.slot = dbuf_trk_slot;
+        // The tracker's entry names the request at the filter and the memory ports
+        record.entry = int'(global_entry(int'(u_trk.alloc_index)));
         record.alloc_cycle = cycle;
         record.presented = 1'b0;
         record.issued = 1'b0;
@@ -362,6 +609,17 @@ module slv_trk_tb
         record.completed = 1'b0;
         record.hold_memory = record.stim.hold_memory;
         record.release_cycle = 0;
+        record.lookups = 0;
+        record.lookup_pending = 1'b0;
+        record.go = 1'b0;
+        record.bi_wait = 1'b0;
+        record.wake_wait = 1'b0;
+        record.retry_wait = 1'b0;
+        record.filter_refused = 1'b0;
+        record.hold_bi = record.stim.hold_bi;
+        record.data_done = 1'b0;
+        record.taken = 1'b0;
+        record.hold_take = record.stim.hold_take;
         records.push_back(record);
         if ((trk_dbuf_alloc.slot != dbuf_trk_slot) ||
             (trk_dbuf_alloc.host != HOST_W'(record.stim.host)) ||
@@ -369,8 +627,10 @@ module slv_trk_tb
             (trk_dbuf_alloc.read != (record.ok && !record.write))) begin
           fail($sformatf("slot record of request %0d is wrong", id));
         end
+        claim_entry(record.entry, id);
         slot_owner[dbuf_trk_slot] = id;
         entries_in_use++;
+        requests_in_use++;
         live_by_host[record.stim.host]++;
         live_by_generation[record.stim.generation]++;
         allocated_by_host[record.stim.host]++;
@@ -380,7 +640,8 @@ module slv_trk_tb
       if (trk_dbuf_release_valid) begin
         id = record_of_slot(trk_dbuf_release_slot);
         if (id >= 0) begin
-          if (records[id].ok || records[id].released || (records[id].alloc_cycle != cycle - 1)) begin
+          if ((records[id].ok && !records[id].filter_refused) || records[id].released ||
+              (records[id].alloc_cycle >= cycle)) begin
             fail($sformatf("unexpected release of slot %0d", trk_dbuf_release_slot));
           end
           records[id].released = 1'b1;
@@ -388,25 +649,31 @@ module slv_trk_tb
         end
       end
 
-      // Write data moves
+      // Write data moves, which may wait behind other moves and, for a coherent WrBack, for
+      // the filter's outcome
       if (trk_hport_move_valid) begin
         id = -1;
         for (int index = records.size() - 1; index >= 0; index--) begin
-          if ((records[index].slot == trk_hport_move.slot) &&
-              (records[index].alloc_cycle == cycle - 1)) begin
+          if ((records[index].slot == trk_hport_move.slot) && records[index].stim.rwd &&
+              !records[index].moved && (records[index].alloc_cycle < cycle) &&
+              (records[index].stim.host == int'(trk_hport_move.host)) &&
+              (records[index].stim.rwd_buf == trk_hport_move.rwd_buf)) begin
             id = index;
             break;
           end
         end
         if (id < 0) begin
           fail($sformatf("move for slot %0d without a request", trk_hport_move.slot));
-        end else if (!records[id].stim.rwd || records[id].moved ||
-                     (trk_hport_move.host != HOST_W'(records[id].stim.host)) ||
+        end else if ((trk_hport_move.host != HOST_W'(records[id].stim.host)) ||
                      (trk_hport_move.rwd_buf != records[id].stim.rwd_buf) ||
-                     (trk_hport_move.discard != !records[id].ok)) begin
+                     (trk_hport_move.discard !=
+                      (!records[id].ok || records[id].filter_refused))) begin
           fail($sformatf("wrong move for request %0d", id));
+        end else if (records[id].filtered && !records[id].go && !records[id].filter_refused) begin
+          fail($sformatf("WrBack %0d moved before the filter's outcome", id));
         end else begin
           records[id].moved = 1'b1;
+          rwd_busy[records[id].stim.host][records[id].stim.rwd_buf] = 1'b0;
         end
       end
 
@@ -421,8 +688,12 @@ module slv_trk_tb
           if (!records[id].ok || (records[id].stim.mport != port) ||
               (trk_mport_req.write != records[id].write) ||
               (trk_mport_req.mem_line != records[id].stim.mem_line) ||
-              (trk_mport_req.entry[TRK_IDX_W-1] != 1'(PIPE))) begin
+              (trk_mport_req.entry != TRK_IDX_W'(records[id].entry))) begin
             fail($sformatf("wrong memory request for request %0d", id));
+          end
+          if (records[id].filtered && (!records[id].go || records[id].bi_wait ||
+                                       records[id].wake_wait || records[id].filter_refused)) begin
+            fail($sformatf("coherent request %0d issued before the filter let it", id));
           end
           if (records[id].issued) begin
             fail($sformatf("request %0d issued twice", id));
@@ -436,15 +707,6 @@ module slv_trk_tb
             memory_item_t item;
             records[id].issued = 1'b1;
             records[id].issue_cycle = cycle;
-            records[id].entry = trk_mport_req.entry;
-            if (entry_owner[trk_mport_req.entry] >= 0) begin
-              fail($sformatf(
-                   "entry %0d issued while it holds request %0d",
-                   trk_mport_req.entry,
-                   entry_owner[trk_mport_req.entry]
-                   ));
-            end
-            entry_owner[trk_mport_req.entry] = id;
             item.id = id;
             item.due_cycle = cycle + 1 + (chance(long_latency_rate) ? 40 + draw(80) : draw(12));
             memory_pending[port].push_back(item);
@@ -462,24 +724,65 @@ module slv_trk_tb
           lane_done  = (lane == 0) ? mport_trk_rd_done[port] : mport_trk_wr_done[port];
           if (!lane_valid || (lane_done.entry[TRK_IDX_W-1] != 1'(PIPE))) continue;
           id = entry_owner[lane_done.entry];
-          entry_owner[lane_done.entry] = -1;
-          if (id < 0) begin
+          if ((id < 0) || !records[id].issued || records[id].data_done || records[id].woken) begin
             fail("completion without an issued request");
             continue;
           end
-          records[id].woken = 1'b1;
-          records[id].woken_cycle = cycle;
           records[id].done_error = lane_done.error;
-          slot_owner[records[id].slot] = -1;
           last_progress = cycle;
           if (lane == 0) begin
+            memory_item_t item;
+            // The host port takes every read line later, and a coherent read frees at the take
+            records[id].data_done = 1'b1;
+            item.id = id;
+            item.due_cycle = cycle + 1 + draw(drs_delay + 1);
+            take_pending[records[id].stim.host].push_back(item);
+            if (!records[id].coherent_read) begin
+              records[id].woken = 1'b1;
+              records[id].woken_cycle = cycle;
+              records[id].completed = 1'b1;
+              entry_owner[lane_done.entry] = ENTRY_FREE;
+              entries_in_use--;
+              requests_in_use--;
+              live_by_host[records[id].stim.host]--;
+              live_by_generation[records[id].stim.generation]--;
+              freed_by_host[records[id].stim.host]++;
+              expected_free_count[records[id].stim.host]++;
+            end
+          end else begin
+            records[id].woken = 1'b1;
+            records[id].woken_cycle = cycle;
+            slot_owner[records[id].slot] = -1;
+          end
+        end
+      end
+
+      // Retirements of coherent reads and refused WrBacks
+      // The retire strobe only names the entry. The free count and timing are checked here.
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_trk.retire_set[entry]) begin
+          id = entry_owner[global_entry(entry)];
+          if (id < 0) begin
+            fail($sformatf("entry %0d retired without a request", entry));
+          end else if (records[id].coherent_read) begin
+            if (!records[id].taken)
+              fail($sformatf("coherent read %0d freed before its DRS take", id));
+            records[id].woken = 1'b1;
+            records[id].woken_cycle = cycle;
             records[id].completed = 1'b1;
+            entry_owner[global_entry(entry)] = ENTRY_FREE;
             entries_in_use--;
+            requests_in_use--;
             live_by_host[records[id].stim.host]--;
             live_by_generation[records[id].stim.generation]--;
             freed_by_host[records[id].stim.host]++;
             expected_free_count[records[id].stim.host]++;
-            tag_owner[records[id].stim.host][records[id].stim.tag] = -1;
+            last_progress = cycle;
+          end else if (records[id].filter_refused) begin
+            records[id].woken = 1'b1;
+            records[id].woken_cycle = cycle;
+          end else begin
+            fail($sformatf("request %0d retired, neither a coherent read nor refused", id));
           end
         end
       end
@@ -487,6 +790,7 @@ module slv_trk_tb
       // Responses without data
       for (int host = 0; host < NUM_HOSTS; host++) begin
         if (trk_hport_ndr_valid[host]) begin
+          status_e expected_status;
           id = tag_owner[host][trk_hport_ndr[host].tag];
           if (id < 0) begin
             fail($sformatf("NDR for free tag %0d of host %0d", trk_hport_ndr[host].tag, host));
@@ -495,23 +799,28 @@ module slv_trk_tb
           if (records[id].ok && (!records[id].write || !records[id].woken)) begin
             fail($sformatf("NDR for request %0d before its write completed", id));
           end
-          if (!records[id].ok && (trk_hport_ndr[host].status != records[id].stim.status)) begin
+          if (!records[id].ok) expected_status = records[id].stim.status;
+          else if (records[id].filter_refused) expected_status = STATUS_ACCESS_ERR;
+          else expected_status = records[id].done_error ? STATUS_WRITE_ERR : STATUS_OK;
+          if (trk_hport_ndr[host].status != expected_status) begin
             fail($sformatf(
-                 "NDR status %0d for refused request %0d, expected %0d",
+                 "NDR status %0d for request %0d, expected %0d",
                  trk_hport_ndr[host].status,
                  id,
-                 records[id].stim.status
+                 expected_status
                  ));
           end
-          if (records[id].ok && (trk_hport_ndr[host].status !=
-              (records[id].done_error ? STATUS_WRITE_ERR : STATUS_OK))) begin
-            fail($sformatf("NDR status %0d for write %0d", trk_hport_ndr[host].status, id));
+          if ((records[id].stim.rwd && !records[id].moved) ||
+              ((!records[id].ok || records[id].filter_refused) && !records[id].released)) begin
+            fail($sformatf("NDR for request %0d offered before its move or slot release", id));
           end
           if (hport_trk_ndr_take[host]) begin
             records[id].ndr_taken = 1'b1;
             records[id].ndr_cycle = cycle;
             records[id].completed = 1'b1;
+            entry_owner[records[id].entry] = ENTRY_FREE;
             entries_in_use--;
+            requests_in_use--;
             live_by_host[host]--;
             live_by_generation[records[id].stim.generation]--;
             freed_by_host[host]++;
@@ -537,6 +846,8 @@ module slv_trk_tb
         end
       end
 
+      observe_filter();
+
       // Watchdog
       if ((cycle - last_progress > WATCHDOG_CYCLES) && (entries_in_use != 0)) begin
         fail($sformatf(
@@ -546,6 +857,159 @@ module slv_trk_tb
              ));
         $display("FAIL: %s", test_name);
         $finish;
+      end
+    end
+  endtask
+
+  // Lookups, outcomes, back-invalidate completions and DRS takes of the ending cycle
+  task automatic observe_filter();
+    int id;
+    int owner;
+    bit lookup_read;
+    bit lookup_fire;
+    bit evict_retired;
+    bit evictions_idle;
+    filter_item_t item;
+
+    evictions_idle = (evict_slots == 0);
+    evict_retired = 1'b0;
+
+    // Lookups
+    lookup_read = is_read(trk_sf_lookup.op);
+    lookup_fire = trk_sf_lookup_valid && (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
+    if (trk_sf_lookup_valid && lookup_read && !sf_trk_read_ready) begin
+      fail("read lookup presented without sf_trk_read_ready");
+    end
+    if (lookup_fire) begin
+      owner = entry_owner[trk_sf_lookup.entry];
+      item.due_cycle = cycle + 1 + draw(sf_latency + 1);
+      if (trk_sf_lookup.entry[TRK_IDX_W-1] != 1'(PIPE)) begin
+        fail("lookup for an entry of the other pipe");
+      end else if (owner >= 0) begin
+        id = owner;
+        if (!records[id].filtered || records[id].lookup_pending || records[id].go ||
+            records[id].wake_wait || records[id].filter_refused ||
+            (trk_sf_lookup.op != records[id].stim.op) ||
+            (trk_sf_lookup.host != HOST_W'(records[id].stim.host)) ||
+            (trk_sf_lookup.dpa_line != records[id].stim.line)) begin
+          fail($sformatf("unexpected lookup for request %0d", id));
+        end
+        if (records[id].retry_wait) begin
+          fail($sformatf("request %0d looked up again before an eviction retired", id));
+        end
+        if (records[id].lookups == 0) check_lookup_order(id);
+        records[id].lookups++;
+        records[id].lookup_cycle = cycle;
+        records[id].lookup_pending = 1'b1;
+        item.eviction = 1'b0;
+        item.id = id;
+        filter_pending.push_back(item);
+      end else if (owner <= -2) begin
+        id = -2 - owner;
+        if ((trk_sf_lookup.op != OP_EVICT) || evictions[id].looked_up ||
+            (trk_sf_lookup.dpa_line != evictions[id].line)) begin
+          fail($sformatf("unexpected lookup for eviction %0d", id));
+        end
+        check_eviction_order(id);
+        evictions[id].looked_up = 1'b1;
+        evictions[id].lookup_cycle = cycle;
+        item.eviction = 1'b1;
+        item.id = id;
+        filter_pending.push_back(item);
+      end else begin
+        fail($sformatf("lookup for free entry %0d", trk_sf_lookup.entry));
+      end
+      last_progress = cycle;
+    end
+
+    // Outcomes driven this cycle
+    if (sf_trk_result_valid) begin
+      owner = entry_owner[sf_trk_result.entry];
+      if (owner <= -2) begin
+        id = -2 - owner;
+        evictions[id].executed = 1'b1;
+        records[evictions[id].requester].wake_wait = 1'b0;
+        records[evictions[id].requester].go = 1'b1;
+        records[evictions[id].requester].go_cycle = cycle;
+        records[evictions[id].requester].wake_cycle = cycle;
+      end else if (owner >= 0) begin
+        id = owner;
+        records[id].lookup_pending = 1'b0;
+        unique case (sf_trk_result.outcome)
+          SF_PROCEED: begin
+            records[id].go = 1'b1;
+            records[id].go_cycle = cycle;
+          end
+          SF_WAIT_BI: begin
+            records[id].go = 1'b1;
+            records[id].go_cycle = cycle;
+            records[id].bi_wait = 1'b1;
+          end
+          SF_EVICT: begin
+            eviction_t eviction;
+            records[id].wake_wait = 1'b1;
+            eviction.requester = id;
+            eviction.line = sf_trk_result.victim_line;
+            eviction.outcome_cycle = cycle;
+            eviction.reported = 1'b0;
+            eviction.entry = 0;
+            eviction.alloc_cycle = 0;
+            eviction.looked_up = 1'b0;
+            eviction.executed = 1'b0;
+            eviction.retired = 1'b0;
+            eviction.hold_bi = records[id].hold_bi;
+            unreported_evictions.push_back(evictions.size());
+            evictions.push_back(eviction);
+            evict_slots++;
+            evictions_started++;
+          end
+          SF_RETRY: begin
+            records[id].retry_wait = 1'b1;
+            retry_waiters.push_back(id);
+          end
+          SF_REFUSE: records[id].filter_refused = 1'b1;
+          default:   fail("unknown outcome driven");
+        endcase
+      end else begin
+        fail("outcome for a free entry");
+      end
+    end
+
+    // Back-invalidate completions driven this cycle
+    if (sf_trk_bi_done_valid) begin
+      owner = entry_owner[sf_trk_bi_done_entry];
+      if (owner <= -2) begin
+        id = -2 - owner;
+        evictions[id].retired = 1'b1;
+        evictions[id].retire_cycle = cycle;
+        entry_owner[sf_trk_bi_done_entry] = ENTRY_FREE;
+        entries_in_use--;
+        evict_slots--;
+        evict_retired = 1'b1;
+        last_progress = cycle;
+      end else if (owner >= 0) begin
+        records[owner].bi_wait = 1'b0;
+      end
+    end
+
+    // A retried lookup may go again once an eviction retires, or at once when none is live
+    if (evict_retired || evictions_idle) begin
+      foreach (retry_waiters[index]) records[retry_waiters[index]].retry_wait = 1'b0;
+      retry_waiters.delete();
+    end
+
+    // DRS takes driven this cycle
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (hport_trk_drs_take[host]) begin
+        id = slot_owner[hport_trk_drs_slot[host]];
+        if ((id < 0) || !records[id].data_done || records[id].taken) begin
+          fail($sformatf("testbench took slot %0d without read data", hport_trk_drs_slot[host]));
+        end else begin
+          records[id].taken = 1'b1;
+          records[id].take_cycle = cycle;
+          slot_owner[hport_trk_drs_slot[host]] = -1;
+          tag_owner[host][records[id].stim.tag] = -1;
+        end
       end
     end
   endtask
@@ -562,6 +1026,14 @@ module slv_trk_tb
       mport_trk_wr_done_valid <= '0;
       mport_trk_wr_done <= '0;
       take_enable <= '0;
+      sf_trk_read_ready <= 1'b0;
+      sf_trk_wrback_ready <= 1'b0;
+      sf_trk_result_valid <= 1'b0;
+      sf_trk_result <= '0;
+      sf_trk_bi_done_valid <= 1'b0;
+      sf_trk_bi_done_entry <= '0;
+      hport_trk_drs_take <= '0;
+      hport_trk_drs_slot <= '0;
     end else begin
       int   slot;
       int   tag;
@@ -569,13 +1041,14 @@ module slv_trk_tb
 
       cycle++;
 
-      // Offer a request when an entry and a slot are free
+      // Offer a request when an entry outside the eviction reserve and a slot are free
       slot = lowest_free_slot();
       dbuf_trk_slot <= (slot >= 0) ? SLOT_IDX_W'(slot) : '0;
       dbuf_trk_slot_valid <= (slot >= 0);
       send = 1'b0;
       tag  = -1;
-      if ((stimulus_queue.size() != 0) && (slot >= 0) && (entries_in_use < ENTRIES)) begin
+      if ((stimulus_queue.size() != 0) && (slot >= 0) &&
+          (requests_in_use < ENTRIES - EVICT_RESERVE)) begin
         if (stimulus_queue[0].send_cycle >= 0) begin
           send = (cycle >= stimulus_queue[0].send_cycle);
         end else begin
@@ -584,6 +1057,19 @@ module slv_trk_tb
         if (send) begin
           tag  = free_tag(stimulus_queue[0].host);
           send = (tag >= 0);
+        end
+        // Give each unmoved RWD line of a host its own buffer, as the host port does
+        if (send && stimulus_queue[0].rwd) begin
+          int buffer;
+          buffer = -1;
+          for (int index = 0; index < (1 << RWD_BUF_W); index++) begin
+            if (!rwd_busy[stimulus_queue[0].host][index] && (buffer < 0)) buffer = index;
+          end
+          send = (buffer >= 0);
+          if (send) begin
+            stimulus_queue[0].rwd_buf = RWD_BUF_W'(buffer);
+            rwd_busy[stimulus_queue[0].host][buffer] = 1'b1;
+          end
         end
       end
       dec_trk_valid <= send;
@@ -666,6 +1152,99 @@ module slv_trk_tb
       for (int host = 0; host < NUM_HOSTS; host++) begin
         take_enable[host] <= chance(take_rate);
       end
+
+      drive_filter();
+    end
+  endtask
+
+  // Behavioural snoop filter: readies at random, one outcome and one completion a cycle
+  task automatic drive_filter();
+    int pick;
+    filter_item_t item;
+    sf_result_t result;
+
+    sf_trk_read_ready   <= chance(sf_read_rate);
+    sf_trk_wrback_ready <= chance(sf_wrback_rate);
+
+    sf_trk_result_valid <= 1'b0;
+    pick = -1;
+    for (int index = 0; index < filter_pending.size(); index++) begin
+      if (filter_pending[index].due_cycle <= cycle) begin
+        pick = index;
+        break;
+      end
+    end
+    if (pick >= 0) begin
+      item = filter_pending[pick];
+      filter_pending.delete(pick);
+      result = '0;
+      if (item.eviction) begin
+        // The eviction executes: its completion follows and its requester goes on
+        filter_item_t done;
+        result.entry = TRK_IDX_W'(evictions[item.id].entry);
+        result.outcome = SF_WAIT_BI;
+        result.wake_valid = 1'b1;
+        result.wake_entry = TRK_IDX_W'(records[evictions[item.id].requester].entry);
+        done.eviction = 1'b1;
+        done.id = item.id;
+        done.due_cycle = cycle + 1 + draw(bi_delay + 1);
+        done_pending.push_back(done);
+      end else begin
+        sf_outcome_e outcome;
+        bit found;
+        outcome = pick_outcome(item.id);
+        result.entry = TRK_IDX_W'(records[item.id].entry);
+        if (outcome == SF_EVICT) begin
+          result.victim_line = pick_victim(item.id, found);
+          if (!found) outcome = SF_PROCEED;
+        end
+        result.outcome = outcome;
+        // Release a held request so that it reaches the tracker with the eviction entry
+        if ((outcome == SF_EVICT) && pair_pending && (stimulus_queue.size() != 0)) begin
+          stimulus_queue[0].send_cycle = int'(cycle) + 1;
+          pair_pending = 1'b0;
+        end
+        if (outcome == SF_WAIT_BI) begin
+          filter_item_t done;
+          done.eviction = 1'b0;
+          done.id = item.id;
+          done.due_cycle = cycle + 1 + draw(bi_delay + 1);
+          done_pending.push_back(done);
+        end
+        if (outcome == SF_RETRY) retries_sent++;
+        if (outcome == SF_REFUSE) refusals_sent++;
+      end
+      sf_trk_result_valid <= 1'b1;
+      sf_trk_result <= result;
+    end
+
+    sf_trk_bi_done_valid <= 1'b0;
+    for (int index = 0; index < done_pending.size(); index++) begin
+      item = done_pending[index];
+      if ((item.due_cycle > cycle) ||
+          (item.eviction ? evictions[item.id].hold_bi : records[item.id].hold_bi)) begin
+        continue;
+      end
+      sf_trk_bi_done_valid <= 1'b1;
+      sf_trk_bi_done_entry <= TRK_IDX_W'(item.eviction ? evictions[item.id].entry :
+                                                         records[item.id].entry);
+      done_pending.delete(index);
+      break;
+    end
+
+    // Host ports take read lines some cycles after the data is in the slot
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      hport_trk_drs_take[host] <= 1'b0;
+      for (int index = 0; index < take_pending[host].size(); index++) begin
+        if ((take_pending[host][index].due_cycle > cycle) ||
+            records[take_pending[host][index].id].hold_take) begin
+          continue;
+        end
+        hport_trk_drs_take[host] <= 1'b1;
+        hport_trk_drs_slot[host] <= SLOT_IDX_W'(records[take_pending[host][index].id].slot);
+        take_pending[host].delete(index);
+        break;
+      end
     end
   endtask
 
@@ -684,6 +1263,20 @@ module slv_trk_tb
   task automatic wait_until_woken(input int id, input int limit);
     for (int step = 0; step < limit; step++) begin
       if ((id < records.size()) && records[id].woken) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_until_allocated(input int id, input int limit);
+    for (int step = 0; step < limit; step++) begin
+      if (id < records.size()) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_until_looked_up(input int id, input int limit);
+    for (int step = 0; step < limit; step++) begin
+      if ((id < records.size()) && (records[id].lookups != 0)) return;
       @(posedge clk);
     end
   endtask
@@ -835,6 +1428,7 @@ module slv_trk_tb
       if (!records[id].ndr_taken) fail($sformatf("refused: request %0d got no NDR", id));
       if (!records[id].released) fail($sformatf("refused: request %0d kept its slot", id));
       if (records[id].presented) fail($sformatf("refused: request %0d reached memory", id));
+      if (records[id].lookups != 0) fail($sformatf("refused: request %0d looked up", id));
     end
     records[held_read].hold_memory = 1'b0;
     wait_drained(2000);
@@ -853,7 +1447,6 @@ module slv_trk_tb
     int unsigned line_count;
     longint open_cycle;
     longint start;
-    stimulus_t stim;
 
     $display("[%0d] fairness: %0d reads held at closed port 0", cycle, BACKLOG);
     ready_rate = 100;
@@ -885,16 +1478,23 @@ module slv_trk_tb
         line_count++;
       end
       if (!records[target].issued && (cycle - open_cycle > FAIR_BOUND)) begin
-        fail($sformatf("fairness: request %0d not issued %0d cycles after its port opened",
-                       target, FAIR_BOUND));
+        fail($sformatf(
+             "fairness: request %0d not issued %0d cycles after its port opened", target, FAIR_BOUND
+             ));
         $display("FAIL: %s", test_name);
         $finish;
       end
       @(posedge clk);
     end
     if (!records[target].issued) fail("fairness: high entry never issued");
-    else $display("[%0d] fairness: request %0d issued %0d cycles after its port opened, %0d requests",
-                  cycle, target, records[target].issue_cycle - open_cycle, line_count);
+    else
+      $display(
+          "[%0d] fairness: request %0d issued %0d cycles after its port opened, %0d requests",
+          cycle,
+          target,
+          records[target].issue_cycle - open_cycle,
+          line_count
+      );
     wait_drained(20000);
   endtask
 
@@ -907,23 +1507,222 @@ module slv_trk_tb
     return stim;
   endfunction
 
-  task automatic wait_until_allocated(input int id, input int limit);
-    for (int step = 0; step < limit; step++) begin
-      if (id < records.size()) return;
+  // Make a coherent request with a given first outcome
+  function automatic stimulus_t coherent_stimulus(input int unsigned host, input op_e op,
+                                                  input int unsigned line_index,
+                                                  input sf_outcome_e outcome);
+    stimulus_t stim;
+    stim = make_stimulus(host % NUM_HOSTS, op, STATUS_OK, 1'b1, line_index);
+    stim.outcome = int'(outcome);
+    return stim;
+  endfunction
+
+  // Evictions: the requester's own hash, waiting for passed entries only, and retries
+  task automatic run_evict();
+    int older_read;
+    int blocked_read;
+    int requester;
+    int younger_read;
+    int retried;
+    int paired;
+    int eviction;
+    stimulus_t stim;
+
+    $display("[%0d] evict: requester and victim share a hash", cycle);
+    stim = coherent_stimulus(0, OP_RDS, 0, SF_EVICT);
+    stim.victim = lines[1];
+    stim.hold_bi = 1'b1;
+    send_request(stim, requester);
+    wait_until_looked_up(requester, 200);
+    wait_cycles(2);
+    send_request(coherent_stimulus(1, OP_RDNC, 1, SF_PROCEED), younger_read);
+    wait_until_issued(requester, 300);
+    eviction = evictions.size() - 1;
+    if ((eviction < 0) || (evictions[eviction].requester != requester)) begin
+      fail("evict: no eviction started");
+    end else begin
+      if (!records[requester].issued || evictions[eviction].retired) begin
+        fail("evict: requester waits for its eviction to retire");
+      end
+      wait_cycles(40);
+      if (records[younger_read].lookups != 0) begin
+        fail("evict: younger read of the victim looked up before the eviction retired");
+      end
+      evictions[eviction].hold_bi = 1'b0;
+    end
+    wait_drained(3000);
+
+    $display("[%0d] evict: eviction waits for passed entries only", cycle);
+    stim = coherent_stimulus(1, OP_RDE, 2, SF_PROCEED);
+    stim.hold_memory = 1'b1;
+    send_request(stim, older_read);
+    wait_until_issued(older_read, 300);
+    send_request(coherent_stimulus(0, OP_RDNC, 2, SF_PROCEED), blocked_read);
+    stim = coherent_stimulus(1, OP_RDS, 4, SF_EVICT);
+    stim.victim = lines[2];
+    send_request(stim, requester);
+    wait_until_looked_up(requester, 300);
+    wait_cycles(30);
+    eviction = evictions.size() - 1;
+    if ((eviction < 0) || (evictions[eviction].requester != requester)) begin
+      fail("evict: no eviction started for the second requester");
+    end else begin
+      if (evictions[eviction].looked_up) fail("evict: eviction ran ahead of a passed read");
+      records[older_read].hold_memory = 1'b0;
+      for (int step = 0; (step < 500) && !evictions[eviction].retired; step++) @(posedge clk);
+      if (!evictions[eviction].retired) fail("evict: eviction never retired");
+      if (records[blocked_read].lookups != 0) begin
+        if (records[blocked_read].lookup_cycle <= evictions[eviction].retire_cycle) begin
+          fail("evict: held read looked up before the eviction retired");
+        end
+      end
+    end
+    wait_drained(3000);
+
+    $display("[%0d] evict: requester held at its port while its own-hash eviction retires", cycle);
+    stim = coherent_stimulus(1, OP_RDE, 1, SF_EVICT);
+    stim.victim = lines[0];
+    port_block[stim.mport] = 1'b1;
+    send_request(stim, requester);
+    wait_until_looked_up(requester, 300);
+    eviction = -1;
+    for (int step = 0; step < 300; step++) begin
+      if ((evictions.size() != 0) && (evictions[evictions.size()-1].requester == requester) &&
+          evictions[evictions.size()-1].retired) begin
+        eviction = evictions.size() - 1;
+        break;
+      end
       @(posedge clk);
     end
+    if (eviction < 0) fail("evict: own-hash eviction never retired");
+    if (records[requester].issued) fail("evict: requester issued through a closed port");
+    wait_cycles(5);
+    port_block = '0;
+    wait_drained(3000);
+    if (!records[requester].issued) fail("evict: requester never issued after its eviction");
+
+    $display("[%0d] evict: read of the victim allocated with the eviction entry", cycle);
+    stim = coherent_stimulus(0, OP_RDS, 4, SF_EVICT);
+    stim.victim = lines[2];
+    stim.hold_bi = 1'b1;
+    send_request(stim, requester);
+    stim = coherent_stimulus(1, OP_RDNC, 2, SF_PROCEED);
+    stim.send_cycle = SEND_HELD;
+    send_request(stim, paired);
+    pair_pending = 1'b1;
+    wait_until_allocated(paired, 300);
+    wait_cycles(1);
+    eviction = evictions.size() - 1;
+    if ((paired >= records.size()) || (eviction < 0) ||
+        (records[paired].alloc_cycle != evictions[eviction].alloc_cycle)) begin
+      fail($sformatf(
+           "evict: read allocated at %0d, eviction entry at %0d",
+           (paired < records.size()) ? records[paired].alloc_cycle : -1,
+           (eviction >= 0) ? evictions[eviction].alloc_cycle : -1
+           ));
+    end else begin
+      wait_cycles(40);
+      if (records[paired].lookups != 0) fail("evict: paired read looked up past the eviction");
+      evictions[eviction].hold_bi = 1'b0;
+    end
+    wait_drained(3000);
+
+    $display("[%0d] evict: WrBack of the victim allocated with the eviction entry", cycle);
+    stim = coherent_stimulus(1, OP_RDE, 5, SF_EVICT);
+    stim.victim = lines[3];
+    send_request(stim, requester);
+    stim = coherent_stimulus(0, OP_WRBACK, 3, SF_PROCEED);
+    stim.send_cycle = SEND_HELD;
+    stim.hold_memory = 1'b1;
+    send_request(stim, paired);
+    pair_pending = 1'b1;
+    wait_until_allocated(paired, 300);
+    wait_cycles(1);
+    eviction = evictions.size() - 1;
+    if ((paired >= records.size()) || (eviction < 0) ||
+        (records[paired].alloc_cycle != evictions[eviction].alloc_cycle)) begin
+      fail("evict: WrBack not allocated in the eviction entry's cycle");
+    end else begin
+      wait_until_issued(paired, 300);
+      wait_cycles(30);
+      if (evictions[eviction].looked_up) fail("evict: eviction looked up before the WrBack wrote");
+      records[paired].release_cycle = cycle + 1;
+    end
+    wait_drained(3000);
+
+    $display("[%0d] evict: a retried lookup waits for the eviction to retire", cycle);
+    stim = coherent_stimulus(0, OP_RDE, 5, SF_EVICT);
+    stim.victim = lines[4];
+    stim.hold_bi = 1'b1;
+    send_request(stim, requester);
+    wait_until_issued(requester, 300);
+    eviction = evictions.size() - 1;
+    send_request(coherent_stimulus(1, OP_RDS, 3, SF_RETRY), retried);
+    wait_until_looked_up(retried, 300);
+    wait_cycles(40);
+    if (records[retried].lookups != 1) fail("evict: retried lookup went again too early");
+    if (eviction >= 0) evictions[eviction].hold_bi = 1'b0;
+    wait_drained(3000);
+    if (records[retried].lookups != 2) begin
+      fail($sformatf("evict: retried request looked up %0d times", records[retried].lookups));
+    end
+  endtask
+
+  // A coherent read frees its entry and wakes its line only at its DRS take
+  task automatic run_drs();
+    int first_read;
+    int second_read;
+    stimulus_t stim;
+
+    $display("[%0d] drs: coherent read held until the host port takes its line", cycle);
+    stim = coherent_stimulus(0, OP_RDS, 5, SF_PROCEED);
+    stim.hold_take = 1'b1;
+    send_request(stim, first_read);
+    send_request(coherent_stimulus(1, OP_RDE, 5, SF_PROCEED), second_read);
+    wait_until_issued(first_read, 300);
+    for (int step = 0; (step < 300) && !records[first_read].data_done; step++) @(posedge clk);
+    wait_cycles(60);
+    if (records[first_read].completed) fail("drs: read freed before its take");
+    if (records[second_read].lookups != 0) fail("drs: next read looked up before the take");
+    if (entries_in_use != 2) fail($sformatf("drs: %0d entries in use, expected 2", entries_in_use));
+    records[first_read].hold_take = 1'b0;
+    wait_drained(2000);
+    if (records[second_read].lookup_cycle <= records[first_read].take_cycle) begin
+      fail("drs: next read looked up before the take");
+    end
+  endtask
+
+  // A refused WrBack answers with an access error and writes nothing
+  task automatic run_refuse();
+    int wrback;
+    int read_after;
+    stimulus_t stim;
+
+    $display("[%0d] refuse: WrBack refused by the filter", cycle);
+    stim = coherent_stimulus(0, OP_WRBACK, 2, SF_REFUSE);
+    send_request(stim, wrback);
+    send_request(coherent_stimulus(1, OP_RDS, 2, SF_PROCEED), read_after);
+    wait_drained(2000);
+    if (!records[wrback].filter_refused || records[wrback].presented) begin
+      fail("refuse: refused WrBack reached memory");
+    end
+    if (!records[wrback].ndr_taken || !records[wrback].released || !records[wrback].moved) begin
+      fail("refuse: refused WrBack not answered, released and discarded");
+    end
+    if (!records[read_after].issued) fail("refuse: read after the refused WrBack never issued");
   endtask
 
   // Random traffic over a few lines
   task automatic run_random();
     int id;
-    $display("[%0d] random: %0d requests over %0d lines", cycle, request_total, LINE_COUNT);
+    $display("[%0d] random: %0d requests over %0d lines, %0d%% coherent", cycle, request_total,
+             LINE_COUNT, coherent_rate);
     for (int count = 0; count < int'(request_total); count++) begin
       while (stimulus_queue.size() > 8) @(posedge clk);
       send_request(random_stimulus(), id);
       if ((count % 1000) == 999) begin
-        $display("[%0d] random: %0d requests queued, %0d entries in use", cycle, count + 1,
-                 entries_in_use);
+        $display("[%0d] random: %0d requests queued, %0d entries in use, %0d evictions", cycle,
+                 count + 1, entries_in_use, evictions_started);
       end
       if ((count % 1500) == 1499) begin
         // Stall the hosts for a while so that responses pile up
@@ -933,12 +1732,26 @@ module slv_trk_tb
       end
     end
     wait_drained(50000);
+    $display("[%0d] random: %0d evictions, %0d retries and %0d refusals sent", cycle,
+             evictions_started, retries_sent, refusals_sent);
   endtask
 
   // Check that nothing is left behind
   task automatic check_end();
     int unsigned allocated;
     int unsigned freed;
+    bit takes_left;
+    // Let the last read lines be taken
+    for (int step = 0; step < 2000; step++) begin
+      takes_left = 1'b0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        foreach (take_pending[host][index]) begin
+          takes_left |= !records[take_pending[host][index].id].hold_take;
+        end
+      end
+      if (!takes_left) break;
+      @(posedge clk);
+    end
     wait_cycles(10);
     allocated = 0;
     freed = 0;
@@ -956,7 +1769,15 @@ module slv_trk_tb
     end
     foreach (records[id]) begin
       if (!records[id].completed) fail($sformatf("request %0d never completed", id));
-      if (records[id].ok && !records[id].issued) fail($sformatf("request %0d never issued", id));
+      if (records[id].ok && !records[id].issued && !records[id].filter_refused) begin
+        fail($sformatf("request %0d never issued", id));
+      end
+      if (records[id].filtered && (records[id].lookups == 0)) begin
+        fail($sformatf("coherent request %0d never looked up", id));
+      end
+      if (records[id].lookup_pending || records[id].bi_wait || records[id].wake_wait) begin
+        fail($sformatf("request %0d still waits for the filter", id));
+      end
       if (records[id].stim.rwd && !records[id].moved) fail($sformatf("request %0d not moved", id));
       if (records[id].done_error && records[id].write && !records[id].error_recorded) begin
         fail($sformatf("write %0d has no error record", id));
@@ -966,15 +1787,34 @@ module slv_trk_tb
         fail($sformatf("request %0d response count wrong", id));
       end
     end
+    foreach (evictions[index]) begin
+      if (!evictions[index].reported || !evictions[index].looked_up ||
+          !evictions[index].executed || !evictions[index].retired) begin
+        fail($sformatf("eviction %0d did not run to retirement", index));
+      end
+    end
+    if ((filter_pending.size() != 0) || (done_pending.size() != 0) || (evict_slots != 0)) begin
+      fail("filter exchange left unfinished");
+    end
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      foreach (take_pending[host][index]) begin
+        if (!records[take_pending[host][index].id].hold_take) begin
+          fail($sformatf("read %0d never taken", take_pending[host][index].id));
+        end
+      end
+    end
     if (lowest_free_slot() != 0) fail("slots left allocated");
     for (int slot = 0; slot < ENTRIES; slot++) begin
       if (slot_owner[slot] >= 0) fail($sformatf("slot %0d never freed", slot));
     end
+    for (int entry = 0; entry < (1 << TRK_IDX_W); entry++) begin
+      if (entry_owner[entry] != ENTRY_FREE) fail($sformatf("entry %0d never freed", entry));
+    end
     if ((trk_qos_occupancy != '0) || (trk_hport_busy != '0) || (trk_dcm_gen_busy != '0)) begin
       fail("tracker not idle at the end");
     end
-    $display("[%0d] %0d requests, %0d entries allocated and %0d freed", cycle, records.size(),
-             allocated, freed);
+    $display("[%0d] %0d requests, %0d evictions, %0d entries allocated and %0d freed", cycle,
+             records.size(), evictions.size(), allocated, freed);
   endtask
 
   initial begin
@@ -988,6 +1828,21 @@ module slv_trk_tb
     refuse_rate = 8;
     write_error_rate = 5;
     long_latency_rate = 15;
+    coherent_rate = 50;
+    // The filter answers quickly and passes everything unless a test asks otherwise
+    sf_read_rate = 100;
+    sf_wrback_rate = 100;
+    sf_latency = 2;
+    bi_delay = 4;
+    drs_delay = 3;
+    wait_bi_rate = 0;
+    evict_rate = 0;
+    retry_rate = 0;
+    wrback_refuse_rate = 0;
+    evictions_started = 0;
+    retries_sent = 0;
+    refusals_sent = 0;
+    pair_pending = 1'b0;
     build_lines();
     ndr_hold = '0;
     port_block = '0;
@@ -995,11 +1850,14 @@ module slv_trk_tb
     last_progress = 0;
     errors = 0;
     entries_in_use = 0;
+    requests_in_use = 0;
+    evict_slots = 0;
     expected_host_busy = '0;
     expected_generation_busy = '0;
     for (int slot = 0; slot < (1 << SLOT_IDX_W); slot++) slot_owner[slot] = -1;
-    for (int entry = 0; entry < (1 << TRK_IDX_W); entry++) entry_owner[entry] = -1;
+    for (int entry = 0; entry < (1 << TRK_IDX_W); entry++) entry_owner[entry] = ENTRY_FREE;
     for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int buffer = 0; buffer < (1 << RWD_BUF_W); buffer++) rwd_busy[host][buffer] = 1'b0;
       live_by_host[host] = 0;
       expected_free_count[host] = 0;
       allocated_by_host[host] = 0;
@@ -1020,8 +1878,24 @@ module slv_trk_tb
       "r1": run_r1();
       "wrback": run_wrback();
       "refused": run_refused();
-      "random": run_random();
+      "random": begin
+        // Mix every filter outcome into the traffic
+        sf_read_rate = 70;
+        sf_wrback_rate = 80;
+        sf_latency = 6;
+        bi_delay = 30;
+        drs_delay = 12;
+        wait_bi_rate = 20;
+        evict_rate = 12;
+        retry_rate = 8;
+        wrback_refuse_rate = 10;
+        if (!$value$plusargs("coherent=%d", coherent_rate)) coherent_rate = 50;
+        run_random();
+      end
       "fairness": run_fairness();
+      "evict": run_evict();
+      "drs": run_drs();
+      "refuse": run_refuse();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();

@@ -9,6 +9,13 @@ rtl/common/slv_credit_tx.sv
 rtl/common/slv_reset_sync.sv
 rtl/trk/slv_trk_issue.sv
 rtl/trk/slv_trk_resp.sv
+rtl/trk/slv_trk_entry.sv
+rtl/trk/slv_trk_order.sv
+rtl/trk/slv_trk_evict.sv
+rtl/trk/slv_trk_lookup.sv
+rtl/trk/slv_trk_retire.sv
+rtl/trk/slv_trk_move.sv
+rtl/trk/slv_trk_account.sv
 rtl/trk/slv_trk.sv
 dv/chk/slv_fifo_chk.sv
 dv/chk/slv_rr_arb_chk.sv

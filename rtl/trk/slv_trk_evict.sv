@@ -1,0 +1,284 @@
+// Tracker eviction entries
+
+module slv_trk_evict
+  import slv_pkg::*;
+#(
+    parameter  int unsigned PIPE          = 0,
+    parameter  int unsigned ENTRIES       = 128,
+    parameter  int unsigned EVICT_RESERVE = 2,
+    localparam int unsigned LOCAL_W       = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned KEY_W         = LINE_HASH_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Filter outcomes
+    input logic       sf_trk_result_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only an eviction outcome is taken here, and the entry bits above the local index carry
+    // the pipeline.
+    input sf_result_t sf_trk_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Entry table view
+    input logic [ENTRIES-1:0]             entry_valid,
+    input logic [ENTRIES-1:0]             entry_woken,
+    input logic [ENTRIES-1:0]             entry_wake_now,
+    input logic [ENTRIES-1:0]             entry_passed,
+    input logic [ENTRIES-1:0]             entry_wrback,
+    input logic [ENTRIES-1:0]             entry_evict,
+    input logic [ENTRIES-1:0]             entry_lowerable,
+    input logic [ENTRIES-1:0][ KEY_W-1:0] entry_key,
+    input logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
+
+    // Request in the allocate stage
+    input  logic             alloc_fire,
+    input  logic             request_ok,
+    input  logic             request_wrback,
+    input  logic [KEY_W-1:0] request_key,
+    output logic             request_evict_hit,
+
+    // Eviction entry allocation
+    output logic               evict_alloc_valid,
+    output logic               evict_alloc_found,
+    output logic [LOCAL_W-1:0] evict_alloc_index,
+    output logic [ENTRIES-1:0] evict_alloc_set,
+    output logic [  KEY_W-1:0] evict_alloc_key,
+    output logic [ HOST_W-1:0] evict_alloc_host,
+    output logic               evict_alloc_blocked,
+    output logic [ENTRIES-1:0] evict_skip_set,
+
+    // Count of the eviction entry allocated in the previous cycle
+    output logic [ENTRIES-1:0] evict_build_set,
+    output logic [LOCAL_W-1:0] evict_build_count,
+    output logic [ENTRIES-1:0] evict_raise,
+
+    // Retirement
+    input logic [ENTRIES-1:0] evict_retire,
+
+    // Victim lines
+    output logic [EVICT_RESERVE-1:0]                 record_valid,
+    output logic [EVICT_RESERVE-1:0][   LOCAL_W-1:0] record_entry,
+    output logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line,
+    output logic                                     record_found,
+    output logic                                     evict_idle,
+
+    output logic                 trk_sf_evict_valid,
+    output logic [TRK_IDX_W-1:0] trk_sf_evict_entry
+);
+
+  localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
+
+  // Capture an eviction outcome
+  logic capture;
+  logic request_valid_q;
+  logic [LOCAL_W-1:0] requester_q;
+  logic [DPA_LINE_W-1:0] victim_line_q;
+  logic [KEY_W-1:0] victim_key_q;
+
+  assign capture = sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      requester_q   <= sf_trk_result.entry[LOCAL_W-1:0];
+      victim_line_q <= sf_trk_result.victim_line;
+      victim_key_q  <= {1'b1, hash_of_line(sf_trk_result.victim_line)};
+    end
+  end
+
+  // Take the highest free entry, away from the lowest one that a request takes
+  logic [ENTRIES-1:0] free_reversed;
+  logic [LOCAL_W-1:0] free_reversed_index;
+  logic [ENTRIES-1:0] free_reversed_onehot;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      free_reversed[entry] = !entry_valid[ENTRIES-1-entry];
+    end
+  end
+
+  slv_ffs #(
+      .N(ENTRIES)
+  ) u_free_ffs (
+      .ffs_in    (free_reversed),
+      .ffs_valid (evict_alloc_found),
+      .ffs_idx   (free_reversed_index),
+      .ffs_onehot(free_reversed_onehot)
+  );
+
+  assign evict_alloc_valid = request_valid_q;
+  assign evict_alloc_index = ~free_reversed_index;
+  assign evict_alloc_key   = victim_key_q;
+  assign evict_alloc_host  = entry_host[requester_q];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      evict_alloc_set[entry] = request_valid_q && free_reversed_onehot[ENTRIES-1-entry];
+    end
+  end
+
+  // Compare the victim hash with every live entry
+  // Evictions neither count nor hold one another, because two evictions are never of one line.
+  logic [ENTRIES-1:0] requester_onehot;
+  logic [ENTRIES-1:0] victim_match;
+  logic [ENTRIES-1:0] passed_match;
+  logic [ENTRIES-1:0] raise_match;
+  logic wrback_hit;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      requester_onehot[entry] = (requester_q == LOCAL_W'(entry));
+      victim_match[entry] = entry_valid[entry] && !entry_woken[entry] && !entry_wake_now[entry] &&
+          !entry_evict[entry] && (entry_key[entry] == victim_key_q);
+    end
+  end
+
+  // Count passed entries and WrBacks, and hold the others except the requester
+  assign passed_match = victim_match & (entry_passed | entry_wrback);
+  assign raise_match = victim_match & ~entry_passed & ~entry_wrback & ~requester_onehot;
+
+  // A request allocated in the same cycle is not in the compare, so pair it here: a WrBack is
+  // counted by the eviction and any other request counts the eviction
+  assign wrback_hit = alloc_fire && request_ok && request_wrback && (request_key == victim_key_q) &&
+      request_valid_q;
+  assign request_evict_hit = request_valid_q && (request_key == victim_key_q);
+
+  assign evict_alloc_blocked = (passed_match != '0) || wrback_hit;
+
+  // Let the requester skip the eviction's broadcast when their hashes collide
+  assign evict_skip_set = requester_onehot &
+      {ENTRIES{request_valid_q && (entry_key[requester_q] == victim_key_q)}};
+
+  // Build stage registers
+  logic build_valid_q;
+  logic [LOCAL_W-1:0] build_index_q;
+  logic [ENTRIES-1:0] passed_match_q;
+  logic [ENTRIES-1:0] raise_match_q;
+  logic wrback_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_q <= 1'b0;
+    end else begin
+      build_valid_q <= request_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_valid_q) begin
+      build_index_q  <= evict_alloc_index;
+      passed_match_q <= passed_match;
+      raise_match_q  <= raise_match;
+      wrback_hit_q   <= wrback_hit;
+    end
+  end
+
+  // Count the entries that the eviction waits for
+  logic [MATCH_SUM_W-1:0] build_sum;
+
+  always_comb begin
+    build_sum = MATCH_SUM_W'(wrback_hit_q);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      build_sum = build_sum + MATCH_SUM_W'(passed_match_q[entry]);
+    end
+  end
+
+  // The eviction and its requester are never counted, so the sum stays below ENTRIES.
+  assign evict_build_count = LOCAL_W'(build_sum);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      evict_build_set[entry] = build_valid_q && (build_index_q == LOCAL_W'(entry));
+    end
+  end
+
+  assign evict_raise = raise_match_q & entry_lowerable & {ENTRIES{build_valid_q}};
+
+  // Report the entry to the filter
+  logic evict_report_valid_q;
+  logic [TRK_IDX_W-1:0] evict_report_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_report_valid_q <= 1'b0;
+    end else begin
+      evict_report_valid_q <= request_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_valid_q) begin
+      evict_report_entry_q <= global_entry(evict_alloc_index);
+    end
+  end
+
+  assign trk_sf_evict_valid = evict_report_valid_q;
+  assign trk_sf_evict_entry = evict_report_entry_q;
+
+  // Keep each live eviction's victim line
+  logic [EVICT_RESERVE-1:0] record_valid_q;
+  logic [EVICT_RESERVE-1:0][LOCAL_W-1:0] record_entry_q;
+  logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line_q;
+  logic [EVICT_RESERVE-1:0] record_retire;
+  logic [EVICT_RESERVE-1:0] record_pick_onehot;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // The one-hot output selects the record.
+  slv_ffs #(
+      .N(EVICT_RESERVE)
+  ) u_record_ffs (
+      .ffs_in    (~record_valid_q),
+      .ffs_valid (record_found),
+      .ffs_idx   (),
+      .ffs_onehot(record_pick_onehot)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      record_retire[record] = record_valid_q[record] && evict_retire[record_entry_q[record]];
+    end
+  end
+
+  for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_record
+    logic record_load;
+
+    assign record_load = request_valid_q && record_pick_onehot[record];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        record_valid_q[record] <= 1'b0;
+      end else if (record_load || record_retire[record]) begin
+        record_valid_q[record] <= record_load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (record_load) begin
+        record_entry_q[record] <= evict_alloc_index;
+        record_line_q[record]  <= victim_line_q;
+      end
+    end
+  end
+
+  assign record_valid = record_valid_q;
+  assign record_entry = record_entry_q;
+  assign record_line  = record_line_q;
+  assign evict_idle   = !request_valid_q && (record_valid_q == '0);
+
+  function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
+    logic [TRK_IDX_W-1:0] index;
+    index = '0;
+    index[LOCAL_W-1:0] = local_index;
+    index[TRK_IDX_W-1] = PIPE[0];
+    return index;
+  endfunction
+
+endmodule
