@@ -52,8 +52,9 @@ explains how the RTL in ``rtl/`` produces that behaviour.
      - one
      - APB registers, command queue, event log, interrupt
    * - ``slv_sf``
-     - none
-     - See `Snoop filter (not yet implemented)`_
+     - one per pipeline
+     - Snoop filter half, back-invalidate table, BISNP messages, port-reset
+       and flush walkers
 
 Clock and reset
 ---------------
@@ -71,8 +72,10 @@ therefore release ``rst_n`` synchronously to ``clk``.
 After ``rst_n`` rises, ``slv_dcm`` writes all 2,048 block table
 rows with a FREE entry whose unsanitized bit is set, one row per cycle, while it
 holds the grant stage. It then raises ``dcm_init_done``, which is
-``STATUS.INIT_DONE``. Each host port opens one cycle later and starts to return
-its credits to the link block.
+``STATUS.INIT_DONE``. In the same cycles each snoop filter half clears its
+``SF_SETS`` sets, one per cycle. The host ports open one cycle after both the
+block table and the filter are clear, and start to return their credits to the
+link block. The filter needs fewer cycles, so the block table decides when.
 
 Internal interfaces
 -------------------
@@ -80,7 +83,8 @@ Internal interfaces
 The units talk through valid signals and single-cycle strobes. Inside the
 block, a request can be held back only at the grant stage, at the memory port
 input queues, at the data buffer banks and while an NDR or a DRS line waits for
-its host port.
+its host port. A shared-coherent request can also wait for the filter port and
+for its back-invalidates.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +132,10 @@ its host port.
      - Beat writes and reads, granted per bank, read data in the next cycle
    * - ``dbuf_hport_drs``, ``hport_dbuf_drs_take``
      - data buffer, host port
-     - One read line ready for the host
+     - One read line offered to the host from a register
+   * - ``hport_trk_drs_take``, ``hport_trk_drs_slot``
+     - host port, tracker of the slot's pipeline
+     - A DRS line was taken, which retires a coherent read
    * - ``dbuf_mport_slot_ready``, ``dbuf_mport_slot_poison``
      - data buffer, memory ports
      - Per slot, both beats written and line poison
@@ -151,9 +158,17 @@ its host port.
    * - ``*_ras_error``, ``*_csr_event``
      - host ports, trackers, data buffer, manager
      - Error records and events, single-cycle pulses without back-pressure
-   * - ``sf_hport_*``, ``hport_sf_*``, ``dcm_sf_flush_*``
-     - snoop filter, host ports, manager
-     - Back-invalidates and block flush, tied off at the top level
+   * - ``trk_sf_*``, ``sf_trk_*``
+     - tracker, snoop filter of the same pipeline
+     - Lookups, outcomes, eviction entries and back-invalidate completion (see
+       `Tracker interface`_)
+   * - ``sf_hport_*``, ``hport_sf_*``
+     - snoop filter, host ports
+     - One BISNP offer per pipeline and host, BIAck tags to both pipelines,
+       port-reset walk
+   * - ``dcm_sf_flush_*``
+     - manager, snoop filter
+     - Block flush. The top level ANDs the two halves' done
 
 Request pipelines
 -----------------
@@ -207,7 +222,7 @@ the RTL for an idle device without back-pressure.
      - The AXI channel, and for a write the slot's data
 
 A request that fails a check is answered from the tracker. Its NDR is valid at
-the link 7 cycles after the REQ transfer.
+the link 8 cycles after the REQ transfer.
 
 Units
 -----
@@ -222,8 +237,9 @@ Units
      - Reduced build
    * - ``slv_hport``
      - Tag vector, two REQ queues, two RWD header queues, RWD line buffer,
-       credit counters, NDR register, DRS two-beat buffer, BISNP register,
-       pending back-invalidate bits. Flops
+       credit counters, NDR and BISNP hold registers per pipeline with output
+       and skid registers, DRS line queue of 2, beat read register, 2 spare
+       beats and output register, pending back-invalidate bits. Flops
      - 8 ports. Per port 128 tags, queues of 8 and 4, 4 lines of 512 bits
      - 2 ports, same per port
    * - ``slv_qos``
@@ -241,9 +257,15 @@ Units
      - 2 halves of 128 entries, payload 128 x 64 in a regfile macro
      - 2 halves of 32 entries, payload 32 x 64 in flops
    * - ``slv_dbuf``
-     - Line data in banks, slot state (17 bits per slot) in flops
+     - Line data in banks, slot state (17 bits per slot) and DRS offer
+       registers in flops
      - 256 slots, 8 banks of 64 x 256
      - 64 slots, 2 banks of 64 x 256
+   * - ``slv_sf``
+     - Set RAM of 8 ways of 32 bits per set, back-invalidate table and
+       eviction records in flops
+     - 2 halves of 1024 x 256 in RAM macros, 16 table entries each
+     - 2 halves of 64 x 256 in RAM macros, 4 table entries each
    * - ``slv_mport``
      - Two input queues of 4, write queue of 2, W line queue of 2, W buffer
        of 3 beats, R skid of 2 beats, AR and AW registers. Flops
@@ -288,19 +310,46 @@ beat 0 and then beat 1 into the slot, one beat per cycle as its bank grants
 the write, and then frees the line, which returns the RWD credit. Pending moves
 are served lowest line first.
 
-For NDR the port alternates between the two pipelines' offers. It registers
-the message with the current load class when it holds an NDR credit and its
-output register is free, and clears the tag when the link takes it. For DRS the
-port takes a ready line when it holds a DRS credit and its two-beat buffer has
-room, reads beat 0 in the take cycle and beat 1 with release in the next, and
-sends both beats with the line's poison. It takes the next line only after
-beat 1 has come back from the buffer. A port therefore returns at most one line
-in three cycles. The tag is cleared on the last beat.
+Each pipeline's NDR offer is taken into its own hold register whenever that
+register is empty or being emptied, and the tracker frees the entry at the
+take. The older of the two held NDRs moves on first, and the pipelines
+alternate between NDRs taken in one cycle, so NDRs leave in the order in which
+the port took them. A move spends an NDR credit and needs a free skid register.
+The NDR enters the output register, or the skid register behind it while the
+output register waits for the link's ready, so the link's ready never reaches
+a take. The load class is stamped as the NDR enters the output register, and
+the tag is cleared when the link takes it.
 
-BISNP messages from the filter pass through an output register against BISNP
-credits, and the port keeps one pending bit per back-invalidate tag (32). A
-BIRSP must be a BIAck for a pending tag. Any other BIRSP is reported as
-``EVT_BAD_BIRSP``.
+For DRS the port takes the host's offer whenever its line queue of two has
+room, with or without a DRS credit. It reads the head line's beats in turn,
+beat 0 and then beat 1 with release, and a line taken while the queue is empty
+starts its read in the take cycle. Each beat read is registered before it
+reaches the data buffer, and its data comes back in the cycle after its bank
+grants it. The beat 0 read spends the line's DRS credit, so no beat waits for a
+credit after its read. A read is issued only when its beat will find a place
+on arrival, in the output register or in a queue of two spare beats. An
+arriving beat enters the output register, or the spare queue while the output
+register is occupied, and the load class is stamped as a beat enters the output
+register. A port therefore sends a DRS beat every cycle while it holds DRS
+credits and its reads are granted. Both beats carry the line's poison, and the
+tag is cleared on the last beat.
+
+Each pipeline's filter offers BISNPs to the port separately. The port takes
+each offer into that pipeline's hold register and sets the pending bit of its
+tag, one bit per back-invalidate tag (32). At the take the hold register
+records how many NDRs and DRS lines the port has taken and not yet handed over,
+and it counts them down as they leave (an NDR at its transfer, a DRS line at
+the transfer of its last beat). Responses leave in the order in which they were
+taken, so a BISNP is held until every NDR and DRS line that the port took
+before it has been handed over. This gives the order that the Interface
+specification requires between a response and a later BISNP for the same
+line. Held BISNPs whose counts are zero are picked round-robin between the
+pipelines and move, against a BISNP credit, through an output register with a
+skid register as for NDR.
+
+A BIRSP must be a BIAck for a pending tag. It clears the pending bit and is
+passed, registered, to the filters of both pipelines. Any other BIRSP is
+reported as ``EVT_BAD_BIRSP``.
 
 Protocol errors come from seven sources (duplicate tag on REQ or RWD, overrun on
 each of the three inbound channels, bad BIRSP, port reset). Each source keeps
@@ -364,8 +413,10 @@ generations are present in D1, D2 and its output register.
 Tracker
 ~~~~~~~
 
-Each pipeline has one tracker half. An entry is FREE, WAIT (allocated, not yet
-issued), ISSUED (in memory) or NDR (waiting for its NDR to be taken). The entry
+Each pipeline has one tracker half. An entry of a private request is FREE,
+WAIT (allocated, not yet issued), ISSUED (in memory) or NDR (waiting for its
+NDR to be taken). Shared-coherent requests also pass the snoop filter, as
+described in `Coherent requests in the tracker`_. The entry
 fields that are compared or updated in parallel are flops. Only the channel
 line, which is needed at issue and for a write error record, is kept in the
 payload RAM.
@@ -387,7 +438,7 @@ a request for the port it is driving in that cycle. One pipeline sends a given
 memory port at most one request every other cycle.
 
 In each cycle the tracker takes the completions of all memory ports for its half.
-A read completion frees the entry, because the data is in the slot. A write
+A private read's completion frees the entry, because the data is in the slot. A write
 completion moves the entry to NDR with ``STATUS_OK`` or ``STATUS_WRITE_ERR``.
 A failed write first has its channel line read from the payload RAM for its
 ``ERR_WRITE`` record, and its NDR is offered after that. For each host, one
@@ -395,8 +446,8 @@ pending NDR is held in an offer register, and the entry is freed when the host
 port takes it.
 
 The tracker waits for the memory port queue and for the host port to take
-NDRs. It cannot deadlock, because allocation never waits, a read entry frees
-without host credit, and the oldest request of a line has no blocker.
+NDRs. It cannot deadlock, because allocation never waits, a private read entry
+frees without host credit, and the oldest request of a line has no blocker.
 
 Data buffer
 ~~~~~~~~~~~
@@ -416,9 +467,14 @@ In each cycle a bank grants one write and one read, round-robin over the host
 ports and memory ports. A read is eligible only when its beat has been written,
 and its data comes back in the next cycle. A read with release frees the slot.
 When both beats of a read line are written, the slot becomes a candidate of its
-host in the next cycle, and each host port sees one candidate chosen
-round-robin. A poisoned read line first sends one ``ERR_POISON_READ`` record,
-lowest slot first, and becomes a candidate after that.
+host in the next cycle. For each host one candidate is picked round-robin and
+registered as the host's offer, which marks the slot taken, so the pick reaches
+no host port logic in its own cycle. The offer stays until the host port takes
+it, and the next pick is registered in the cycle after the take. A host is
+therefore offered one new line every two cycles, which matches the port's rate
+of one DRS beat a cycle. A poisoned read line first sends one
+``ERR_POISON_READ`` record, lowest slot first, and becomes a candidate after
+that.
 
 A requester that loses its bank retries in the next cycle and is granted before
 the bank has served each other requester once. Writers do not wait for readers,
@@ -523,9 +579,9 @@ hosts share them.
 
 The grant stage keeps, for each pipeline, host and pool, the number charged
 and not yet returned. A grant charges one entry and one slot to its host.
-Frees come back as per-host counts: the tracker counts an entry at a read
-completion or when an NDR is taken, and the data buffer counts a slot when it
-is released. Both counts are registered in their source and again in the grant
+Frees come back as per-host counts: the tracker counts an entry at a private
+read's completion, when a coherent read's DRS line is taken or when an NDR is
+taken, and the data buffer counts a slot when it is released. Both counts are registered in their source and again in the grant
 stage.
 
 A host is charged the larger of its use and its minimum. The unused part of a
@@ -545,10 +601,10 @@ allocated. When any minimum changes, the pool grants nothing for one cycle, and
 it grants nothing in the first cycle after reset.
 
 The RWD reserve lets RWD messages through when reads have filled the shared
-pool. In the coherent design it keeps write-backs moving while reads wait on
-back-invalidates that wait for those write-backs. The eviction reserve is held
-back for filter evictions. It has no user yet, and 2 entries of each half stay
-idle.
+pool. It keeps write-backs moving while reads wait on back-invalidates that
+wait for those write-backs. The eviction reserve is held back for the eviction
+entries that the snoop filter asks for (see `Evictions`_), so the tracker can
+always allocate one while the filter has an eviction record free.
 
 Same-line ordering
 ------------------
@@ -567,7 +623,9 @@ to 1. In the next cycle the count is replaced by the number of matches. The
 refused request is not blocked and is marked woken at once.
 
 Each entry sets its woken bit at its memory completion (read data in its slot,
-or write response) and broadcasts its key once, in the next cycle. Each
+or write response) and broadcasts its key once, in the next cycle. A coherent
+read wakes its successors only when its DRS line is taken (see `Coherent
+requests in the tracker`_). Each
 waiting entry lowers its count by the number of broadcasts of its key in that
 cycle, up to one per completion lane (two per memory port). Because woken
 entries are left out of later compares, a write that has had its write response
@@ -632,22 +690,32 @@ the last R beat.
      - data buffer
      - Beat 1 written, the line is complete
    * - ``r + 2``
-     - data buffer, host port
-     - Slot is a DRS candidate, the port takes it and reads beat 0. The
-       tracker frees the entry and broadcasts in the next cycle
+     - data buffer, tracker
+     - Slot is a DRS candidate, picked and registered as the host's offer.
+       The tracker frees a private read's entry and broadcasts in the next
+       cycle
    * - ``r + 3``
      - host port
-     - Beat 0 enters the output buffer, beat 1 is read with release
+     - Offer taken into the line queue, beat 0 read registered. A coherent
+       read's entry is retired from this take
    * - ``r + 4``
-     - host port
-     - First DRS beat valid
+     - host port, data buffer
+     - Beat 0 read granted, beat 1 read registered with release
    * - ``r + 5``
+     - host port, data buffer
+     - Beat 0 enters the output register, beat 1 read granted
+   * - ``r + 6``
+     - host port
+     - First DRS beat valid, beat 1 enters the output register as beat 0
+       transfers
+   * - ``r + 7``
      - host port
      - Second DRS beat valid, tag cleared on its transfer
 
 Counted this way, the request reaches AR in 7 cycles and the data reaches the
-host 4 cycles after the last R beat, 11 added cycles in all against the
-specification's limit of 14.
+host 6 cycles after the last R beat, 13 added cycles in all against the
+specification's limit of 14. A shared-coherent read adds its filter lookup and
+any back-invalidates.
 Under load, bank conflicts, a full memory port queue, a missing DRS credit and a
 poisoned line (one cycle for its record) add cycles.
 
@@ -707,8 +775,11 @@ and cycle ``b`` is the B transfer.
      - Write completion, entry to NDR, broadcast in the next cycle
    * - ``b + 3``
      - tracker, host port
-     - NDR offered and registered, entry freed
+     - NDR offered and taken into the port's hold register, entry freed
    * - ``b + 4``
+     - host port
+     - NDR moved to the output register with the load class
+   * - ``b + 5``
      - host port
      - NDR valid, tag cleared on its transfer
 
@@ -832,8 +903,8 @@ A port reset starts when ``lnk_slv_port_reset_req`` or the port's
 ``PORT_RESET`` bit is high. ``slv_lnk_port_reset_active`` rises in the next
 cycle and an ``EVT_PORT_RESET`` event records the cause. While it is high:
 
-* ready is low on REQ, RWD and BIRSP, and the NDR, DRS and BISNP output
-  registers are cleared,
+* ready is low on REQ, RWD and BIRSP, and the NDR and BISNP hold, skid and
+  output registers and the DRS spare beats and output register are cleared,
 * queued requests that have not been granted are dropped, and the RWD lines
   of dropped writes are freed,
 * moves of granted RWD requests still copy their data, and their writes reach
@@ -847,7 +918,8 @@ cycle and an ``EVT_PORT_RESET`` event records the cause. While it is high:
 * the tag vector and all six credit counters are cleared.
 
 The reset ends when both requests are low, no tracker entry or data buffer slot
-of the host remains, no back-invalidate is pending or offered, the queues, RWD
+of the host remains, no back-invalidate is pending or offered, both filter
+halves have removed the host from every way (see `Walkers`_), the queues, RWD
 buffer and DRS path of the port are empty, and 8 cycles have passed since the
 port's last grant, which covers the cycles before a granted request shows in
 the tracker's busy flag. The port then returns its 8 REQ, 4 RWD and 4 BIRSP
@@ -879,118 +951,351 @@ The RAM wrappers choose the macros as described in Common modules. Arrays of
      - ``fakeregfile_128x64``
      - 2
      - none (flops)
-   * - Snoop filter, see `Snoop filter (not yet implemented)`_
+   * - Snoop filter sets, one RAM per pipeline (4 macros at full size)
      - ``fakeram7_256x256`` (full), ``fakeram7_64x256`` (reduced)
-     - none
-     - none
+     - 8
+     - 2
 
-Snoop filter (not yet implemented)
-----------------------------------
+Snoop filter
+------------
 
-The snoop filter ``slv_sf`` is not built, and ``rtl/sf`` is empty. The top
-level ties its outputs: no BISNP is ever offered to a host port, no host is
-reported busy in the filter, and a block flush completes in the cycle it is
-requested. Shared-coherent requests therefore take the private path, although
-their class bit still keeps their same-line chains apart from private ones. A
-shared-coherent read frees its entry when its data is in the slot.
-``SF_SETS``, ``SF_WAYS`` and ``BIT_ENTRIES`` have no effect yet, and the
-entries of ``EVICT_RESERVE`` are held back without a user. The host port side
-of back-invalidation (BISNP credits, pending tags, BIRSP checking and answers
-during a port reset) is built.
-
-The rest of this section specifies the unit to come. Its rules are the ones
-that the models described in Coherence models rely on, and each counterexample
-listed there is a directed test to be written with the unit.
+The snoop filter is inclusive over shared-coherent blocks. Each pipeline has
+its own half, ``slv_sf``, which sees only the lines of its pipeline, the
+coherent lookups of its tracker half and the BIAcks whose tag names it. Its
+rules are the ones that the models described in Coherence models rely on.
 
 Organisation
 ~~~~~~~~~~~~
 
-The filter is inclusive over shared-coherent blocks and has one half per
-pipeline. A half holds ``SF_SETS`` sets of 8 ways, one 256-bit set per row of
-a one-port RAM (1,024 sets and four ``fakeram7_256x256`` per half at full
-size, 64 sets and one ``fakeram7_64x256`` in the reduced build). A way holds a
-tag, an owned flag, an 8-bit sharer mask and a victim mark, and it is valid
-when its sharer mask is not zero. The pipeline parity covers line bits outside
-the set index, so one of them can be recomputed from the others. It is left out
-of the tag, and a way fits in 32 bits.
+A half holds ``SF_SETS`` sets of 8 ways. The set index is the low bits of the
+device line (10 bits at full size, 6 in the reduced build). A set is one
+256-bit row of a ``slv_ram_1p``, with way ``w`` in bits ``32w + 31`` to
+``32w``. At full size the 1,024 x 256 RAM of a half is four
+``fakeram7_256x256``, and in the reduced build the 64 x 256 RAM is one
+``fakeram7_64x256``.
 
-A coherent request at the head of its line reads its set, decides in the next
-cycle and writes the set in the cycle after that. A read that meets a pending
-write of its set takes the pending data. The port does one access a cycle, so
-a new lookup starts only in a cycle without a write, and coherent requests run
-at up to one per two cycles per pipeline.
+.. list-table:: Way format, from the most significant end (``BLOCK_SHIFT`` 28)
+   :header-rows: 1
+   :widths: 16 14 14 56
 
-The back-invalidate table has ``BIT_ENTRIES`` entries (32 at full size, 8 in
-the reduced build), and an entry's index is its BI tag. An entry holds the
-device line, the hosts still to answer, the earlier owner and the waiting
-tracker entry. A BIInv carries the host's own address, so the device line is
-translated back through that host's decoder ranges, which cannot change while
-the host owns a shared-coherent block.
+   * - Field
+     - Full size
+     - Reduced build
+     - Meaning
+   * - unused
+     - 0
+     - 2
+     - Zero
+   * - ``mark``
+     - 1
+     - 1
+     - The way is the victim of an eviction in progress
+   * - ``owned``
+     - 1
+     - 1
+     - The single holder owns the line
+   * - ``sharers``
+     - 8
+     - 2
+     - One bit per host that may hold a copy
+   * - ``tag``
+     - 22
+     - 26
+     - Device line bits above the set index, without the lowest of them
+
+A way is occupied when its sharer mask is not zero or its mark is set. The
+pipeline parity covers the line bits inside the block, so with two pipelines
+the lowest bit above the set index follows from the pipeline and the other
+line bits. It is left out of the tag and recomputed wherever the filter needs
+a full line (the victim of an eviction and the line of a flushed way). With
+``NUM_PIPES`` set to 1 the tag keeps that bit.
+
+Set pipeline
+~~~~~~~~~~~~
+
+Lookups and walker operations share one pass through five stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Accept a lookup from the tracker or an operation from a walker. A read
+       lookup reserves the lowest free back-invalidate table entry, and so
+       does a flush operation
+   * - S1
+     - Read the set from the RAM. Note whether the operation in S3 has the
+       same set
+   * - S2
+     - Take the row from the S4 write register instead of the RAM when the
+       operation in S3 had the same set. Compare the tags, find the first
+       free way, the victim and the first way of a flushed block, check a
+       WrBack against the earlier owners in the table and find the eviction
+       record of an eviction lookup
+   * - S3
+     - Decide the outcome, the new set and the table and eviction record
+       actions (``slv_sf_decide``)
+   * - S4
+     - Write the set into the RAM and present the outcome to the tracker
+
+A lookup's outcome is therefore valid 4 cycles after its transfer. The RAM has
+one port, and an operation writes its set three cycles after it read it. A new
+operation is accepted only when S1 and S3 are both empty, which has two
+effects. Its read never falls in the cycle of an earlier operation's write,
+and the only earlier operation that can change its set after its read is the
+one in S3, whose new row is in the S4 write register when the new operation
+compares. A half therefore starts at most one operation every two cycles.
+
+Lookups go first, but when a walker waits and a lookup is accepted, the walker
+gets the next free slot and both readies are low in it. Lookups are held for
+the walker only while it can use the slot. A flush operation asks for the slot
+only when a table entry is free, and holding lookups for it at other times
+could stop the WrBack that a table entry waits for.
 
 Filter actions
 ~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 44 42
+   :widths: 14 36 50
 
    * - Request
      - Back-invalidates sent
      - Filter afterwards
    * - RdNC
-     - To the owner, if there is one
-     - Unchanged
+     - To the owner, if another host owns the line
+     - Unchanged. A miss takes no way
    * - RdS
-     - To the owner, if there is one
-     - Requester added as a sharer
+     - To the owner, if another host owns the line
+     - Requester added as a sharer, invalidated owner removed, line not
+       owned. A miss fills a free way or starts an eviction
    * - RdE
      - To every other holder
-     - Requester is the only holder and owns the line
+     - Requester is the only holder and owns the line. A miss fills a free
+       way or starts an eviction
    * - WrBack
      - None
-     - Sender removed when the filter names it as owner. Unchanged when only
-       the back-invalidate table names it
+     - Way emptied when it names the sender as owner. Unchanged when only the
+       back-invalidate table names it
+   * - Eviction
+     - To every holder of the victim way
+     - Victim way refilled with the requester
+   * - Flush
+     - To every holder of the flushed way
+     - Way emptied
 
-The filter is updated when the request reads it, before its back-invalidates
-finish, so the table keeps each line's earlier holders. A WrBack is accepted
-when the filter or the table names the sender as owner, and is otherwise
-refused with ``STATUS_ACCESS_ERR`` and writes nothing.
+The filter is written in S3, before the back-invalidates finish, and the
+table entry keeps the earlier owner of the line. A WrBack is accepted
+(``SF_PROCEED``) when the way names the sender as owner, or when an active
+table entry of the same line names the sender as its earlier owner. Any other
+WrBack gets ``SF_REFUSE`` and writes nothing.
 
 Rules
 ~~~~~
 
-#. A coherent request enters the filter stage only with a table entry
-   reserved. The stage never waits, and a WrBack wins the filter port, because
-   the back-invalidates that hold table entries wait for write-backs.
+#. A read lookup transfers only with a table entry reserved, so S3 never
+   waits. WrBack and eviction lookups need no entry.
 #. A request never back-invalidates its requester. A record that names the
-   requester is a clean copy dropped silently and counts as absent, and an RdS
-   by a recorded owner clears the owned flag.
+   requester is a clean copy dropped silently and counts as absent, and an
+   RdS by the recorded owner clears the owned flag.
 #. After an RdNC the filter may still name an owner that was invalidated. The
    next request sends that host a BIInv, which it answers from invalid.
-#. A table entry is released by its last BIAck.
-#. A read issues its memory read after its table entry has emptied and after
-   any WrBack of its line has retired. A coherent read frees its tracker entry
-   only after its DRS has been handed to the host port, so no later
-   back-invalidate of the line can overtake the data.
-#. A miss in a full set takes a way that is not marked, marks it and starts an
-   eviction from the eviction reserve. A missing line has no holders of its
-   own, so the request hands its reserved table entry to the eviction.
-#. The eviction waits only for older entries of the victim's hash that have
-   passed the filter stage, never for its requester. It raises the count of
-   every entry of the victim's hash that has not passed the filter stage,
-   except its requester and any WrBack, so those entries wait for its
-   broadcast.
-#. When the eviction reaches the head of the victim's chain, it moves the
-   victim's holders into the table, writes the requester's record into the
-   freed way (owner for RdE, sharer for RdS), wakes the requester and retires
-   when its back-invalidates finish. The requester goes on to its memory read
-   without a second lookup.
-#. A request that finds its line's way marked, or that needs an eviction
-   entry when none is free, abandons the lookup without writing the set,
-   releases its table reservation and retries after the eviction retires.
-#. A marked way is occupied even when its sharer mask is zero. Only its own
-   eviction refills it, and sends no back-invalidate when no holders remain.
-#. The port-reset walker removes one host from every way and starts only after
-   the host's last tracker entry has retired. The block-flush walker evicts
-   every way of one block for the manager. Both halves are cleared after reset
-   before any host port opens.
+#. A reserved table entry is released in S3 when nothing is to be
+   invalidated, and otherwise by the last BIAck of its back-invalidates.
+#. A read that hits a marked way, or that needs an eviction when no
+   eviction record is free, gets ``SF_RETRY``. It changes nothing and
+   releases its table reservation.
+#. A marked way is occupied even when its sharer mask is zero, and only its
+   own eviction refills it. A WrBack by its owner empties the sharer mask but
+   keeps the tag and the mark.
+
+Evictions
+~~~~~~~~~
+
+An RdS or RdE that misses in a full set takes the first unmarked way at or
+after the half's victim pointer, marks it and gets ``SF_EVICT`` with the
+victim's line. The pointer then moves past that way. A missing line has no
+holders of its own, so the requester's reserved table entry is handed to the
+eviction. A half has ``EVICT_RESERVE`` (2) eviction records, and ``SF_WAYS``
+must exceed that number, so a set always has an unmarked way.
+
+.. list-table:: Life of an eviction record
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Entered when
+   * - PENDING
+     - S3 gives ``SF_EVICT``. The record keeps the requester's tracker entry,
+       host, opcode and line, the victim line and way, and the table entry
+   * - ARMED
+     - The tracker reports the eviction entry. Records are armed in the order
+       in which they were opened
+   * - EXECUTED
+     - The eviction entry's own lookup finds the record. S3 writes the
+       requester into the victim way (owner for RdE, sharer for RdS), starts
+       back-invalidates to the holders that the way has at that time and
+       wakes the requester on the outcome
+   * - FREE
+     - ``sf_trk_bi_done`` reports the eviction entry, which retires the
+       eviction
+
+A record stays taken until the eviction retires, because the tracker holds the
+eviction entry until then and has only ``EVICT_RESERVE`` of them. An eviction
+whose victim has no holders left sends no back-invalidate, and its table entry
+reports without waiting for a BIAck.
+
+Back-invalidate table
+~~~~~~~~~~~~~~~~~~~~~
+
+Each half has ``BIT_ENTRIES / NUM_PIPES`` table entries (16 at full size, 4 in
+the reduced build), in flops. An entry is FREE, RESERVED, ACTIVE or DONE. It
+holds the device line, the hosts still to send a BIInv, the hosts still to
+answer, the earlier owner and the tracker entry that waits for it. The BI tag
+of an entry is 7 bits wide. Bits 6:5 are zero, bit 4 is the pipeline (0 with
+one pipeline) and bits 3:0 are the entry's index in its half.
+
+An entry started with hosts to invalidate becomes ACTIVE. When its last host
+has answered, an entry that a tracker entry waits for becomes DONE, and a
+flush entry, which no tracker entry waits for, is freed. DONE entries are
+picked round-robin, one a cycle, freed, and reported one cycle later on
+``sf_trk_bi_done_valid`` with the waiting tracker entry.
+
+Each half drives one BISNP offer per host. For each host an entry with a BIInv
+still to send is picked round-robin, and the BIInv is built in three stages.
+The first subtracts each of the host's four ``dpa_base`` values from the
+line's block and measures each range. The second takes the enabled range that
+holds the block. The third adds that range's ``hpa_base`` to the block's
+distance from ``dpa_base``, keeps the block offset and holds the message
+(opcode BIInv, the entry's BI tag, the host's line address) until the host
+port takes it. Every stage waits while the message is not taken. The ranges
+cannot change while the host owns a shared-coherent block, because
+``slv_csr`` refuses the commit.
+
+The host ports send every BIAck tag to both halves. A half takes only the tags
+whose upper bits name its pipeline and whose index is inside its table, and it
+clears the answering host's bit of that entry.
+
+Tracker interface
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 48
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``trk_sf_lookup_valid``, ``trk_sf_lookup``
+     - to filter
+     - Lookup of a tracker entry. Global entry index, host, operation and
+       device line
+   * - ``sf_trk_read_ready``
+     - from filter
+     - An RdNC, RdS or RdE lookup may transfer. High when S0 can accept, the
+       walkers do not have the turn and a table entry is free
+   * - ``sf_trk_wrback_ready``
+     - from filter
+     - A WrBack or eviction lookup may transfer. High when S0 can accept and
+       the walkers do not have the turn
+   * - ``sf_trk_result_valid``, ``sf_trk_result``
+     - from filter
+     - One outcome per lookup, with the victim line and a wake
+   * - ``trk_sf_evict_valid``, ``trk_sf_evict_entry``
+     - to filter
+     - The eviction entry allocated for an ``SF_EVICT`` outcome, one report
+       per outcome in the same order
+   * - ``sf_trk_bi_done_valid``, ``sf_trk_bi_done_entry``
+     - from filter
+     - The table entry that this tracker entry waits for has emptied. At most
+       one a cycle
+
+A lookup transfers in a cycle in which its valid and the ready for its
+operation are high. The readies depend only on the filter's state, so the
+tracker can choose what to present from them.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Outcome
+     - Lookups
+     - Meaning
+   * - ``SF_PROCEED``
+     - reads, WrBack
+     - No back-invalidate is needed, or the WrBack is legal
+   * - ``SF_WAIT_BI``
+     - reads, evictions
+     - Back-invalidates were started for this entry, which waits for its
+       ``sf_trk_bi_done``. An eviction lookup always gets this outcome
+   * - ``SF_EVICT``
+     - RdS, RdE
+     - Miss in a full set. The victim way is marked and ``victim_line`` gives
+       its device line
+   * - ``SF_RETRY``
+     - reads
+     - Nothing was changed. The entry looks up again after the next eviction
+       of its half retires
+   * - ``SF_REFUSE``
+     - WrBack
+     - The WrBack is illegal
+
+In the cycle in which an eviction executes, its outcome also has
+``wake_valid`` set with the requester's entry in ``wake_entry``.
+
+Coherent requests in the tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only shared-coherent requests look up, and private requests never touch the
+filter. A coherent read looks up when it reaches the head of its line, a
+WrBack as soon as it is allocated, and an eviction entry when it reaches the
+head of its victim's chain. The tracker presents a waiting WrBack ahead of any
+read, because the back-invalidates that hold table entries wait for
+write-backs.
+
+A read with ``SF_PROCEED`` issues its memory read when its blocker count is
+zero. With ``SF_WAIT_BI`` it also waits for its ``sf_trk_bi_done``, and a
+WrBack allocated meanwhile raises its count as for any unissued entry. A legal
+WrBack issues its memory write at once. A refused WrBack is answered with
+``STATUS_ACCESS_ERR`` and writes nothing.
+
+For ``SF_EVICT`` the tracker allocates an entry from the eviction reserve with
+operation ``OP_EVICT``, the coherent class and the hash of the victim line,
+and reports it to the filter. The eviction waits only for older entries of
+the victim's hash that have passed the filter, never for its requester. It
+raises the count of every entry of the victim's hash that has not passed the
+filter, except its requester and any WrBack, and those entries wait for its
+broadcast. The eviction retires at its ``sf_trk_bi_done``. The requester waits
+for its wake and then issues its memory read without a second lookup.
+
+A coherent read wakes its successors and frees its entry when the host port
+takes its DRS line (``hport_trk_drs_take`` with the line's slot), not when its
+data reaches the slot. No later back-invalidate of the line can then overtake
+the data.
+
+Walkers
+~~~~~~~
+
+After reset each half writes zeros to every set, one per cycle, and raises
+``sf_init_done``. No lookup is accepted before then.
+
+The port-reset walker removes hosts whose port is in reset. ``sf_hport_busy``
+of a host rises in the cycle after its ``hport_sf_reset_active`` rises. The
+host joins a pass once ``trk_sf_host_busy`` shows that its last tracker entry
+has retired, and hosts that are ready together share one pass. A pass sends
+one operation per set through the set pipeline. It clears the hosts from every
+sharer mask, clears the owned flag of a way left without holders and empties
+such a way unless it is marked. It sends no back-invalidate. ``sf_hport_busy``
+falls when the pass's last operation has left the pipeline. A host that becomes
+ready during a pass waits for the next one. A pass goes ahead of a flush.
+
+The flush walker serves ``dcm_sf_flush_valid`` for one block. It visits every
+set, and each operation reserves a table entry, empties the first way of the
+block in the set and sends BIInv to all of its holders. A set that still holds
+ways of the block is visited again. After the last set the walker waits until
+no flush operation is in the pipeline, no eviction record has a victim in the
+block and no table entry for a line of the block is active or waiting to
+report. It then raises ``sf_dcm_flush_done`` and holds it while
+``dcm_sf_flush_valid`` is high.

@@ -58,7 +58,7 @@ values in the first two columns.
    * - ``BIT_ENTRIES``
      - 32
      - 8
-     - Back-invalidate table entries
+     - Back-invalidate table entries, split evenly over the pipelines
    * - ``RWD_RESERVE``
      - 8
      - 4
@@ -157,6 +157,11 @@ the most significant end.
      - ``tag`` (7), ``opcode`` (3), ``addr`` (46, ``HPA[51:6]``)
    * - ``birsp_msg_t``
      - ``tag`` (7), ``opcode`` (3)
+
+The ``tag`` of a BISNP names a back-invalidate table entry. Bits 6:5 are zero,
+bit 4 is the pipeline (0 when ``NUM_PIPES`` is 1) and bits 3:0 are the entry
+within that pipeline's table. A BIRSP carries the tag of the BISNP that it
+answers.
 
 A line is 64 bytes. Beat 0 carries bytes 0 to 31 and beat 1 carries bytes 32
 to 63, with byte 0 in ``data[7:0]``. The second beat of RWD and DRS has
@@ -386,9 +391,7 @@ These rules decide the cases that the host can see.
 #. The read that follows a back-invalidate of a modified owner returns the
    data of that owner's WrBack.
 
-The rules were checked with the models described in Coherence models. Note
-that the snoop filter is not yet implemented, so the RTL does not yet send
-BIInv (see Known issues).
+The rules were checked with the models described in Coherence models.
 
 Block modes and access checks
 -----------------------------

@@ -9,12 +9,9 @@ module slv_top
     parameter int unsigned TRK_ENTRIES   = 256,
     parameter int unsigned DBUF_SLOTS    = 256,
     parameter int unsigned DBUF_BANKS    = 8,
-    /* verilator lint_off UNUSEDPARAM */
-    // Sizes of the snoop filter, which is not built yet
     parameter int unsigned SF_SETS       = 1024,
     parameter int unsigned SF_WAYS       = 8,
     parameter int unsigned BIT_ENTRIES   = 32,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned BT_BLOCKS     = 2048,
     parameter int unsigned RWD_RESERVE   = 8,
     parameter int unsigned EVICT_RESERVE = 2,
@@ -86,6 +83,7 @@ module slv_top
 );
 
   localparam int unsigned TRK_HALF = TRK_ENTRIES / NUM_PIPES;
+  localparam int unsigned BIT_HALF = BIT_ENTRIES / NUM_PIPES;
 
   // Host port to grant
   logic      [NUM_HOSTS-1:0][NUM_PIPES-1:0] hport_qos_req_valid;
@@ -191,18 +189,30 @@ module slv_top
   logic          [COUNT_W-1:0]   ras_csr_error_count;
 
   // Snoop filter
-  logic                          dcm_sf_flush_valid;
-  logic                          sf_dcm_flush_done;
-  logic         [NUM_HOSTS-1:0]  sf_hport_bisnp_valid;
-  bisnp_msg_t   [NUM_HOSTS-1:0]  sf_hport_bisnp;
-  logic         [NUM_HOSTS-1:0]  sf_hport_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The snoop filter is not built yet, so nothing takes these.
-  logic         [BLOCK_IDX_W-1:0] dcm_sf_flush_block;
-  logic         [NUM_HOSTS-1:0]  hport_sf_bisnp_take;
-  logic         [NUM_HOSTS-1:0]  hport_sf_birsp_valid;
-  logic         [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [NUM_PIPES-1:0]                  trk_sf_lookup_valid;
+  sf_lookup_t [NUM_PIPES-1:0]                  trk_sf_lookup;
+  logic       [NUM_PIPES-1:0]                  sf_trk_read_ready;
+  logic       [NUM_PIPES-1:0]                  sf_trk_wrback_ready;
+  logic       [NUM_PIPES-1:0]                  sf_trk_result_valid;
+  sf_result_t [NUM_PIPES-1:0]                  sf_trk_result;
+  logic       [NUM_PIPES-1:0]                  trk_sf_evict_valid;
+  logic       [NUM_PIPES-1:0][TRK_IDX_W-1:0]   trk_sf_evict_entry;
+  logic       [NUM_PIPES-1:0]                  sf_trk_bi_done_valid;
+  logic       [NUM_PIPES-1:0][TRK_IDX_W-1:0]   sf_trk_bi_done_entry;
+  logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   sf_hport_bisnp_valid;
+  bisnp_msg_t [NUM_PIPES-1:0][NUM_HOSTS-1:0]   sf_hport_bisnp;
+  logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   hport_sf_bisnp_take;
+  logic       [NUM_HOSTS-1:0]                  hport_sf_birsp_valid;
+  logic       [NUM_HOSTS-1:0][TAG_W-1:0]       hport_sf_birsp_tag;
+  logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   sf_hport_busy_by_pipe;
+  logic       [NUM_HOSTS-1:0]                  sf_hport_busy;
+  logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   hport_trk_drs_take;
+  logic       [NUM_HOSTS-1:0][SLOT_IDX_W-1:0]  hport_trk_drs_slot;
+  logic                                        dcm_sf_flush_valid;
+  logic       [BLOCK_IDX_W-1:0]                dcm_sf_flush_block;
+  logic       [NUM_PIPES-1:0]                  sf_dcm_flush_done_by_pipe;
+  logic                                        sf_dcm_flush_done;
+  logic       [NUM_PIPES-1:0]                  sf_init_done;
 
   // Registers and status
   range_t        [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] csr_dec_range;
@@ -237,8 +247,8 @@ module slv_top
       .rst_n_out(core_rst_n)
   );
 
-  // Hold every port until the block table is cleared
-  assign init_done = dcm_init_done;
+  // Hold every port until the block table and the filter are cleared
+  assign init_done = dcm_init_done && (&sf_init_done);
   assign slv_lnk_port_reset_active = hport_reset_active;
 
   // Host ports
@@ -246,12 +256,24 @@ module slv_top
     logic [NUM_PIPES-1:0]       trk_ndr_valid;
     ndr_ready_t [NUM_PIPES-1:0] trk_ndr;
     logic [NUM_PIPES-1:0]       trk_ndr_take;
+    logic [NUM_PIPES-1:0]       bisnp_valid;
+    bisnp_msg_t [NUM_PIPES-1:0] bisnp;
+    logic [NUM_PIPES-1:0]       bisnp_take;
 
     for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
       assign trk_ndr_valid[pipe] = trk_hport_ndr_valid[pipe][host];
       assign trk_ndr[pipe] = trk_hport_ndr[pipe][host];
       assign hport_trk_ndr_take[pipe][host] = trk_ndr_take[pipe];
+      assign bisnp_valid[pipe] = sf_hport_bisnp_valid[pipe][host];
+      assign bisnp[pipe] = sf_hport_bisnp[pipe][host];
+      assign hport_sf_bisnp_take[pipe][host] = bisnp_take[pipe];
+
+      // Tell the slot's own tracker half that its read data was handed over
+      assign hport_trk_drs_take[pipe][host] = hport_dbuf_drs_take[host] &&
+          ((NUM_PIPES == 1) || (dbuf_hport_drs[host].slot[SLOT_IDX_W-1] == 1'(pipe)));
     end
+
+    assign hport_trk_drs_slot[host] = dbuf_hport_drs[host].slot;
 
     slv_hport #(
         .HOST_ID    (host),
@@ -310,9 +332,9 @@ module slv_top
         .trk_hport_ndr_valid   (trk_ndr_valid),
         .trk_hport_ndr         (trk_ndr),
         .hport_trk_ndr_take    (trk_ndr_take),
-        .sf_hport_bisnp_valid  (sf_hport_bisnp_valid[host]),
-        .sf_hport_bisnp        (sf_hport_bisnp[host]),
-        .hport_sf_bisnp_take   (hport_sf_bisnp_take[host]),
+        .sf_hport_bisnp_valid  (bisnp_valid),
+        .sf_hport_bisnp        (bisnp),
+        .hport_sf_bisnp_take   (bisnp_take),
         .hport_sf_birsp_valid  (hport_sf_birsp_valid[host]),
         .hport_sf_birsp_tag    (hport_sf_birsp_tag[host]),
         .trk_hport_busy        (trk_hport_busy[host]),
@@ -412,17 +434,71 @@ module slv_top
         .trk_dcm_gen_busy        (trk_dcm_gen_busy[pipe]),
         .trk_hport_busy          (trk_hport_busy_by_pipe[pipe]),
         .trk_ras_error_valid     (trk_ras_error_valid[pipe]),
-        .trk_ras_error           (trk_ras_error[pipe])
+        .trk_ras_error           (trk_ras_error[pipe]),
+        .trk_sf_lookup_valid     (trk_sf_lookup_valid[pipe]),
+        .trk_sf_lookup           (trk_sf_lookup[pipe]),
+        .sf_trk_read_ready       (sf_trk_read_ready[pipe]),
+        .sf_trk_wrback_ready     (sf_trk_wrback_ready[pipe]),
+        .sf_trk_result_valid     (sf_trk_result_valid[pipe]),
+        .sf_trk_result           (sf_trk_result[pipe]),
+        .trk_sf_evict_valid      (trk_sf_evict_valid[pipe]),
+        .trk_sf_evict_entry      (trk_sf_evict_entry[pipe]),
+        .sf_trk_bi_done_valid    (sf_trk_bi_done_valid[pipe]),
+        .sf_trk_bi_done_entry    (sf_trk_bi_done_entry[pipe]),
+        .hport_trk_drs_take      (hport_trk_drs_take[pipe]),
+        .hport_trk_drs_slot      (hport_trk_drs_slot)
+    );
+
+    slv_sf #(
+        .PIPE         (pipe),
+        .NUM_PIPES    (NUM_PIPES),
+        .NUM_HOSTS    (NUM_HOSTS),
+        .SETS         (SF_SETS),
+        .WAYS         (SF_WAYS),
+        .BIT_ENTRIES  (BIT_HALF),
+        .EVICT_RESERVE(EVICT_RESERVE),
+        .TRK_ENTRIES  (TRK_HALF),
+        .BLOCK_SHIFT  (BLOCK_SHIFT)
+    ) u_sf (
+        .clk                  (clk),
+        .rst_n                (core_rst_n),
+        .trk_sf_lookup_valid  (trk_sf_lookup_valid[pipe]),
+        .trk_sf_lookup        (trk_sf_lookup[pipe]),
+        .sf_trk_read_ready    (sf_trk_read_ready[pipe]),
+        .sf_trk_wrback_ready  (sf_trk_wrback_ready[pipe]),
+        .sf_trk_result_valid  (sf_trk_result_valid[pipe]),
+        .sf_trk_result        (sf_trk_result[pipe]),
+        .trk_sf_evict_valid   (trk_sf_evict_valid[pipe]),
+        .trk_sf_evict_entry   (trk_sf_evict_entry[pipe]),
+        .sf_trk_bi_done_valid (sf_trk_bi_done_valid[pipe]),
+        .sf_trk_bi_done_entry (sf_trk_bi_done_entry[pipe]),
+        .sf_hport_bisnp_valid (sf_hport_bisnp_valid[pipe]),
+        .sf_hport_bisnp       (sf_hport_bisnp[pipe]),
+        .hport_sf_bisnp_take  (hport_sf_bisnp_take[pipe]),
+        .hport_sf_birsp_valid (hport_sf_birsp_valid),
+        .hport_sf_birsp_tag   (hport_sf_birsp_tag),
+        .csr_sf_range         (csr_dec_range),
+        .hport_sf_reset_active(hport_reset_active),
+        .trk_sf_host_busy     (trk_hport_busy),
+        .sf_hport_busy        (sf_hport_busy_by_pipe[pipe]),
+        .dcm_sf_flush_valid   (dcm_sf_flush_valid),
+        .dcm_sf_flush_block   (dcm_sf_flush_block),
+        .sf_dcm_flush_done    (sf_dcm_flush_done_by_pipe[pipe]),
+        .sf_init_done         (sf_init_done[pipe])
     );
   end
 
-  // Merge tracker status over the pipelines
+  // Merge tracker and filter status over the pipelines
   always_comb begin
     trk_hport_busy = '0;
+    sf_hport_busy = '0;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       trk_hport_busy |= trk_hport_busy_by_pipe[pipe];
+      sf_hport_busy |= sf_hport_busy_by_pipe[pipe];
     end
   end
+
+  assign sf_dcm_flush_done = &sf_dcm_flush_done_by_pipe;
 
   // Dynamic-capacity manager
   slv_dcm #(
@@ -649,11 +725,5 @@ module slv_top
       .ras_csr_error_overflow(ras_csr_error_overflow),
       .csr_irq               (slv_irq)
   );
-
-  // Snoop filter: shared-coherent blocks are not tracked yet, so no back-invalidate is ever sent
-  assign sf_hport_bisnp_valid = '0;
-  assign sf_hport_bisnp = '0;
-  assign sf_hport_busy = '0;
-  assign sf_dcm_flush_done = dcm_sf_flush_valid;
 
 endmodule

@@ -1,7 +1,11 @@
 # Silverton-PMC timing constraints
 set clock_period 2200
 set input_max 440
-set input_min 50
+# The registers that drive our inputs sit on the same clock tree as ours, so their launch is
+# late by about the same insertion delay (250 ps after clock tree synthesis). The minimum input
+# delay counts that latency; without it every input pin needs a hold chain of that length.
+set clock_insertion 250
+set input_min [expr {$clock_insertion + 50}]
 set output_max 440
 set output_min 50
 
