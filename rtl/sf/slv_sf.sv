@@ -62,7 +62,10 @@ module slv_sf
   localparam int unsigned PIPE_DROP = ((NUM_PIPES > 1) && (SET_W < BLOCK_LINES_SHIFT)) ? 1 : 0;
   localparam int unsigned WAY_USED_W = BLOCK_IDX_W + BLOCK_LINES_SHIFT - SET_W - PIPE_DROP
       + NUM_HOSTS + 2;
+  // The bound checker reads the way width
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned WAY_W = (WAY_USED_W > 32) ? WAY_USED_W : 32;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Refuse sizes the tags or the indices cannot hold
   if ((SETS & (SETS - 1)) != 0) begin : g_sets_not_power
