@@ -3,10 +3,13 @@
 module slv_mport_chk
   import slv_pkg::*;
 #(
-    parameter  int unsigned PORT          = 0,
-    parameter  int unsigned NUM_PIPES     = 2,
-    parameter  int unsigned QUEUE_DEPTH   = 4,
-    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+    parameter  int unsigned PORT           = 0,
+    parameter  int unsigned NUM_PIPES      = 2,
+    parameter  int unsigned QUEUE_DEPTH    = 4,
+    parameter  int unsigned WRITE_PLACES   = 3,
+    localparam int unsigned QUEUE_COUNT_W  = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned RAS_WAIT_LIMIT = 7,
+    localparam int unsigned PLACE_W        = 1 + TRK_IDX_W + SLOT_IDX_W + MEM_LINE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +18,26 @@ module slv_mport_chk
     input logic [NUM_PIPES-1:0]                    trk_mport_valid,
     input logic [NUM_PIPES-1:0]                    mport_trk_ready,
     input logic [NUM_PIPES-1:0][QUEUE_COUNT_W-1:0] queue_count,
+
+    // RAS requests
+    input logic         ras_mport_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the direction of a RAS request is checked.
+    input ras_mem_req_t ras_mport_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         mport_ras_ready,
+
+    // Write pool, fetch and commit
+    input logic [   WRITE_PLACES-1:0]              write_pool_valid_q,
+    input logic [   WRITE_PLACES-1:0][PLACE_W-1:0] write_pool_q,
+    input logic [   WRITE_PLACES-1:0]              write_pool_load,
+    input logic                                    fetch_valid_q,
+    input logic [   WRITE_PLACES-1:0]              fetch_place_q,
+    input logic                                    fetch_done,
+    input logic                                    commit_queue_valid,
+    input logic [   WRITE_PLACES-1:0]              ras_pick,
+    input logic                                    write_commit,
+    input logic                                    commit_ras,
+    input logic [(1<<SLOT_IDX_W)-1:0]              dbuf_mport_slot_ready,
 
     // AXI4 master
     input logic    mport_mem_aw_valid,
@@ -34,13 +57,50 @@ module slv_mport_chk
 
     // Data buffer reads in flight
     input logic fetch_inflight_q,
-    input logic fetch_zero_q,
     input logic dbuf_mport_rdata_valid
 );
+
+  // Fields of a pool place, laid out as in the memory port
+  typedef struct packed {
+    logic                  ras;
+    logic [TRK_IDX_W-1:0]  entry;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [MEM_LINE_W-1:0] mem_line;
+  } pool_place_t;
 
   logic w_beat_q;
   logic r_open_q;
   logic [AXI_ID_W-1:0] r_open_id_q;
+
+  // Write pool reference state
+  pool_place_t [WRITE_PLACES-1:0] pool_place;
+  logic [31:0] load_count_q;
+  logic [WRITE_PLACES-1:0][31:0] place_stamp_q;
+  logic [WRITE_PLACES-1:0] place_data_seen_q;
+  logic [WRITE_PLACES-1:0] place_fresh_q;
+  logic [WRITE_PLACES-1:0] place_waiting;
+  logic [WRITE_PLACES-1:0] place_ras;
+  logic [WRITE_PLACES-1:0] fetch_started;
+  logic fetch_start;
+  logic [31:0] fetch_stamp;
+  logic [SLOT_IDX_W-1:0] fetch_slot;
+  logic fetch_passed_over;
+  logic fetch_started_q;
+  logic [31:0] oldest_waiting;
+  logic [31:0] oldest_waiting_q;
+  logic [31:0] ras_stamp;
+  logic ras_passed_over;
+  logic pool_has_free;
+  int unsigned pipe_places;
+
+  // Commit and W reference state
+  logic [2:0] fetched_beats_q;
+  logic [2:0] fetched_beats;
+  logic [2:0] committed_lines_q;
+  logic host_commit_ok;
+  logic last_commit_ras_q;
+  logic [$clog2(RAS_WAIT_LIMIT+1)-1:0] ras_wait_q;
+  logic ras_write_urgent;
 
   // Check AW
   aw_held :
@@ -111,9 +171,173 @@ module slv_mport_chk
 
   // Check the buffer returns every fetched beat
   rdata_follows_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dbuf_mport_rdata_valid == (fetch_inflight_q && !fetch_zero_q))
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_mport_rdata_valid == fetch_inflight_q)
   else $error("port %0d buffer read data out of step with fetches", PORT);
+
+  assign pool_place = write_pool_q;
+
+  // Stamp each place with its load order and note slots whose data was present
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_count_q      <= '0;
+      place_stamp_q     <= '0;
+      place_data_seen_q <= '0;
+      place_fresh_q     <= '0;
+    end else begin
+      if (|write_pool_load) load_count_q <= load_count_q + 1;
+      for (int place = 0; place < WRITE_PLACES; place++) begin
+        if (write_pool_load[place]) place_stamp_q[place] <= load_count_q;
+        place_data_seen_q[place] <= dbuf_mport_slot_ready[pool_place[place].slot];
+      end
+      place_fresh_q <= write_pool_load;
+    end
+  end
+
+  // Count cycles that a RAS request waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_wait_q <= '0;
+    end else if (!ras_mport_valid || mport_ras_ready) begin
+      ras_wait_q <= '0;
+    end else if (32'(ras_wait_q) < RAS_WAIT_LIMIT) begin
+      ras_wait_q <= ras_wait_q + 1'b1;
+    end
+  end
+
+  assign ras_write_urgent = ras_mport_valid && ras_mport_req.write &&
+      (32'(ras_wait_q) == RAS_WAIT_LIMIT);
+
+  // Find the place that starts its fetch and the places it passes over
+  assign fetch_start = !fetch_valid_q || fetch_done;
+
+  always_comb begin
+    fetch_stamp   = '0;
+    fetch_slot    = '0;
+    pool_has_free = 1'b0;
+    pipe_places   = 0;
+    for (int place = 0; place < WRITE_PLACES; place++) begin
+      if (fetch_place_q[place]) begin
+        fetch_stamp = place_stamp_q[place];
+        fetch_slot  = pool_place[place].slot;
+      end
+      place_ras[place] = write_pool_valid_q[place] && pool_place[place].ras;
+      place_waiting[place] = write_pool_valid_q[place] && !pool_place[place].ras &&
+          !place_fresh_q[place] && place_data_seen_q[place] &&
+          !(fetch_valid_q && fetch_place_q[place]);
+      fetch_started[place] = fetch_start && place_waiting[place];
+      if (write_pool_valid_q[place] && !pool_place[place].ras) pipe_places++;
+      if (!write_pool_valid_q[place]) pool_has_free = 1'b1;
+    end
+  end
+
+  // Track committed lines and buffered host beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_beats_q   <= '0;
+      committed_lines_q <= '0;
+      last_commit_ras_q <= 1'b1;
+    end else begin
+      fetched_beats_q <= fetched_beats_q + 3'(fetch_inflight_q) -
+          ((write_commit && !commit_ras) ? 3'd2 : 3'd0);
+      committed_lines_q <= committed_lines_q + 3'(write_commit) -
+          3'(mport_mem_w_valid && mem_mport_w_ready && mport_mem_w.last);
+      if (write_commit) last_commit_ras_q <= commit_ras;
+    end
+  end
+
+  assign fetched_beats  = fetched_beats_q + 3'(fetch_inflight_q);
+  assign host_commit_ok = commit_queue_valid && (fetched_beats >= 3'd2) && !ras_write_urgent;
+
+  // Note the oldest place that could start its fetch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_started_q  <= 1'b0;
+      oldest_waiting_q <= '0;
+    end else begin
+      fetch_started_q  <= |fetch_started;
+      oldest_waiting_q <= oldest_waiting;
+    end
+  end
+
+  always_comb begin
+    oldest_waiting = '1;
+    for (int place = 0; place < WRITE_PLACES; place++) begin
+      if (fetch_started[place] && (place_stamp_q[place] < oldest_waiting)) begin
+        oldest_waiting = place_stamp_q[place];
+      end
+    end
+  end
+
+  always_comb begin
+    fetch_passed_over = fetch_started_q && (fetch_stamp != oldest_waiting_q);
+    ras_stamp = '0;
+    ras_passed_over = 1'b0;
+    for (int place = 0; place < WRITE_PLACES; place++) begin
+      if (ras_pick[place]) ras_stamp = place_stamp_q[place];
+    end
+    for (int place = 0; place < WRITE_PLACES; place++) begin
+      if (write_commit && commit_ras && place_ras[place] && !ras_pick[place] &&
+          (place_stamp_q[place] < ras_stamp)) begin
+        ras_passed_over = 1'b1;
+      end
+    end
+  end
+
+  // Check that a host write is fetched with its data, oldest first, and never held by a
+  // write without data
+  fetch_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_q |-> $onehot(
+      fetch_place_q & write_pool_valid_q
+  ) && dbuf_mport_slot_ready[fetch_slot])
+  else $error("port %0d fetches slot %0d without its line", PORT, fetch_slot);
+
+  ready_write_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) |fetch_started |=> fetch_valid_q)
+  else $error("port %0d left a write whose data is present without a fetch", PORT);
+
+  fetch_oldest_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_passed_over)
+  else $error("port %0d fetched a write past an older one whose data is present", PORT);
+
+  // Check that a host line commits with both beats read and that W never waits for data
+  commit_with_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_commit && !commit_ras |-> fetched_beats >= 3'd2)
+  else $error("port %0d committed a host line before both beats were read", PORT);
+
+  w_follows_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mport_mem_w_valid == (committed_lines_q != '0))
+  else
+    $error(
+        "port %0d W valid %0b with %0d committed lines", PORT, mport_mem_w_valid, committed_lines_q
+    );
+
+  // Check that sanitize and host lines alternate, and that sanitize lines keep their order
+  commit_classes_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_commit && host_commit_ok && (|place_ras) |-> commit_ras != last_commit_ras_q)
+  else
+    $error("port %0d gave %0s lines two commits in a row", PORT, commit_ras ? "sanitize" : "host");
+
+  sanitize_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !ras_passed_over)
+  else $error("port %0d committed sanitize writes out of order", PORT);
+
+  // Check that a sanitize write always finds a place within its wait limit
+  pipe_writes_leave_place :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_places < WRITE_PLACES)
+  else $error("port %0d pipeline writes hold all %0d places", PORT, WRITE_PLACES);
+
+  urgent_sanitize_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ras_write_urgent && pool_has_free |-> mport_ras_ready)
+  else $error("port %0d urgent sanitize write refused with a free place", PORT);
+
+  urgent_sanitize_commits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ras_write_urgent && write_commit |-> commit_ras)
+  else $error("port %0d committed a host line while a sanitize write was urgent", PORT);
 
   // Check the input queues
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_queue

@@ -68,6 +68,7 @@ module slv_tb_mem
   axi_ax_t aw_last;
   bit w_was_waiting;
   axi_w_t w_seen;
+  bit bus_to_w;
 
   initial in_reset = 1'b1;
 
@@ -142,6 +143,7 @@ module slv_tb_mem
       ar_was_waiting = 1'b0;
       aw_was_waiting = 1'b0;
       w_was_waiting = 1'b0;
+      bus_to_w = 1'b0;
       mem_ctl.outstanding[PORT] = 0;
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
@@ -266,29 +268,45 @@ module slv_tb_mem
           burst_second = 1'b1;
         end
       end
+
+      // Give the data bus to R or W for the next cycle, never both.
+      // A line moves as one DDR burst, so the second beat of a burst comes next unless the
+      // memory refuses W. Against a waiting R burst, W is granted only when its beat is certain
+      // to be valid, so a busy bus loses no cycle, and the channel that had the bus last yields.
       if (r_valid && !r_ready) begin
-        // hold
+        w_ready <= 1'b0;
       end else if (burst_second) begin
         r_valid <= 1'b1;
         r <= '{id: burst.id, data: burst.data[2*BEAT_W-1:BEAT_W],
                resp: burst.error_beats[1] ? AXI_RESP_SLVERR : AXI_RESP_OKAY, last: 1'b1};
+        w_ready <= 1'b0;
+        bus_to_w = 1'b0;
       end else begin
+        bit w_offer;
+        bit w_open;
+        bit w_waiting;
         index = pick_ready_read();
-        if (index >= 0) begin
+        w_offer = rng.percent(mem_ctl.w_ready_percent);
+        w_open = w_valid && w_ready && !w.last;
+        w_waiting = w_valid && !w_ready;
+        if (index >= 0 && !(w_offer && (w_open || (w_waiting && !bus_to_w)))) begin
           burst = reads[index];
           reads.delete(index);
           r_valid <= 1'b1;
           r <= '{id: burst.id, data: burst.data[BEAT_W-1:0],
                  resp: burst.error_beats[0] ? AXI_RESP_SLVERR : AXI_RESP_OKAY, last: 1'b0};
+          w_ready <= 1'b0;
+          bus_to_w = 1'b0;
         end else begin
           r_valid <= 1'b0;
+          w_ready <= w_offer;
+          if (w_offer) bus_to_w = 1'b1;
         end
       end
 
       // Random backpressure
       ar_ready <= rng.percent(mem_ctl.ar_ready_percent);
       aw_ready <= rng.percent(mem_ctl.aw_ready_percent);
-      w_ready <= rng.percent(mem_ctl.w_ready_percent);
     end
   end
 

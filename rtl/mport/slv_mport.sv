@@ -66,13 +66,16 @@ module slv_mport
   // Queue sizes
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned WRITE_QUEUE_DEPTH = 2;
-  localparam int unsigned WRITE_QUEUE_COUNT_W = $clog2(WRITE_QUEUE_DEPTH + 1);
-  localparam int unsigned LINE_QUEUE_DEPTH = 2;
-  localparam int unsigned LINE_QUEUE_COUNT_W = $clog2(LINE_QUEUE_DEPTH + 1);
-  localparam int unsigned W_BUFFER_DEPTH = 3;
+  localparam int unsigned WRITE_PLACES = 3;
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_PLACES + 1);
+  localparam int unsigned PIPE_WRITE_LIMIT = WRITE_PLACES - 1;
+  localparam int unsigned COMMIT_QUEUE_DEPTH = 2;
+  localparam int unsigned COMMIT_QUEUE_COUNT_W = $clog2(COMMIT_QUEUE_DEPTH + 1);
+  localparam int unsigned ORDER_QUEUE_DEPTH = 2;
+  localparam int unsigned ORDER_QUEUE_COUNT_W = $clog2(ORDER_QUEUE_DEPTH + 1);
+  localparam int unsigned W_BUFFER_DEPTH = 4;
   localparam int unsigned W_BUFFER_COUNT_W = $clog2(W_BUFFER_DEPTH + 1);
-  localparam int unsigned R_SKID_DEPTH = 2;
+  localparam int unsigned R_SKID_DEPTH = 3;
   localparam int unsigned R_SKID_COUNT_W = $clog2(R_SKID_DEPTH + 1);
 
   // Issue sources, pipelines before RAS
@@ -96,9 +99,10 @@ module slv_mport
   } issue_t;
 
   typedef struct packed {
-    logic                  ras;
-    logic [SLOT_IDX_W-1:0] slot;
-  } w_line_t;
+    mem_id_t               id;
+    logic [MEM_LINE_W-1:0] mem_line;
+    logic                  poison;
+  } commit_t;
 
   typedef struct packed {
     mem_id_t           id;
@@ -110,98 +114,129 @@ module slv_mport
   } r_beat_t;
 
   // Input queues
-  logic      [          NUM_PIPES-1:0]                    queue_valid;
-  mem_req_t  [          NUM_PIPES-1:0]                    queue_head;
-  logic      [          NUM_PIPES-1:0]                    queue_pop;
-  logic      [          NUM_PIPES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic      [           NUM_PIPES-1:0]                    queue_valid;
+  mem_req_t  [           NUM_PIPES-1:0]                    queue_head;
+  logic      [           NUM_PIPES-1:0]                    queue_pop;
+  logic      [           NUM_PIPES-1:0][QUEUE_COUNT_W-1:0] queue_count;
 
   // Source selection
-  logic      [            SOURCES-1:0]                    source_valid;
-  logic      [            SOURCES-1:0]                    source_write;
-  issue_t    [            SOURCES-1:0]                    source_issue;
-  logic      [            SOURCES-1:0]                    source_masked;
-  logic      [            SOURCES-1:0]                    rd_req;
-  logic      [            SOURCES-1:0]                    rd_grant;
-  logic                                                   rd_grant_valid;
-  issue_t                                                 rd_issue;
-  logic      [            SOURCES-1:0]                    wr_req;
-  logic      [            SOURCES-1:0]                    wr_grant;
-  logic                                                   wr_grant_valid;
-  issue_t                                                 wr_issue;
+  logic      [             SOURCES-1:0]                    source_valid;
+  logic      [             SOURCES-1:0]                    source_write;
+  issue_t    [             SOURCES-1:0]                    source_issue;
+  logic      [             SOURCES-1:0]                    source_masked;
+  logic      [             SOURCES-1:0]                    rd_req;
+  logic      [             SOURCES-1:0]                    rd_grant;
+  logic                                                    rd_grant_valid;
+  issue_t                                                  rd_issue;
+  logic      [             SOURCES-1:0]                    wr_req;
+  logic      [             SOURCES-1:0]                    wr_grant;
+  logic                                                    wr_grant_valid;
+  issue_t                                                  wr_issue;
   /* verilator lint_off UNUSEDSIGNAL */  // The winners are selected one-hot.
-  logic      [       SOURCE_IDX_W-1:0]                    rd_grant_idx;
-  logic      [       SOURCE_IDX_W-1:0]                    wr_grant_idx;
+  logic      [        SOURCE_IDX_W-1:0]                    rd_grant_idx;
+  logic      [        SOURCE_IDX_W-1:0]                    wr_grant_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [         RAS_WAIT_W-1:0]                    ras_wait_q;
-  logic                                                   ras_urgent;
-  logic                                                   ras_issue;
+  logic      [          RAS_WAIT_W-1:0]                    ras_wait_q;
+  logic                                                    ras_urgent;
+  logic                                                    ras_issue;
 
   // Read issue
-  logic                                                   ar_load_ok;
-  logic                                                   ar_valid_q;
-  axi_ax_t                                                ar_q;
+  logic                                                    ar_load_ok;
+  logic                                                    ar_valid_q;
+  axi_ax_t                                                 ar_q;
 
-  // Write issue
-  logic                                                   write_queue_ready;
-  logic                                                   write_queue_valid;
-  issue_t                                                 write_queue_head;
-  logic      [WRITE_QUEUE_COUNT_W-1:0]                    write_queue_count;
-  logic                                                   write_data_ready;
-  logic                                                   aw_load_ok;
-  logic                                                   write_launch;
-  logic                                                   aw_valid_q;
-  axi_ax_t                                                aw_q;
+  // Write pool
+  logic      [        WRITE_PLACES-1:0]                    write_pool_valid_q;
+  issue_t    [        WRITE_PLACES-1:0]                    write_pool_q;
+  logic      [        WRITE_PLACES-1:0]                    write_pool_ready_q;
+  logic      [        WRITE_PLACES-1:0][ WRITE_PLACES-1:0] write_pool_older_q;
+  logic      [        WRITE_PLACES-1:0]                    write_pool_free;
+  logic      [        WRITE_PLACES-1:0]                    write_pool_load;
+  logic      [        WRITE_PLACES-1:0]                    write_pool_take;
+  logic                                                    wr_slot_ready;
+  logic                                                    write_pool_has_free;
+  logic                                                    pipe_write_room;
+  logic      [       WRITE_COUNT_W-1:0]                    write_pool_count;
+  logic      [       WRITE_COUNT_W-1:0]                    pipe_write_count;
+
+  // Host line fetch
+  logic      [        WRITE_PLACES-1:0]                    fetch_eligible;
+  logic      [        WRITE_PLACES-1:0]                    fetch_pick;
+  logic                                                    fetch_valid_q;
+  logic      [        WRITE_PLACES-1:0]                    fetch_place_q;
+  issue_t                                                  fetch_issue;
+  logic                                                    fetch_load;
+  logic                                                    fetch_beat_q;
+  logic                                                    fetch_space;
+  logic                                                    fetch_active;
+  logic                                                    fetch_advance;
+  logic                                                    fetch_done;
+  logic                                                    fetch_inflight_q;
+  logic                                                    w_buffer_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // fetch_space reserves room before every fetch.
+  logic                                                    w_buffer_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                    w_buffer_valid;
+  logic      [              BEAT_W-1:0]                    w_buffer_data;
+  logic                                                    w_buffer_pop;
+  logic      [    W_BUFFER_COUNT_W-1:0]                    w_buffer_count;
+
+  // Commit to AW
+  commit_t                                                 commit_in;
+  logic                                                    commit_queue_ready;
+  logic                                                    commit_queue_valid;
+  commit_t                                                 commit_queue_head;
+  logic      [COMMIT_QUEUE_COUNT_W-1:0]                    commit_queue_count;
+  logic                                                    commit_pipe_ok;
+  logic      [        WRITE_PLACES-1:0]                    ras_place;
+  logic      [        WRITE_PLACES-1:0]                    ras_pick;
+  logic      [          MEM_LINE_W-1:0]                    ras_commit_line;
+  logic                                                    commit_ras_ok;
+  logic                                                    commit_ras;
+  logic                                                    ras_turn_q;
+  logic                                                    write_commit;
+  logic                                                    aw_load_ok;
+  logic                                                    aw_valid_q;
+  axi_ax_t                                                 aw_q;
 
   // W beats
-  logic                                                   line_queue_ready;
-  logic                                                   line_queue_valid;
-  w_line_t                                                line_queue_head;
-  logic                                                   line_queue_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // Fullness is read from line_queue_ready.
-  logic      [ LINE_QUEUE_COUNT_W-1:0]                    line_queue_count;
+  logic                                                    order_queue_ready;
+  logic                                                    order_queue_valid;
+  logic                                                    order_head_ras;
+  /* verilator lint_off UNUSEDSIGNAL */  // Fullness is read from order_queue_ready.
+  logic      [ ORDER_QUEUE_COUNT_W-1:0]                    order_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                   fetch_beat_q;
-  logic                                                   fetch_space;
-  logic                                                   fetch_active;
-  logic                                                   fetch_advance;
-  logic                                                   fetch_inflight_q;
-  logic                                                   fetch_zero_q;
-  logic                                                   fetch_last_q;
-  logic                                                   w_buffer_push;
-  axi_w_t                                                 w_buffer_in;
-  /* verilator lint_off UNUSEDSIGNAL */  // fetch_space reserves room before every fetch.
-  logic                                                   w_buffer_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   W_BUFFER_COUNT_W-1:0]                    w_buffer_count;
+  logic                                                    w_fire;
+  logic                                                    w_beat_q;
 
   // R beats
-  logic                                                   r_fire;
-  r_beat_t                                                r_beat_in;
-  mem_id_t                                                r_id;
-  logic                                                   r_poison;
-  logic                                                   r_fault;
-  logic                                                   r_line_poison_q;
-  logic                                                   r_line_fault_q;
-  logic                                                   r_skid_valid;
-  r_beat_t                                                r_skid_head;
-  logic                                                   r_skid_pop;
+  logic                                                    r_fire;
+  r_beat_t                                                 r_beat_in;
+  mem_id_t                                                 r_id;
+  logic                                                    r_poison;
+  logic                                                    r_fault;
+  logic                                                    r_line_poison_q;
+  logic                                                    r_line_fault_q;
+  logic                                                    r_skid_valid;
+  r_beat_t                                                 r_skid_head;
+  logic                                                    r_skid_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // Fullness is read from mport_mem_r_ready.
-  logic      [     R_SKID_COUNT_W-1:0]                    r_skid_count;
+  logic      [      R_SKID_COUNT_W-1:0]                    r_skid_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Completions
   /* verilator lint_off UNUSEDSIGNAL */  // A write response needs no slot.
-  mem_id_t                                                b_id;
+  mem_id_t                                                 b_id;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                   b_ras_fire;
-  logic                                                   rd_done_valid_q;
-  mem_done_t                                              rd_done_q;
-  logic                                                   wr_done_valid_q;
-  mem_done_t                                              wr_done_q;
-  logic                                                   ras_done_valid_q;
-  logic                                                   ras_done_error_q;
-  logic      [            COUNT_W-1:0]                    queue_total;
-  logic      [            COUNT_W-1:0]                    queue_total_q;
+  logic                                                    b_ras_fire;
+  logic                                                    rd_done_valid_q;
+  mem_done_t                                               rd_done_q;
+  logic                                                    wr_done_valid_q;
+  mem_done_t                                               wr_done_q;
+  logic                                                    ras_done_valid_q;
+  logic                                                    ras_done_error_q;
+  logic      [             COUNT_W-1:0]                    queue_total;
+  logic      [             COUNT_W-1:0]                    queue_total_q;
 
   // Queue each pipeline's requests
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_queue
@@ -251,12 +286,17 @@ module slv_mport
 
   assign ar_load_ok = !ar_valid_q || mem_mport_ar_ready;
 
+  // Keep a pool place that only RAS can take
+  assign write_pool_has_free = |write_pool_free;
+  assign pipe_write_room = write_pool_has_free &&
+      (pipe_write_count < WRITE_COUNT_W'(PIPE_WRITE_LIMIT));
+
   always_comb begin
     for (int unsigned source = 0; source < SOURCES; source++) begin
       rd_req[source] = source_valid[source] && !source_write[source] && !source_masked[source] &&
           ar_load_ok;
       wr_req[source] = source_valid[source] && source_write[source] && !source_masked[source] &&
-          write_queue_ready;
+          ((source == RAS_SOURCE) ? write_pool_has_free : pipe_write_room);
     end
   end
 
@@ -338,42 +378,212 @@ module slv_mport
   assign mport_mem_ar_valid = ar_valid_q;
   assign mport_mem_ar       = ar_q;
 
-  // Hold writes until their line is in the slot
+  // Place each write winner in the lowest free place
+  assign wr_slot_ready      = dbuf_mport_slot_ready[wr_issue.id.slot];
+  assign write_pool_free    = ~write_pool_valid_q;
+
+  always_comb begin
+    write_pool_load = '0;
+    for (int place = WRITE_PLACES - 1; place >= 0; place--) begin
+      if (write_pool_free[place]) write_pool_load = WRITE_PLACES'(1) << place;
+    end
+    if (!wr_grant_valid) write_pool_load = '0;
+  end
+
+  always_comb begin
+    write_pool_count = '0;
+    pipe_write_count = '0;
+    for (int unsigned place = 0; place < WRITE_PLACES; place++) begin
+      write_pool_count += WRITE_COUNT_W'(write_pool_valid_q[place]);
+      pipe_write_count += WRITE_COUNT_W'(write_pool_valid_q[place] && !write_pool_q[place].id.ras);
+    end
+  end
+
+  assign write_pool_take = (fetch_place_q & {WRITE_PLACES{fetch_done}}) |
+      (ras_pick & {WRITE_PLACES{write_commit && commit_ras}});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pool_valid_q <= '0;
+    end else begin
+      write_pool_valid_q <= (write_pool_valid_q & ~write_pool_take) | write_pool_load;
+    end
+  end
+
+  for (genvar place = 0; place < WRITE_PLACES; place++) begin : g_write_pool
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_pool_q[place] <= '0;
+      end else if (write_pool_load[place]) begin
+        write_pool_q[place] <= wr_issue;
+      end
+    end
+
+    // Sample the slot state every cycle, a cycle behind the buffer.
+    // A waiting write's slot bits only rise until its own release, so a late sample is safe.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_pool_ready_q[place] <= 1'b0;
+      end else begin
+        write_pool_ready_q[place] <= write_pool_load[place] ? wr_slot_ready :
+            dbuf_mport_slot_ready[write_pool_q[place].id.slot];
+      end
+    end
+
+    // Order places by age, a loaded place being the youngest
+    for (genvar other = 0; other < WRITE_PLACES; other++) begin : g_age
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_pool_older_q[place][other] <= 1'b0;
+        end else if (write_pool_load[place]) begin
+          write_pool_older_q[place][other] <= 1'b0;
+        end else if (write_pool_load[other]) begin
+          write_pool_older_q[place][other] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the oldest host write whose line is in its slot, and the oldest sanitize write
+  always_comb begin
+    for (int unsigned place = 0; place < WRITE_PLACES; place++) begin
+      fetch_eligible[place] = write_pool_valid_q[place] && write_pool_ready_q[place] &&
+          !write_pool_q[place].id.ras && !(fetch_valid_q && fetch_place_q[place]);
+      ras_place[place] = write_pool_valid_q[place] && write_pool_q[place].id.ras;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned place = 0; place < WRITE_PLACES; place++) begin
+      fetch_pick[place] = fetch_eligible[place];
+      ras_pick[place]   = ras_place[place];
+      for (int unsigned other = 0; other < WRITE_PLACES; other++) begin
+        if ((other != place) && write_pool_older_q[other][place]) begin
+          if (fetch_eligible[other]) fetch_pick[place] = 1'b0;
+          if (ras_place[other]) ras_pick[place] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fetch host lines one after the other, each from its own place
+  assign fetch_load = !fetch_valid_q || fetch_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      fetch_place_q <= '0;
+    end else if (fetch_load) begin
+      fetch_valid_q <= |fetch_pick;
+      fetch_place_q <= fetch_pick;
+    end
+  end
+
+  always_comb begin
+    fetch_issue     = '0;
+    ras_commit_line = '0;
+    for (int unsigned place = 0; place < WRITE_PLACES; place++) begin
+      fetch_issue |= write_pool_q[place] & {$bits(issue_t) {fetch_place_q[place]}};
+      ras_commit_line |= write_pool_q[place].mem_line & {MEM_LINE_W{ras_pick[place]}};
+    end
+  end
+
+  // Read one beat a cycle while the W buffer has room for it and the beat in flight
+  assign fetch_space = (W_BUFFER_COUNT_W'(fetch_inflight_q) + w_buffer_count) <
+      W_BUFFER_COUNT_W'(W_BUFFER_DEPTH);
+  assign fetch_active = fetch_valid_q && fetch_space && (!fetch_beat_q || commit_queue_ready);
+
+  assign mport_dbuf_rd_valid = fetch_active;
+  assign mport_dbuf_rd.slot = fetch_issue.id.slot;
+  assign mport_dbuf_rd.beat = fetch_beat_q;
+  assign mport_dbuf_rd.release_slot = fetch_beat_q;
+
+  assign fetch_advance = fetch_active && dbuf_mport_rd_ready;
+  assign fetch_done = fetch_advance && fetch_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_beat_q     <= 1'b0;
+      fetch_inflight_q <= 1'b0;
+    end else begin
+      if (fetch_advance) fetch_beat_q <= !fetch_beat_q;
+      fetch_inflight_q <= fetch_advance;
+    end
+  end
+
+  // Buffer the beat read last cycle
+  assign w_buffer_push = fetch_inflight_q && dbuf_mport_rdata_valid;
+
   slv_fifo #(
-      .WIDTH($bits(issue_t)),
-      .DEPTH(WRITE_QUEUE_DEPTH)
-  ) u_write_queue (
+      .WIDTH(BEAT_W),
+      .DEPTH(W_BUFFER_DEPTH)
+  ) u_w_buffer (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (wr_grant_valid),
-      .in_ready  (write_queue_ready),
-      .in_data   (wr_issue),
-      .out_valid (write_queue_valid),
-      .out_ready (write_launch),
-      .out_data  (write_queue_head),
-      .fifo_count(write_queue_count)
+      .in_valid  (w_buffer_push),
+      .in_ready  (w_buffer_ready),
+      .in_data   (dbuf_mport_rdata.data),
+      .out_valid (w_buffer_valid),
+      .out_ready (w_buffer_pop),
+      .out_data  (w_buffer_data),
+      .fifo_count(w_buffer_count)
   );
 
-  assign write_data_ready = write_queue_head.id.ras ||
-      dbuf_mport_slot_ready[write_queue_head.id.slot];
+  // Queue fetched host lines for AW, with the line poison seen at the last read
+  assign commit_in.id       = fetch_issue.id;
+  assign commit_in.mem_line = fetch_issue.mem_line;
+  assign commit_in.poison   = dbuf_mport_slot_poison[fetch_issue.id.slot];
+
+  slv_fifo #(
+      .WIDTH($bits(commit_t)),
+      .DEPTH(COMMIT_QUEUE_DEPTH)
+  ) u_commit_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (fetch_done),
+      .in_ready  (commit_queue_ready),
+      .in_data   (commit_in),
+      .out_valid (commit_queue_valid),
+      .out_ready (write_commit && !commit_ras),
+      .out_data  (commit_queue_head),
+      .fifo_count(commit_queue_count)
+  );
+
+  // Commit a host line once both beats are read, so its W beats never wait on the data
+  // buffer. Read data arrives in the cycle after the grant, ahead of the first W beat.
+  // A sanitize write needs no data, and it alternates with host lines.
+  assign commit_pipe_ok = commit_queue_valid && !(ras_urgent && ras_mport_req.write);
+  assign commit_ras_ok = |ras_place;
+  assign commit_ras = commit_ras_ok && (!commit_pipe_ok || ras_turn_q);
   assign aw_load_ok = !aw_valid_q || mem_mport_aw_ready;
-  assign write_launch = write_queue_valid && write_data_ready && aw_load_ok && line_queue_ready;
+  assign write_commit = (commit_pipe_ok || commit_ras_ok) && aw_load_ok && order_queue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_turn_q <= 1'b0;
+    end else if (write_commit) begin
+      ras_turn_q <= !commit_ras;
+    end
+  end
 
   // Load the AW register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
     end else if (aw_load_ok) begin
-      aw_valid_q <= write_launch;
+      aw_valid_q <= write_commit;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_q <= '0;
-    end else if (write_launch) begin
-      aw_q.id <= write_queue_head.id;
-      aw_q.addr <= MEM_ADDR_W'({write_queue_head.mem_line, LINE_SHIFT'(0)});
+    end else if (write_commit) begin
+      aw_q.id    <= commit_ras ? mem_id_t'({1'b1, TRK_IDX_W'(0), SLOT_IDX_W'(0)}) :
+          commit_queue_head.id;
+      aw_q.addr <= MEM_ADDR_W'({
+        commit_ras ? ras_commit_line : commit_queue_head.mem_line, LINE_SHIFT'(0)
+      });
       aw_q.len <= AXI_LEN_LINE;
       aw_q.size <= AXI_SIZE_32B;
       aw_q.burst <= AXI_BURST_INCR;
@@ -381,86 +591,44 @@ module slv_mport
       aw_q.cache <= AXI_CACHE_LINE;
       aw_q.prot <= '0;
       aw_q.qos <= '0;
-      aw_q.user  <= AXI_USER_W'(!write_queue_head.id.ras &&
-                                dbuf_mport_slot_poison[write_queue_head.id.slot]);
+      aw_q.user <= AXI_USER_W'(!commit_ras && commit_queue_head.poison);
     end
   end
 
   assign mport_mem_aw_valid = aw_valid_q;
   assign mport_mem_aw       = aw_q;
 
-  // Queue launched lines for their W beats
+  // Send W in commit order, zeros for a sanitize write
   slv_fifo #(
-      .WIDTH($bits(w_line_t)),
-      .DEPTH(LINE_QUEUE_DEPTH)
-  ) u_line_queue (
+      .WIDTH(1),
+      .DEPTH(ORDER_QUEUE_DEPTH)
+  ) u_order_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (write_launch),
-      .in_ready  (line_queue_ready),
-      .in_data   ({write_queue_head.id.ras, write_queue_head.id.slot}),
-      .out_valid (line_queue_valid),
-      .out_ready (line_queue_pop),
-      .out_data  (line_queue_head),
-      .fifo_count(line_queue_count)
+      .in_valid  (write_commit),
+      .in_ready  (order_queue_ready),
+      .in_data   (commit_ras),
+      .out_valid (order_queue_valid),
+      .out_ready (w_fire && w_beat_q),
+      .out_data  (order_head_ras),
+      .fifo_count(order_queue_count)
   );
 
-  // Fetch one beat a cycle while the W buffer has room for it and the beat in flight
-  assign fetch_space  = (W_BUFFER_COUNT_W'(fetch_inflight_q) + w_buffer_count) <
-      W_BUFFER_COUNT_W'(W_BUFFER_DEPTH);
-  assign fetch_active = line_queue_valid && fetch_space;
+  assign mport_mem_w_valid = order_queue_valid && (order_head_ras || w_buffer_valid);
+  assign mport_mem_w.data = order_head_ras ? '0 : w_buffer_data;
+  assign mport_mem_w.strb = '1;
+  assign mport_mem_w.last = w_beat_q;
 
-  assign mport_dbuf_rd_valid = fetch_active && !line_queue_head.ras;
-  assign mport_dbuf_rd.slot = line_queue_head.slot;
-  assign mport_dbuf_rd.beat = fetch_beat_q;
-  assign mport_dbuf_rd.release_slot = fetch_beat_q;
-
-  // Sanitize beats are zeros and need no buffer read
-  assign fetch_advance = fetch_active && (line_queue_head.ras || dbuf_mport_rd_ready);
-  assign line_queue_pop = fetch_advance && fetch_beat_q;
+  assign w_fire = mport_mem_w_valid && mem_mport_w_ready;
+  assign w_buffer_pop = w_fire && !order_head_ras;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_beat_q <= 1'b0;
-    end else if (fetch_advance) begin
-      fetch_beat_q <= !fetch_beat_q;
+      w_beat_q <= 1'b0;
+    end else if (w_fire) begin
+      w_beat_q <= !w_beat_q;
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_inflight_q <= 1'b0;
-      fetch_zero_q     <= 1'b0;
-      fetch_last_q     <= 1'b0;
-    end else begin
-      fetch_inflight_q <= fetch_advance;
-      if (fetch_advance) begin
-        fetch_zero_q <= line_queue_head.ras;
-        fetch_last_q <= fetch_beat_q;
-      end
-    end
-  end
-
-  // Buffer the beat fetched last cycle
-  assign w_buffer_push = fetch_inflight_q && (fetch_zero_q || dbuf_mport_rdata_valid);
-  assign w_buffer_in.data = fetch_zero_q ? '0 : dbuf_mport_rdata.data;
-  assign w_buffer_in.strb = '1;
-  assign w_buffer_in.last = fetch_last_q;
-
-  slv_fifo #(
-      .WIDTH($bits(axi_w_t)),
-      .DEPTH(W_BUFFER_DEPTH)
-  ) u_w_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (w_buffer_push),
-      .in_ready  (w_buffer_ready),
-      .in_data   (w_buffer_in),
-      .out_valid (mport_mem_w_valid),
-      .out_ready (mem_mport_w_ready),
-      .out_data  (mport_mem_w),
-      .fifo_count(w_buffer_count)
-  );
 
   // Take R beats into the skid
   assign r_id                  = mem_id_t'(mem_mport_r.id);
@@ -564,7 +732,7 @@ module slv_mport
 
   // Count requests waiting to issue
   always_comb begin
-    queue_total = COUNT_W'(write_queue_count);
+    queue_total = COUNT_W'(write_pool_count) + COUNT_W'(commit_queue_count);
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       queue_total += COUNT_W'(queue_count[pipe]);
     end

@@ -11,6 +11,8 @@ module slv_mport_tb
   localparam int unsigned RAS_SHARE_CYCLES = 8;
   localparam int unsigned WATCHDOG_CYCLES = 5000;
   localparam int unsigned STREAM_WINDOW = 64;
+  localparam int unsigned LATE_FILL_CYCLES = 400;
+  localparam int unsigned LATE_FOLLOWERS = 24;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -167,6 +169,7 @@ module slv_mport_tb
   int unsigned latency_max;
   int unsigned slverr_rate;
   int unsigned fill_delay_max;
+  int late_fill_delay;
   bit ras_share_check;
   bit traffic_on;
 
@@ -277,7 +280,9 @@ module slv_mport_tb
       slot_written[slot][0] = 1'b0;
       slot_written[slot][1] = 1'b0;
       if (write) begin
-        request.fill_cycle = cycle + draw(fill_delay_max + 1);
+        request.fill_cycle = cycle + ((late_fill_delay >= 0) ? late_fill_delay :
+                                      draw(fill_delay_max + 1));
+        late_fill_delay = -1;
         slot_data[slot][0] = random_beat();
         slot_data[slot][1] = random_beat();
         slot_beat_poison[slot][0] = chance(5);
@@ -777,6 +782,44 @@ module slv_mport_tb
     wait_drained(20000);
   endtask
 
+  // Writes whose data is in the slot pass one whose data is late
+  task automatic run_late_data();
+    int late_id;
+    longint late_fill;
+    ready_rate = 100;
+    dbuf_ready_rate = 100;
+    fill_delay_max = 0;
+    latency_max = 0;
+    slverr_rate = 0;
+    request_rate = 100;
+    write_percent = 100;
+    ras_rate = 0;
+
+    $display("[%0d] late_data: one write waits %0d cycles for its data, %0d writes follow", cycle,
+             LATE_FILL_CYCLES, LATE_FOLLOWERS);
+    late_fill_delay = LATE_FILL_CYCLES;
+    late_id = requests.size();
+    request_total = request_made + 1 + LATE_FOLLOWERS;
+    traffic_on = 1'b1;
+    while (requests.size() <= late_id) wait_cycles(1);
+    late_fill = requests[late_id].fill_cycle;
+    while ((request_made < request_total) && (cycle < late_fill)) wait_cycles(1);
+    traffic_on = 1'b0;
+    while (cycle < late_fill) wait_cycles(1);
+
+    $display("[%0d] late_data: %0d write completions before the late line reached its slot", cycle,
+             wr_done_count);
+    if (request_made != request_total) begin
+      fail($sformatf("only %0d of %0d writes were taken while the late write waited",
+                     request_made, request_total));
+    end
+    if (wr_done_count != LATE_FOLLOWERS) begin
+      fail($sformatf("%0d of %0d following writes completed while the late write waited",
+                     wr_done_count, LATE_FOLLOWERS));
+    end
+    wait_drained(5000);
+  endtask
+
   // AR and W stay busy while the memory is always ready
   task automatic run_stream();
     ready_rate = 100;
@@ -829,6 +872,7 @@ module slv_mport_tb
     latency_max = 40;
     slverr_rate = 5;
     fill_delay_max = 30;
+    late_fill_delay = -1;
     ras_share_check = 1'b0;
     traffic_on = 1'b0;
     stream_check_ar = 1'b0;
@@ -871,6 +915,7 @@ module slv_mport_tb
       "ras": run_ras();
       "ras_busy": run_ras_busy();
       "stream": run_stream();
+      "late_data": run_late_data();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(20);
