@@ -7,6 +7,8 @@ PYTHON ?= python3
 TESTS ?=
 SEED ?= 1
 JOBS ?= 2
+BUILD_JOBS ?= 2
+TEST_DIR ?= build/test
 TEST_TIMEOUT ?= 1200
 FORMAL_TIMEOUT ?= 1800
 MODEL_TIMEOUT ?= 300
@@ -25,11 +27,14 @@ BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 
 .PHONY: ci lint elab test coverage formal model mutants synth pnr pnr-whole pnr-units gate clean
 
-ci: lint elab test mutants
+# Run the static checks beside the tests, which take longest
+ci:
+	$(MAKE) --no-print-directory --jobs=3 lint elab test
+	$(MAKE) --no-print-directory mutants
 
 # Static checks
 lint:
-	bash scripts/lint.sh
+	LINT_JOBS=$(JOBS) bash scripts/lint.sh
 
 elab:
 	@command -v yosys >/dev/null || { echo "elab: yosys not found"; exit 1; }
@@ -39,7 +44,8 @@ elab:
 # Simulation
 test:
 	$(PYTHON) scripts/run_tests.py --tests "$(TESTS)" --seed $(SEED) --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --results build/test/results.json
+	  --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) --build-dir $(TEST_DIR) \
+	  --results $(TEST_DIR)/results.json
 
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
@@ -53,7 +59,7 @@ coverage:
 	exit $$status
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT)
 
 # Proofs and models
 formal:

@@ -21,7 +21,7 @@ Targets
 ============  ======  ==============================================================
 Target        In CI   What it checks
 ============  ======  ==============================================================
-``lint``      yes     Verilator ``-Wall --lint-only`` and slang ``-Werror`` on both builds with the bound checkers, with and without the macro path. Any warning fails, and so does a waiver without a reason.
+``lint``      yes     Verilator ``-Wall --lint-only`` and slang ``-Werror`` on both builds with the bound checkers, with and without the macro path, ``JOBS`` checks at a time. Any warning fails, and so does a waiver without a reason.
 ``elab``      yes     Yosys (``read_slang``) elaborates both builds and fails on any latch, combinational loop, undriven net or multiply driven net.
 ``test``      yes     Builds and runs every test of ``dv/tests.list``.
 ``mutants``   yes     Runs each row of the mutant table against its test.
@@ -32,7 +32,9 @@ Target        In CI   What it checks
 ``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level reset check.
 ============  ======  ==============================================================
 
-``make ci`` runs lint, elab, test and mutants in that order, and ``.ci/run`` calls it on a clean checkout. ``make clean`` removes ``build/``.
+``make ci`` runs lint, elab and test side by side, then mutants if all three passed. ``make clean`` removes ``build/``.
+
+``.ci/run`` calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer, and ``BUILD_JOBS`` to half of ``JOBS``. It prints the total time at the end.
 
 Lint waivers
 ------------
@@ -48,11 +50,27 @@ Tests
 
 ``dv/tests.list`` has one test a line: name, Verilator file list, top module and optional plusargs. A line ``include <path>`` pulls in a unit's own list. A name prefixed with ``xfail:`` marks a known issue. It still runs and its result is printed, but it does not fail the target, and the summary says when it has started to pass.
 
-Each distinct file list and top is compiled once with ``verilator --binary --assert --timing --x-assign unique --x-initial unique`` into ``build/test/<top>_<hash>``. Every test runs with ``+verilator+rand+reset+2`` and a fixed seed (``SEED``, default 1), so the initial state is random but repeatable. A test passes only if it exits with status 0 and prints a line that starts with ``PASS``. A crash, a missing ``PASS`` line, a ``FAIL`` line or a run longer than ``TEST_TIMEOUT`` (1200 s) is a failure. At most two builds or runs proceed at once (``JOBS``). Logs are in ``build/test/logs/``.
+Each distinct file list and top is built once, and its tests select what they do with plusargs. Verilator generates the model with ``verilator --main --exe --timing --assert --x-assign unique --x-initial unique -Wno-fatal`` into ``build/test/<top>_<hash>``, and make compiles the C++ with the optimisation levels below. No compiler cache is used.
+
+==============================  ===============================================  ===================================
+Models                          Make flags                                       Reason
+==============================  ===============================================  ===================================
+``dv/tb/tb_full_small.f``       ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``     most top-level tests, minutes each
+``dv/tb/tb_reduced_small.f``    ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``     top-level tests, minutes each
+All others                      ``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0``     runs of seconds, or capped in cycles
+==============================  ===============================================  ===================================
+
+The Verilator run-time library (``verilated.cpp`` with its timing and thread support) is built from the Verilator installation alone. It is compiled once for each distinct compiler command and copied into every other model that would compile it with exactly that command.
+
+Builds and runs share ``JOBS`` slots (default 2). Verilator runs first for every build, the largest sources first. A model is then compiled with one compiler process for every 4 MB of generated C++, up to ``BUILD_JOBS`` (default 2), and holds that many slots. The largest models are compiled first, and a test starts once its model is built and no compile waits for a slot. Every test runs with ``+verilator+rand+reset+2`` and a fixed seed (``SEED``, default 1), so the initial state is random but repeatable. A test passes only if it exits with status 0 and prints a line that starts with ``PASS``. A crash, a missing ``PASS`` line, a ``FAIL`` line or a run longer than ``TEST_TIMEOUT`` (1200 s) is a failure, and so is a build that fails or takes more than 1800 s. A time-out kills the whole process group.
+
+At the end, ``make test`` prints the time of every build (Verilator and compiler apart, with the size of the generated C++) and of every test, and the total wall clock. Logs are in ``build/test/logs/`` and each build's ``build.log``. ``TEST_DIR`` moves the output elsewhere.
 
 To run some tests only::
 
    make test TESTS=name1,name2
+
+A top-level test that needs far more cycles than a CI run allows is listed with ``+max_cycles=N``. The plusarg caps the testbench's cycle limit, also where the test raises its own, so the cycle watchdog ends the run with a ``FAIL`` line at cycle N. Such a test stays in the list as a known issue.
 
 Mutants
 -------
@@ -63,7 +81,7 @@ Mutants
 
 The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Fill in the test column by hand.
 
-``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row, applies the fault to the copy and runs the row's test. Each named test must first pass on the unchanged sources.
+``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each.
 
 ============  =====================================================================
 Result        Meaning
@@ -71,7 +89,7 @@ Result        Meaning
 killed        The test failed, including by its cycle watchdog.
 survived      The test passed. This fails the target unless the row is waived.
 timeout       The test hit the wall-clock limit, which is no kill.
-no-build      The copy did not build. The row leaves the table.
+no-build      The copy did not build, which is no kill. The row leaves the table.
 line-gone     The old text is no longer on that line. The row leaves the table.
 ============  =====================================================================
 

@@ -2,7 +2,8 @@
 # Lint of the shipped builds
 set -uo pipefail
 
-out=build/lint
+out=${LINT_DIR:-build/lint}
+parallel=${LINT_JOBS:-2}
 mkdir -p "$out"
 failed=0
 
@@ -14,17 +15,26 @@ for file in rtl/full.f rtl/reduced.f rtl/slv.f dv/chk/chk.f dv/stubs/asap7_macro
   [ -f "$file" ] || { echo "lint: $file not found"; exit 1; }
 done
 
-# Run one check and log it
+# Start one check in the background, at most $parallel at once
+names=()
+running=0
 check() {
   local name=$1
   shift
-  if "$@" >"$out/$name.log" 2>&1; then
-    echo "lint: $name clean"
-  else
-    echo "lint: $name FAILED"
-    grep -E '^%(Warning|Error)|^[^ ]+:[0-9]+:[0-9]+: (warning|error)' "$out/$name.log" | head -40
-    failed=1
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
   fi
+  running=$((running + 1))
+  names+=("$name")
+  rm -f "$out/$name.status"
+  (
+    start=$SECONDS
+    "$@" >"$out/$name.log" 2>&1
+    code=$?
+    echo "$code $((SECONDS - start))" >"$out/$name.status"
+    echo "lint: $name done ($((SECONDS - start)) s)"
+  ) &
 }
 
 # Lint each build, behavioral RAMs and macro path
@@ -40,6 +50,19 @@ for build in full reduced; do
     -f "rtl/$build.f" -f dv/chk/chk.f
   check "${build}_slang_macros" slang --top slv_top -Werror -D SLV_ASAP7_MACROS \
     -f "rtl/$build.f" dv/stubs/asap7_macro_stubs.sv -f dv/chk/chk.f
+done
+wait
+
+# Report each check in order
+for name in "${names[@]}"; do
+  read -r code seconds 2>/dev/null <"$out/$name.status" || code=missing
+  if [ "$code" = 0 ]; then
+    echo "lint: $name clean ($seconds s)"
+  else
+    echo "lint: $name FAILED (exit $code)"
+    grep -E '^%(Warning|Error)|^[^ ]+:[0-9]+:[0-9]+: (warning|error)' "$out/$name.log" | head -40
+    failed=1
+  fi
 done
 
 # Require a reason beside every waiver

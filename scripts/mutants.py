@@ -3,20 +3,25 @@
 
 import argparse
 import glob
-import json
 import math
 import os
 import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+
+# Import the test runner without writing bytecode into scripts/
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 # Survivors still waiting for a test, each also in the known-issues list; they are reported, not waived
 KNOWN_SURVIVORS = "dv/mutants/known_survivors.tsv"
 RANDOM_SOURCE = "dv/mutants/random_source.bin"
+TEST_LIST = "dv/tests.list"
 COLUMNS = ["id", "unit", "file", "line", "operator", "control", "old", "new", "test"]
 MAX_WAIVERS = 2
 
@@ -219,24 +224,9 @@ def read_waivers(path=WAIVERS):
     return waivers
 
 
-def run_test(root, test, build_dir, timeout):
-    results = os.path.join(build_dir, "results.json")
-    command = [sys.executable, os.path.abspath("scripts/run_tests.py"), "--root", root,
-               "--tests", test, "--build-dir", build_dir, "--jobs", "1",
-               "--timeout", str(timeout), "--results", results]
-    with open(os.path.join(build_dir, "run.log"), "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
-    if not os.path.isfile(results):
-        return "no-result"
-    with open(results) as handle:
-        return json.load(handle)[test]["status"]
-
-
-def run_row(row, timeout):
-    root = os.path.join("build/mutants", row["id"])
-    shutil.rmtree(root, ignore_errors=True)
-
+def apply_fault(row, root):
     # Copy the sources
+    shutil.rmtree(root, ignore_errors=True)
     for folder in ("rtl", "dv", "include"):
         if os.path.isdir(folder):
             shutil.copytree(folder, os.path.join(root, folder))
@@ -247,22 +237,17 @@ def run_row(row, timeout):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return "line-gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return True
 
-    # Build and run the row's test
-    build_dir = os.path.abspath(os.path.join(root, "build"))
-    os.makedirs(build_dir, exist_ok=True)
-    status = run_test(root, row["test"], build_dir, timeout)
-    if status == "fail":
-        return "killed"
-    if status == "pass":
-        return "survived"
-    if status in ("build-error", "build-timeout"):
-        return "no-build"
-    return status
+
+def outcome_of(status):
+    # A failed run is a kill, by the cycle watchdog too, but a build error or time-out is not
+    return {"fail": "killed", "pass": "survived", "build-error": "no-build",
+            "build-timeout": "no-build"}.get(status, status)
 
 
 def run(args):
@@ -287,33 +272,68 @@ def run(args):
         print("mutants: rows without a test: " + " ".join(untested))
         failed = True
     rows = [row for row in rows if row["test"]]
+    tests = {test["name"]: test for test in run_tests.read_tests(".", TEST_LIST)}
+    unknown = sorted({row["test"] for row in rows if row["test"] not in tests})
+    if unknown:
+        print("mutants: tests not in the test lists: " + " ".join(unknown))
+        failed = True
+    rows = [row for row in rows if row["test"] in tests]
+    started = time.monotonic()
 
-    # Check that each named test passes on the unchanged sources
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        build_dir = os.path.abspath("build/mutants/baseline")
-        os.makedirs(build_dir, exist_ok=True)
-        baseline[test] = run_test(".", test, build_dir, args.timeout)
-        print(f"mutants: baseline {test}: {baseline[test]}", flush=True)
+    # Make the faulty copies
+    applied = [row for row in rows if apply_fault(row, os.path.join(args.build_dir, row["id"]))]
+    print(f"mutants: {len(rows)} rows, {len(applied)} faulty copies, {args.jobs} jobs", flush=True)
 
-    # Run the rows
-    def one(row):
-        if baseline[row["test"]] != "pass":
-            outcome = "baseline-" + baseline[row["test"]]
+    # Run each named test on the unchanged sources, one build for each configuration
+    scheduler = run_tests.Scheduler(args.jobs)
+    runtime = run_tests.RuntimeStore(os.path.join(args.build_dir, "runtime"))
+    options = {"timeout": args.timeout, "build_jobs": args.build_jobs, "runtime": runtime}
+    baseline = run_tests.Runner(".", os.path.join(args.build_dir, "baseline"),
+                                label="mutants: baseline ", **options)
+    baseline.schedule(scheduler, [tests[name] for name in sorted({r["test"] for r in applied})])
+
+    # Build each copy alongside, with only the configuration that its test needs
+    runners = {}
+    for rank, row in enumerate(applied, 1):
+        root = os.path.join(args.build_dir, row["id"])
+        runner = run_tests.Runner(root, os.path.join(root, "build"),
+                                  label=f"mutants: {row['id']} ", **options)
+        mutant_tests = {test["name"]: test for test in run_tests.parse_list(TEST_LIST, root)}
+        runner.schedule(scheduler, [mutant_tests[row["test"]]], rank=rank)
+        runners[row["id"]] = runner
+    scheduler.wait()
+
+    # Judge each row against its baseline
+    outcomes = []
+    for row in rows:
+        if row["id"] not in runners:
+            outcome = "line-gone"
+        elif baseline.results[row["test"]]["status"] != "pass":
+            outcome = "baseline-" + baseline.results[row["test"]]["status"]
         else:
-            outcome = run_row(row, args.timeout)
+            outcome = outcome_of(runners[row["id"]].results[row["test"]]["status"])
+        outcomes.append(outcome)
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} "
               f"[{row['test']}]: {outcome}", flush=True)
-        return outcome
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(one, rows))
+
+    # Print the time table
+    print(f"\n{'id':10} {'test':32} {'build':>7} {'run':>7}")
+    for name, runner in [("baseline", baseline)] + list(runners.items()):
+        for test in runner.tests:
+            build = runner.builds[(test["filelist"], test["top"])]
+            result = runner.results[test["name"]]
+            print(f"{name:10} {test['name']:32} {build['verilate'] + build['compile']:7.0f} "
+                  f"{result['seconds']:7.1f}")
+    print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
 
     # Print the summary
     print(f"\n{'id':6} {'unit':8} {'control':8} {'test':32} result")
     counts = {}
     for row, outcome in zip(rows, outcomes):
         label = outcome
-        if outcome not in ("killed", "line-gone", "no-build"):
+        if outcome == "no-build":
+            label = "no-build (not a kill)"
+        elif outcome not in ("killed", "line-gone"):
             if row["id"] in waivers and waivers[row["id"]]:
                 label = outcome + " (waived)"
             elif row["id"] in known and known[row["id"]]:
@@ -323,7 +343,7 @@ def run(args):
         counts[label] = counts.get(label, 0) + 1
         print(f"{row['id']:6} {row['unit']:8} {row['control']:8} {row['test']:32} {label}")
     print("\nmutants: " + ", ".join(f"{count} {label}" for label, count in sorted(counts.items())))
-    if counts.get("line-gone") or counts.get("no-build"):
+    if "line-gone" in outcomes or "no-build" in outcomes:
         print("mutants: rows that are line-gone or no-build leave the table")
     print("mutants: " + ("failed" if failed else "passed"))
     return 1 if failed else 0
@@ -338,6 +358,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--build-dir", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
     if args.command == "draw":
