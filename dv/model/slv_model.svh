@@ -7,6 +7,7 @@ class slv_model;
   slv_model_ranges ranges;
   slv_model_blocks blocks;
   slv_model_map map;
+  slv_model_coherent coherent;
 
   slv_model_line lines[longint];
   slv_model_write pending_mem[longint][$];
@@ -29,6 +30,7 @@ class slv_model;
     ranges = new(num_hosts, block_shift);
     blocks = new(num_hosts, num_mports, block_shift);
     map = new(num_mports, block_shift, blocks);
+    coherent = new(this, num_hosts, block_shift);
     serial = 0;
     errors = 0;
     max_errors = 20;
@@ -140,6 +142,11 @@ class slv_model;
         txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
       end
     end
+
+    // The filter decides a WrBack to a shared-coherent block, so a refusal is legal here
+    txn.coherent_block = blocks.coherent[block] || (blocks.busy[block] && blocks.busy_coherent[block]);
+    if (txn.coherent_block && op == OP_WRBACK) txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
+    if (txn.coherent_block) coherent.note_request(txn.host, txn.dpa_line, op);
     if ((txn.allowed & success) == 0) return;
 
     // Record the access on its line
@@ -304,6 +311,7 @@ class slv_model;
       return;
     end
     key = channel_key(port, addr >> LINE_SHIFT);
+    check_after_sanitize(port, addr, cycle);
     if (pending_mem.exists(key)) begin
       foreach (pending_mem[key][i]) begin
         slv_model_write record;
@@ -319,6 +327,20 @@ class slv_model;
     end
     error($sformatf("port %0d: write of %0sdata 0x%0h to channel address 0x%0h at cycle %0d matches no host write",
                     port, poison ? "poisoned " : "", data[63:0], addr, cycle));
+  endfunction
+
+  // A host write must never land on a line that the running command has already sanitized
+  function void check_after_sanitize(int port, longint addr, longint cycle);
+    longint dpa_line;
+    int block;
+    int line_index;
+    dpa_line = map.to_device(port, addr);
+    block = int'(dpa_line >> (block_shift - LINE_SHIFT));
+    line_index = int'(dpa_line & ((longint'(1) << (block_shift - LINE_SHIFT)) - 1));
+    if (block >= NUM_BLOCKS || !blocks.sanitize_open[block]) return;
+    if (blocks.sanitize_seen[block][line_index])
+      error($sformatf("port %0d: host write to channel address 0x%0h at cycle %0d lands after the sanitize write of that line (block %0d)",
+                      port, addr, cycle, block));
   endfunction
 
   function void check_sanitize(int port, longint addr, slv_line_t data, bit poison,
@@ -382,6 +404,7 @@ class slv_model;
         bump("sanitized blocks checked");
     end
     blocks.finish(command);
+    if (command.opcode != CMD_SET_INTERLEAVE) coherent.reset_block(int'(command.block));
   endfunction
 
   // Decoder range commit; returns the result the registers must give

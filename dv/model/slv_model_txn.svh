@@ -13,6 +13,7 @@ class slv_model_txn;
   bit overrun;
   int want_tag;
   bit generated;
+  bit coherent;
 
   // Prediction
   int unsigned allowed;
@@ -21,6 +22,7 @@ class slv_model_txn;
   int block;
   int port;
   longint mem_line;
+  bit coherent_block;
   int epoch;
   bit maybe_ok;
   bit read_error;
@@ -47,6 +49,8 @@ class slv_model_txn;
     overrun = 1'b0;
     want_tag = -1;
     generated = 1'b0;
+    coherent = 1'b0;
+    coherent_block = 1'b0;
     poison_beats = 2'b00;
     data = '0;
     record = null;

@@ -2,6 +2,23 @@
 
 typedef bit [2*BEAT_W-1:0] slv_line_t;
 
+// Copy of a line held by a caching host
+typedef enum int {
+  COPY_INVALID,
+  COPY_SHARED,
+  COPY_EXCLUSIVE,
+  COPY_MODIFIED
+} copy_state_e;
+
+function automatic string copy_name(input copy_state_e state);
+  case (state)
+    COPY_SHARED: return "SHARED";
+    COPY_EXCLUSIVE: return "EXCLUSIVE";
+    COPY_MODIFIED: return "MODIFIED";
+    default: return "INVALID";
+  endcase
+endfunction
+
 // Outcome mask: bit 0 is a DRS, bit 1 + status is an NDR with that status
 localparam int unsigned OUTCOME_DRS = 0;
 

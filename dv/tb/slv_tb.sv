@@ -20,7 +20,7 @@ module slv_tb
   logic clk;
   logic rst_n;
   slv_tb_ctrl_if ctrl (.clk(clk));
-  slv_tb_tests env;
+  slv_tb_filter_tests env;
 
   // Host ports
   logic       [NUM_HOSTS-1:0] lnk_slv_req_valid;
@@ -231,6 +231,7 @@ module slv_tb
   initial begin
     string name;
     int value;
+    longint cycle_limit;
     cycle = 0;
     ctrl.rst_n = 1'b0;
     ctrl.port_reset_req = '0;
@@ -245,6 +246,17 @@ module slv_tb
     env = new(ctrl, NUM_HOSTS, NUM_MPORTS, BLOCK_SHIFT);
     env.apb.idle();
     if ($value$plusargs("watchdog=%d", value)) env.watchdog_cycles = value;
+
+    // Cap the cycle limit at +max_cycles, also where a test raises its own limit
+    if ($value$plusargs("max_cycles=%d", cycle_limit)) begin
+      fork
+        forever begin
+          @(posedge clk);
+          if (env.max_cycles > cycle_limit) env.max_cycles = cycle_limit;
+        end
+      join_none
+    end
+
     if (!$value$plusargs("test=%s", name)) name = "private_accept";
     env.test_name = name;
     $display("test %0s: seed %0d, %0d hosts, %0d memory ports, block shift %0d", name, seed,

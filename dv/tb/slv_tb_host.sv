@@ -343,6 +343,7 @@ module slv_tb_host
       if (birsp_valid && birsp_ready) begin
         ctl.birsp_credits--;
         birsp_busy = 1'b0;
+        if (ctl.cache != null) ctl.cache.on_biack_sent(int'(birsp_msg.tag));
       end
 
       // Device-to-host transfers
@@ -400,8 +401,10 @@ module slv_tb_host
         if (!ctl.allow_bisnp)
           fail($sformatf("BISNP tag %0d line 0x%0h with no shared-coherent block", bisnp_msg.tag,
                          bisnp_msg.addr));
-        biack_tags.push_back(int'(bisnp_msg.tag));
+        if (ctl.cache != null) ctl.cache.on_snoop(bisnp_msg);
+        else biack_tags.push_back(int'(bisnp_msg.tag));
       end
+      ctl.bisnp_offered = bisnp_valid && !in_port_reset && !port_reset_active;
 
       // Device credits
       if (req_credit && !device_up) begin
@@ -425,6 +428,8 @@ module slv_tb_host
         in_port_reset = 1'b1;
         ctl.in_reset = 1'b1;
         ctl.resets_seen++;
+        if (ctl.cache != null) ctl.cache.port_reset_start();
+        ctl.biack_ready.delete();
         abandon_all();
         if (rwd_txn != null && rwd_second) abandoned.push_back(rwd_txn);
         else unsend(rwd_txn, 1'b1);
@@ -447,6 +452,7 @@ module slv_tb_host
         in_port_reset = 1'b0;
         ctl.in_reset = 1'b0;
         settle(cycle);
+        if (ctl.cache != null) ctl.cache.port_reset_end();
         link_to_grant[NDR] = ctl.link_ndr_credits;
         link_to_grant[DRS] = ctl.link_drs_credits;
         link_to_grant[BISNP] = ctl.link_bisnp_credits;
@@ -491,6 +497,7 @@ module slv_tb_host
         rwd_valid <= 1'b0;
       end
 
+      while (ctl.biack_ready.size() > 0) biack_tags.push_back(ctl.biack_ready.pop_front());
       if (!birsp_busy && can_send && biack_tags.size() > 0 && ctl.birsp_credits > 0) begin
         birsp_busy = 1'b1;
         birsp_msg <= '{tag: TAG_W'(biack_tags.pop_front()), opcode: BIRSP_BIACK};
@@ -499,8 +506,9 @@ module slv_tb_host
 
       // Device-to-host readiness and link credits
       ndr_ready <= rng.percent(ctl.ndr_ready_percent >= 0 ? ctl.ndr_ready_percent : ctl.ready_percent);
-      drs_ready <= rng.percent(ctl.ready_percent);
-      bisnp_ready <= rng.percent(ctl.ready_percent);
+      drs_ready <= rng.percent(ctl.drs_ready_percent >= 0 ? ctl.drs_ready_percent : ctl.ready_percent);
+      bisnp_ready <= rng.percent(ctl.bisnp_ready_percent >= 0 ? ctl.bisnp_ready_percent
+                                                             : ctl.ready_percent);
       if (!in_port_reset) begin
         ndr_credit <= link_grant(NDR);
         drs_credit <= link_grant(DRS);

@@ -8,9 +8,15 @@ class slv_tb_host_ctl;
   slv_model_txn rwd_queue[$];
   slv_tb_gen gen;
 
+  // Caching agent of shared-coherent lines, and the BIAcks it has released
+  slv_tb_cache cache;
+  int biack_ready[$];
+
   // Behaviour
   int ready_percent;
   int ndr_ready_percent;
+  int drs_ready_percent;
+  int bisnp_ready_percent;
   int credit_gap_percent;
   int withhold_per_mille;
   int withhold_max;
@@ -39,6 +45,7 @@ class slv_tb_host_ctl;
   int bisnp_seen;
   longint last_progress;
   bit in_reset;
+  bit bisnp_offered;
   int req_credits;
   int rwd_credits;
   int birsp_credits;
@@ -52,6 +59,10 @@ class slv_tb_host_ctl;
     gen = null;
     ready_percent = 85;
     ndr_ready_percent = -1;
+    drs_ready_percent = -1;
+    bisnp_ready_percent = -1;
+    cache = null;
+    bisnp_offered = 1'b0;
     credit_gap_percent = 20;
     withhold_per_mille = 3;
     withhold_max = 100;

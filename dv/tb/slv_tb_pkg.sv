@@ -10,6 +10,8 @@ package slv_tb_pkg;
   localparam int unsigned ID_ENTRY_LSB = SLOT_IDX_W;
   localparam int unsigned ID_RAS_BIT = SLOT_IDX_W + TRK_IDX_W;
 
+  typedef class slv_tb_cache;
+
   `include "slv_tb_rng.svh"
   `include "slv_tb_gen.svh"
   `include "slv_tb_host_ctl.svh"
@@ -24,8 +26,12 @@ package slv_tb_pkg;
   longint seed;
   bit verbose;
 
+  `include "slv_tb_cache.svh"
   `include "slv_tb_apb.svh"
   `include "slv_tb_env.svh"
   `include "slv_tb_tests.svh"
+  `include "slv_tb_coherent_env.svh"
+  `include "slv_tb_coherent_tests.svh"
+  `include "slv_tb_filter_tests.svh"
 
 endpackage

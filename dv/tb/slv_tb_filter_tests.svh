@@ -1,0 +1,719 @@
+// Top-level tests of filter evictions, the back-invalidate table, port resets and flushes
+
+class slv_tb_filter_tests extends slv_tb_coherent_tests;
+
+  function new(virtual slv_tb_ctrl_if vif, int num_hosts, int num_mports, int block_shift);
+    super.new(vif, num_hosts, num_mports, block_shift);
+  endfunction
+
+  task run_test(string name);
+    case (name)
+      "coherent_same_offset": test_coherent_same_offset();
+      "coherent_evict_rde": test_coherent_evict_rde();
+      "coherent_table_full": test_coherent_table_full();
+      "coherent_evict_same_hash": test_coherent_evict_same_hash();
+      "coherent_evict_older_read": test_coherent_evict_older(1'b0);
+      "coherent_evict_emptied_way": test_coherent_evict_older(1'b1);
+      "coherent_bi_port_reset": test_coherent_bi_port_reset();
+      "coherent_port_reset_64": test_coherent_port_reset_64();
+      "coherent_release": test_coherent_release();
+      default: super.run_test(name);
+    endcase
+  endtask
+
+  // BIInvs of one offset over a run of blocks. The eviction tests assume that the set index is
+  // taken from the low line bits, so that these lines share a set.
+  function int set_snoops(int host, int first, int count, longint offset);
+    int total;
+    total = 0;
+    for (int index = first; index < first + count; index++) total += snoops_at(host, index, offset);
+    return total;
+  endfunction
+
+  // Lines at one offset of different blocks are tracked apart
+  task test_coherent_same_offset();
+    slv_model_txn txn;
+    int owner;
+    int taker;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "forced write-backs", "directed checks"};
+    min_transactions = 18;
+    setup_coherent(8, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    taker = 1;
+    for (int distance = 1; distance < 8; distance *= 2) begin
+      longint offset;
+      int indexes[2];
+      slv_line_t values[2];
+      offset = longint'(70 + distance);
+      indexes = '{0, distance};
+      foreach (indexes[i]) begin
+        own_modified(owner, indexes[i], offset);
+        values[i] = cached_data(owner, indexes[i], offset);
+      end
+
+      // Take each line from the owner, the second block first
+      for (int i = 1; i >= 0; i--) begin
+        int prior;
+        prior = snoops_at(owner, indexes[i], offset);
+        take(taker, indexes[i], offset, REQ_RDE, txn);
+        expect_data(txn, values[i], $sformatf("RdE of line %0d of block %0d, also modified in block %0d",
+                                              offset, shared_base + indexes[i],
+                                              shared_base + indexes[1 - i]));
+        wait_quiet(10_000, "same offset");
+        model.bump("directed checks");
+        if (snoops_at(owner, indexes[i], offset) != prior + 1)
+          model.error($sformatf("RdE of line %0d of block %0d sent the modified owner %0d BIInvs, expected 1",
+                                offset, shared_base + indexes[i], snoops_at(owner, indexes[i], offset) - prior));
+      end
+      $display("cycle %0d: blocks %0d and %0d at line offset %0d done", cycle, shared_base,
+               shared_base + distance, offset);
+    end
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // A miss in a full set evicts, also while ownership requests of the set are outstanding
+  task test_coherent_evict_rde();
+    slv_model_txn txns[$];
+    slv_model_txn txn;
+    longint offset;
+    int owner;
+    int taker;
+    int prior;
+    int evictions;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "write-backs accepted", "forced write-backs", "evictions seen", "directed checks",
+                 "lines read back"};
+    min_transactions = 40;
+    setup_coherent(12, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    taker = 1;
+    offset = 40;
+
+    // Eight lines of one set, modified at one owner, then a ninth line
+    for (int index = 0; index < 8; index++) txns.push_back(
+        caches[owner].request(shared_line(owner, index, offset), REQ_RDE));
+    wait_all(txns, 20_000);
+    for (int index = 0; index < 8; index++) caches[owner].store(shared_line(owner, index, offset));
+    prior = set_snoops(owner, 0, 8, offset);
+    take(taker, 8, offset, REQ_RDE, txn);
+
+    // The requester does not wait for its eviction's back-invalidates
+    repeat (500) @(posedge vif.clk);
+    wait_quiet(10_000, "first eviction");
+    evictions = set_snoops(owner, 0, 8, offset) - prior;
+    $display("cycle %0d: a ninth line of the set sent the owner %0d BIInvs", cycle, evictions);
+    model.bump("directed checks");
+    if (evictions != 1)
+      model.error($sformatf("RdE of a ninth line in a full set sent %0d eviction BIInvs, expected 1",
+                            evictions));
+    else model.bump("evictions seen");
+
+    // Evict while the owner holds its write-backs and the taker asks for every line of the set
+    txns.delete();
+    caches[owner].hold_wrbacks = 1'b1;
+    txns.push_back(caches[taker].request(shared_line(taker, 9, offset), REQ_RDE));
+    repeat (200) @(posedge vif.clk);
+    for (int index = 0; index < 8; index++) begin
+      if (caches[owner].state_of(shared_line(owner, index, offset)) != COPY_INVALID
+          || caches[owner].writing.exists(shared_line(owner, index, offset)))
+        txns.push_back(caches[taker].request(shared_line(taker, index, offset), REQ_RDE));
+    end
+    repeat (1000) @(posedge vif.clk);
+    model.bump("directed checks");
+    foreach (txns[i]) begin
+      if (txns[i].done && i > 0)
+        model.error($sformatf("%0s completed while the owner held its WrBack", txns[i].describe()));
+    end
+    caches[owner].hold_wrbacks = 1'b0;
+    wait_all(txns, 40_000);
+    wait_quiet(20_000, "eviction under ownership requests");
+    $display("cycle %0d: eviction under ownership requests done", cycle);
+
+    // Every host on the twelve lines of the set
+    for (int host = 0; host < num_hosts; host++)
+      for (int index = 0; index < 12; index++)
+        caches[host].lines.push_back(shared_line(host, index, offset));
+    run_coherent((num_hosts >= 8) ? 40 : 150, 0, 2_000_000);
+    for (int index = 0; index < 12; index++) read_current(int'(rng.below(num_hosts)), index, offset);
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // The back-invalidate table full of entries whose dirty owner holds its write-backs (R3)
+  task test_coherent_table_full();
+    slv_model_txn owned[$];
+    slv_model_txn taken[$];
+    slv_model_txn others[$];
+    int indexes[$];
+    longint offsets[$];
+    bit used[longint];
+    int entries;
+    int owner;
+    int taker;
+    int third;
+    int prior;
+    longint started;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "write-backs accepted", "forced write-backs", "directed checks", "lines read back"};
+    min_transactions = 60;
+    setup_coherent(4, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    taker = 1;
+    third = other_host(owner, taker);
+    entries = (num_hosts >= 8) ? 32 : 8;
+
+    // Lines spread over blocks, sets and pipelines, plus fresh lines for the third host
+    while (offsets.size() < entries + 8 + 12) begin
+      int index;
+      longint offset;
+      index = int'(rng.below(4));
+      offset = longint'(rng.below(1 << lines_shift));
+      if (used.exists(shared_device_line(index, offset))) continue;
+      used[shared_device_line(index, offset)] = 1'b1;
+      indexes.push_back(index);
+      offsets.push_back(offset);
+    end
+    for (int i = 0; i < entries + 8; i++)
+      owned.push_back(caches[owner].request(shared_line(owner, indexes[i], offsets[i]), REQ_RDE));
+    wait_all(owned, 20_000);
+    for (int i = 0; i < entries + 8; i++) caches[owner].store(shared_line(owner, indexes[i], offsets[i]));
+
+    // Fill the table with back-invalidates of the dirty owner
+    caches[owner].hold_wrbacks = 1'b1;
+    prior = caches[owner].snoops_seen;
+    for (int i = 0; i < entries + 8; i++)
+      taken.push_back(caches[taker].request(shared_line(taker, indexes[i], offsets[i]), REQ_RDE));
+    started = cycle;
+    while (caches[owner].snoops_seen - prior < entries && cycle - started < 3_000) @(posedge vif.clk);
+    $display("cycle %0d: the owner holds %0d BIInvs while its WrBacks wait", cycle,
+             caches[owner].snoops_seen - prior);
+
+    // More coherent requests behind the full table
+    for (int i = entries + 8; i < entries + 20; i++)
+      others.push_back(caches[third].request(shared_line(third, indexes[i], offsets[i]),
+                                             (i % 3 == 0) ? REQ_RDNC : REQ_RDS));
+    repeat (3_000) @(posedge vif.clk);
+    model.bump("directed checks");
+    foreach (taken[i])
+      if (taken[i].done) model.error($sformatf("%0s completed before the owner's WrBack", taken[i].describe()));
+    caches[owner].hold_wrbacks = 1'b0;
+    wait_all(taken, 100_000);
+    wait_all(others, 100_000);
+    wait_quiet(50_000, "full table");
+    model.bump("directed checks");
+    if (caches[owner].snoops_seen - prior != entries + 8)
+      model.error($sformatf("the owner received %0d BIInvs for %0d taken lines",
+                            caches[owner].snoops_seen - prior, entries + 8));
+    $display("cycle %0d: full table drained", cycle);
+    for (int i = 0; i < entries + 20; i += 3) read_current(owner, indexes[i], offsets[i]);
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // An eviction whose victim has the requester's line hash (R2)
+  task test_coherent_evict_same_hash();
+    int groups[4];
+    int patterns[4];
+    int pool_range[$];
+    int pool_block[$];
+    longint pool_offset[$];
+    longint pool_line[$];
+    int class_size;
+    longint base_offset;
+    int result;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "evictions seen", "same-hash evictions", "lines read back"};
+    min_transactions = 100;
+    patterns = '{0, 3, 5, 6};
+    wait_init();
+    for (int host = 0; host < num_hosts; host++) gens[host] = new(seed, host);
+
+    // Four groups of two blocks, whose block bits 8 to 10 undo offset bits 6 to 8 in the hash
+    for (int range_index = 0; range_index < 4; range_index++) begin
+      groups[range_index] = shared_base ^ (patterns[range_index] << 8);
+      for (int host = 0; host < num_hosts; host++)
+        set_range(host, range_index, 1'b1, hpa_block(host, range_index), hpa_block(host, range_index) + 1,
+                  groups[range_index], result);
+    end
+    for (int range_index = 0; range_index < 4; range_index++)
+      for (int block = 0; block < 2; block++)
+        fm_command(CMD_ADD, groups[range_index] + block, 8'((1 << num_hosts) - 1), 1'b1, WAYS_1, 0,
+                   result);
+    attach_caches(8'((1 << num_hosts) - 1), 1'b0);
+
+    // Lines of one set: equal low six bits and pipeline; a class of them shares one hash
+    base_offset = 5;
+    class_size = 0;
+    for (int range_index = 0; range_index < 4; range_index++) begin
+      for (int block = 0; block < 2; block++) begin
+        for (int step = 0; step < (1 << (lines_shift - 6)); step++) begin
+          longint offset;
+          longint dpa_line;
+          bit same_hash;
+          offset = base_offset | (longint'(step) << 6);
+          if (pipe_of(offset) != pipe_of(base_offset)) continue;
+          dpa_line = (longint'(groups[range_index] + block) << lines_shift) | offset;
+          same_hash = hash_of_line(DPA_LINE_W'(dpa_line))
+                      == hash_of_line(DPA_LINE_W'((longint'(groups[0]) << lines_shift) | base_offset));
+          if (!same_hash && (block == 0 || pool_line.size() - class_size >= 8)) continue;
+          pool_range.push_back(range_index);
+          pool_block.push_back(block);
+          pool_offset.push_back(offset);
+          pool_line.push_back(dpa_line);
+          if (same_hash) class_size++;
+        end
+      end
+    end
+    $display("set of line offset %0d: %0d lines, %0d of them on the requester's hash", base_offset,
+             pool_line.size(), class_size);
+    if (class_size < 2) fail_now("fewer than two lines of one set share a line hash");
+
+    // One request at a time, so every other BIInv comes from the request's eviction
+    for (int step = 0; step < 240; step++) begin
+      int pick;
+      int host;
+      int prior[$];
+      longint line;
+      slv_model_txn txn;
+      host = int'(rng.below(num_hosts));
+      do pick = int'(rng.below(pool_line.size()));
+      while (rng.percent(50) && hash_of_line(DPA_LINE_W'(pool_line[pick]))
+                                != hash_of_line(DPA_LINE_W'(pool_line[0])));
+      line = line_addr(hpa_block(host, pool_range[pick]) + pool_block[pick], pool_offset[pick]);
+      if (caches[host].state_of(line) == COPY_EXCLUSIVE || caches[host].state_of(line) == COPY_MODIFIED) begin
+        caches[host].store(line);
+        continue;
+      end
+      foreach (pool_line[i]) begin
+        int total;
+        total = 0;
+        for (int other = 0; other < num_hosts; other++)
+          total += caches[other].snoops_of(line_addr(hpa_block(other, pool_range[i]) + pool_block[i],
+                                                     pool_offset[i]));
+        prior.push_back(total);
+      end
+      txn = caches[host].request(line, (caches[host].state_of(line) == COPY_SHARED || rng.percent(70))
+                                       ? REQ_RDE : REQ_RDS);
+      wait_txn(txn, 20_000);
+      repeat (300) @(posedge vif.clk);
+      wait_quiet(10_000, "same-hash eviction");
+      foreach (pool_line[i]) begin
+        int total;
+        if (i == pick) continue;
+        total = 0;
+        for (int other = 0; other < num_hosts; other++)
+          total += caches[other].snoops_of(line_addr(hpa_block(other, pool_range[i]) + pool_block[i],
+                                                     pool_offset[i]));
+        if (total == prior[i]) continue;
+        model.bump("evictions seen");
+        if (hash_of_line(DPA_LINE_W'(pool_line[i])) == hash_of_line(DPA_LINE_W'(pool_line[pick])))
+          model.bump("same-hash evictions");
+      end
+    end
+    $display("cycle %0d: %0d evictions seen, %0d of them of a victim on the requester's hash", cycle,
+             model.counted("evictions seen"), model.counted("same-hash evictions"));
+    foreach (pool_line[i]) begin
+      slv_model_txn txn;
+      int reader;
+      longint line;
+      reader = int'(rng.below(num_hosts));
+      line = line_addr(hpa_block(reader, pool_range[i]) + pool_block[i], pool_offset[i]);
+      case (caches[reader].state_of(line))
+        COPY_MODIFIED, COPY_EXCLUSIVE: begin
+          txn = caches[reader].write_back(line);
+          wait_txn(txn, 20_000);
+        end
+        COPY_SHARED: caches[reader].drop(line);
+        default: ;
+      endcase
+      txn = caches[reader].request(line, REQ_RDNC);
+      wait_txn(txn, 20_000);
+      model.bump("lines read back");
+    end
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // An eviction of a line whose older request has not looked it up yet (S1), or whose way a
+  // WrBack empties (S2)
+  task test_coherent_evict_older(input bit emptied);
+    int owner;
+    int follower;
+    int evicter;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "write-backs accepted", "directed checks", "lines read back"};
+    if (!emptied) required.push_back("coherent RdNC data checked");
+    min_transactions = 100;
+    setup_coherent(12, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    follower = 1;
+    evicter = other_host(owner, follower);
+    for (int round = 0; round < 6; round++) begin
+      slv_model_txn txns[$];
+      slv_model_txn follow[$];
+      slv_model_txn evict;
+      slv_line_t values[8];
+      longint offset;
+      longint started;
+      offset = longint'(7 + 9 * round);
+
+      // The owner holds eight lines of one set modified
+      for (int index = 0; index < 8; index++)
+        txns.push_back(caches[owner].request(shared_line(owner, index, offset), REQ_RDE));
+      wait_all(txns, 20_000);
+      for (int index = 0; index < 8; index++) begin
+        caches[owner].store(shared_line(owner, index, offset));
+        values[index] = cached_data(owner, index, offset);
+      end
+      txns.delete();
+
+      if (!emptied) begin
+        // RdNC of every line, and a ninth line's miss among them while the WrBacks wait
+        caches[owner].hold_wrbacks = 1'b1;
+        for (int index = 0; index < 8; index++)
+          follow.push_back(caches[follower].request(shared_line(follower, index, offset), REQ_RDNC));
+        started = cycle;
+        while (!follow[round].issued && cycle - started < 2_000) @(posedge vif.clk);
+        evict = caches[evicter].request(shared_line(evicter, 8, offset), REQ_RDS);
+        repeat (400) @(posedge vif.clk);
+        caches[owner].hold_wrbacks = 1'b0;
+      end else begin
+        // A ninth line's miss marks a way, the owner writes every line back, then RdS of each
+        evict = caches[evicter].request(shared_line(evicter, 8, offset), REQ_RDS);
+        started = cycle;
+        while (!evict.issued && cycle - started < 2_000) @(posedge vif.clk);
+        repeat (2 * round) @(posedge vif.clk);
+        for (int index = 0; index < 8; index++)
+          txns.push_back(caches[owner].write_back(shared_line(owner, index, offset)));
+        for (int index = 0; index < 8; index++)
+          follow.push_back(caches[follower].request(shared_line(follower, index, offset), REQ_RDS));
+      end
+      wait_all(follow, 40_000);
+      wait_all(txns, 40_000);
+      wait_txn(evict, 40_000);
+      wait_quiet(20_000, "eviction round");
+      foreach (follow[index])
+        expect_data(follow[index], values[index], emptied ? "RdS of a written-back line under eviction"
+                                                          : "RdNC older than the eviction of its line");
+
+      // Every copy the follower holds must be tracked, so the owner's RdE back-invalidates it
+      if (emptied) begin
+        for (int index = 0; index < 8; index++) begin
+          slv_model_txn txn;
+          int prior;
+          bit shared;
+          shared = caches[follower].state_of(shared_line(follower, index, offset)) == COPY_SHARED;
+          prior = snoops_at(follower, index, offset);
+          take(owner, index, offset, REQ_RDE, txn);
+          wait_quiet(10_000, "follower copies");
+          model.bump("directed checks");
+          if (shared && snoops_at(follower, index, offset) != prior + 1)
+            model.error($sformatf("line %0d of the set: the follower's shared copy was not back-invalidated by an RdE",
+                                  index));
+        end
+      end
+      $display("cycle %0d: round %0d at line offset %0d done", cycle, round, offset);
+      if (round == 5) for (int index = 0; index < 9; index++) read_current(follower, index, offset);
+    end
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // Back-invalidates to a host whose port is in reset are answered for it
+  task test_coherent_bi_port_reset();
+    slv_model_txn txn;
+    slv_model_txn taken[4];
+    slv_line_t kept[4];
+    int owner;
+    int taker;
+    int prior;
+    longint started;
+    bit [31:0] word;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "directed checks", "lines read back"};
+    min_transactions = 100;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
+    owner = 0;
+    taker = 1;
+
+    // Lines 200 and 203 dirty over a written-back value, 201 shared, 202 clean, 204 shared
+    foreach (kept[i]) kept[i] = '0;
+    for (int index = 0; index < 5; index++) begin
+      longint offset;
+      offset = 200 + index;
+      case (index)
+        0, 3: begin
+          own_modified(owner, 0, offset);
+          txn = caches[owner].write_back(shared_line(owner, 0, offset));
+          wait_txn(txn, 20_000);
+          kept[index] = current_value(0, offset);
+          own_modified(owner, 0, offset);
+        end
+        2: take(owner, 0, offset, REQ_RDE, txn);
+        default: take(owner, 0, offset, REQ_RDS, txn);
+      endcase
+    end
+
+    // A BIInv waits at the port when the reset starts
+    host_ctl[owner].bisnp_ready_percent = 0;
+    taken[3] = caches[taker].request(shared_line(taker, 0, 203), REQ_RDE);
+    started = cycle;
+    while (!host_ctl[owner].bisnp_offered) begin
+      @(posedge vif.clk);
+      if (cycle - started > 5_000) fail_now("no BIInv offered to the owner");
+    end
+    vif.port_reset_req[owner] <= 1'b1;
+    started = cycle;
+    while (!host_ctl[owner].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100) fail_now("the owner's port did not enter reset");
+    end
+    host_ctl[owner].bisnp_ready_percent = -1;
+    $display("cycle %0d: owner port in reset with a BIInv pending", cycle);
+
+    // New back-invalidates while the port stays in reset
+    for (int index = 0; index < 3; index++)
+      taken[index] = caches[taker].request(shared_line(taker, 0, 200 + index), REQ_RDE);
+    foreach (taken[i]) wait_txn(taken[i], 20_000);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[owner]) model.error("the owner's port left reset before the RdEs completed");
+    foreach (taken[i]) expect_data(taken[i], kept[i], "RdE while the owner's port is in reset");
+    $display("cycle %0d: every RdE answered while the owner's port is in reset", cycle);
+
+    // The port leaves reset with nothing left behind
+    vif.port_reset_req[owner] <= 1'b0;
+    started = cycle;
+    while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
+    end
+    reg_read(REG_PORT_RESET_ACTIVE, word);
+    model.bump("directed checks");
+    if (word[owner]) model.error("PORT_RESET_ACTIVE still set after the reset ended");
+    prior = snoops_at(owner, 0, 204);
+    take(taker, 0, 204, REQ_RDE, txn);
+    take(owner, 0, 200, REQ_RDS, txn);
+    wait_quiet(10_000, "after the reset");
+    model.bump("directed checks");
+    if (snoops_at(owner, 0, 204) != prior)
+      model.error("the reset host received a BIInv for a line it held before the reset");
+
+    // Traffic again on the same lines
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int index = 0; index < 5; index++) caches[host].lines.push_back(shared_line(host, 0, 200 + index));
+      caches[host].private_percent = 30;
+    end
+    run_coherent(60, 30, 1_000_000);
+    for (int index = 0; index < 5; index++) read_current(taker, 0, 200 + index);
+    wait_quiet(20_000, "read-back");
+    repeat (20) @(posedge vif.clk);
+    check_credits(owner);
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  task check_credits(input int host);
+    model.bump("directed checks");
+    if (host_ctl[host].req_credits != REQ_CREDITS || host_ctl[host].rwd_credits != RWD_CREDITS
+        || host_ctl[host].birsp_credits != BIRSP_CREDITS)
+      model.error($sformatf("host %0d holds %0d REQ, %0d RWD, %0d BIRSP credits when idle", host,
+                            host_ctl[host].req_credits, host_ctl[host].rwd_credits,
+                            host_ctl[host].birsp_credits));
+  endtask
+
+  // Port reset with 64 tags outstanding, coherent reads among them waiting in the tracker (R7)
+  task test_coherent_port_reset_64();
+    slv_model_txn owned[$];
+    slv_model_txn waiting[$];
+    slv_model_txn taken[$];
+    int reset_host;
+    int holder;
+    int third;
+    int prior;
+    int coherent_outstanding;
+    longint started;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "requests abandoned", "directed checks", "lines read back"};
+    min_transactions = 200;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
+    reset_host = 0;
+    holder = 1;
+    third = other_host(reset_host, holder);
+
+    // The holder keeps eight lines dirty and holds its write-backs
+    for (int index = 0; index < 8; index++) own_modified(holder, 1, 300 + index);
+    caches[holder].hold_wrbacks = 1'b1;
+
+    // The reset host's RdS of those lines wait for them, its other reads complete unanswered
+    host_ctl[reset_host].ready_percent = 0;
+    host_ctl[reset_host].max_outstanding = 64;
+    for (int index = 0; index < 8; index++) begin
+      waiting.push_back(caches[reset_host].request(shared_line(reset_host, 1, 300 + index), REQ_RDS));
+      waiting.push_back(caches[reset_host].request(shared_line(reset_host, 0, 300 + index),
+                                                   index[0] ? REQ_RDE : REQ_RDS));
+    end
+    caches[reset_host].private_percent = 100;
+    gens[reset_host].limit = -1;
+    started = cycle;
+    while (host_ctl[reset_host].outstanding.size() < 64) begin
+      @(posedge vif.clk);
+      if (cycle - started > 20_000) fail_now("the reset host never reached 64 outstanding tags");
+    end
+    coherent_outstanding = 0;
+    foreach (host_ctl[reset_host].outstanding[tag])
+      if (host_ctl[reset_host].outstanding[tag].coherent) coherent_outstanding++;
+    $display("cycle %0d: resetting host port %0d with %0d tags outstanding, %0d of them coherent", cycle,
+             reset_host, host_ctl[reset_host].outstanding.size(), coherent_outstanding);
+    model.bump("directed checks");
+    if (coherent_outstanding < 16) model.error("fewer than 16 coherent requests outstanding at the reset");
+
+    // Reset, and let the held write-backs go while the port is in reset
+    reg_write(REG_PORT_RESET, 32'(1 << reset_host));
+    repeat (30) @(posedge vif.clk);
+    caches[holder].hold_wrbacks = 1'b0;
+    repeat (300) @(posedge vif.clk);
+    host_ctl[reset_host].ready_percent = 85;
+    host_ctl[reset_host].max_outstanding = NUM_TAGS;
+    gens[reset_host].limit = gens[reset_host].reads_issued + gens[reset_host].writes_issued;
+    caches[reset_host].private_percent = 0;
+    reg_write(REG_PORT_RESET, 32'h0);
+    started = cycle;
+    while (vif.port_reset_active[reset_host] || host_ctl[reset_host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now("the reset host's port stayed in reset");
+    end
+    $display("cycle %0d: host port %0d left reset", cycle, reset_host);
+    wait_quiet(50_000, "after the reset");
+
+    // A stale filter entry of the reset host would draw a BIInv now
+    prior = caches[reset_host].snoops_seen;
+    for (int index = 0; index < 8; index++) begin
+      taken.push_back(caches[third].request(shared_line(third, 1, 300 + index), REQ_RDE));
+      taken.push_back(caches[third].request(shared_line(third, 0, 300 + index), REQ_RDE));
+    end
+    wait_all(taken, 20_000);
+    wait_quiet(20_000, "stale entries");
+    model.bump("directed checks");
+    if (caches[reset_host].snoops_seen != prior)
+      model.error($sformatf("host %0d received %0d BIInvs for lines it requested only before its port reset",
+                            reset_host, caches[reset_host].snoops_seen - prior));
+
+    // Traffic again, then an idle port
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int index = 0; index < 8; index++) begin
+        caches[host].lines.push_back(shared_line(host, 0, 300 + index));
+        caches[host].lines.push_back(shared_line(host, 1, 300 + index));
+      end
+      caches[host].private_percent = 30;
+    end
+    run_coherent(60, 30, 1_000_000);
+    for (int index = 0; index < 8; index++) begin
+      read_current(reset_host, 0, 300 + index);
+      read_current(reset_host, 1, 300 + index);
+    end
+    wait_quiet(20_000, "read-back");
+    repeat (20) @(posedge vif.clk);
+    check_credits(reset_host);
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // RELEASE and MOVE of shared-coherent blocks with dirty copies out
+  task test_coherent_release();
+    bit [7:0] owners;
+    int gainer;
+    int loser;
+    int result;
+    int forced_before;
+    int forced_after;
+    int modified;
+    bit used[longint];
+    longint offsets[$];
+    slv_model_txn txn;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "write-backs accepted", "sanitized blocks checked", "refusals checked",
+                 "directed checks"};
+    min_transactions = 100;
+    owners = (num_hosts > 3) ? 8'b0111 : 8'b0011;
+    gainer = (num_hosts > 3) ? 3 : 1;
+    loser = 0;
+    setup_coherent(2, owners, 1'b0);
+    while (offsets.size() < 12) begin
+      longint offset;
+      offset = longint'(rng.below(500));
+      if (used.exists(offset)) continue;
+      used[offset] = 1'b1;
+      offsets.push_back(offset);
+    end
+    for (int host = 0; host < num_hosts; host++) begin
+      if (!owners[host]) continue;
+      foreach (offsets[i]) caches[host].lines.push_back(shared_line(host, i % 2, offsets[i]));
+    end
+    run_coherent(60, 0, 1_000_000);
+    for (int index = 0; index < 4; index++) begin
+      if (!caches[loser].line_busy(shared_line(loser, 0, 500 + index))) own_modified(loser, 0, 500 + index);
+      offsets.push_back(500 + index);
+    end
+    wait_quiet(10_000, "before the release");
+
+    for (int block_index = 0; block_index < 2; block_index++) begin
+      int block;
+      block = shared_base + block_index;
+      modified = 0;
+      forced_before = 0;
+      forced_after = 0;
+      for (int host = 0; host < num_hosts; host++) begin
+        forced_before += caches[host].forced_wrbacks;
+        foreach (offsets[i])
+          if (model.coherent.copy_of(host, shared_device_line(block_index, offsets[i])) == COPY_MODIFIED)
+            modified++;
+      end
+
+      // The flush writes every dirty copy back before the sanitize
+      if (block_index == 0) begin
+        fm_command(CMD_RELEASE, block, '0, 1'b0, WAYS_1, 0, result);
+        if (result == CMD_DONE) fm_command(CMD_ADD, block, 8'(1 << gainer), 1'b1, WAYS_1, 0, result);
+      end else begin
+        fm_command(CMD_MOVE, block, 8'(1 << gainer), 1'b1, WAYS_1, 0, result);
+      end
+      model.bump("directed checks");
+      if (result != CMD_DONE) model.error($sformatf("command on shared block %0d gave %0d", block, result));
+      for (int host = 0; host < num_hosts; host++) begin
+        bit owns_shared;
+        forced_after += caches[host].forced_wrbacks;
+        caches[host].forget_block(block);
+        owns_shared = 1'b0;
+        for (int other = shared_base; other < shared_base + 2; other++)
+          if (model.blocks.coherent[other] && model.blocks.owners[other][host]) owns_shared = 1'b1;
+        host_ctl[host].allow_bisnp = owns_shared;
+      end
+      $display("cycle %0d: block %0d given to host %0d, %0d dirty copies flushed with %0d WrBacks", cycle,
+               block, gainer, modified, forced_after - forced_before);
+      if (forced_after - forced_before < modified)
+        model.error($sformatf("block %0d held %0d dirty copies but the flush drew %0d WrBacks", block,
+                              modified, forced_after - forced_before));
+
+      // The gaining host reads zeros, the losing host is refused
+      foreach (offsets[i]) begin
+        if (block_index == 0 && i < 12 && i % 2 != 0) continue;
+        if (block_index == 1 && (i >= 12 || i % 2 == 0)) continue;
+        take(gainer, block_index, offsets[i], REQ_RDS, txn);
+        expect_data(txn, '0, "gaining host reads a flushed line");
+        if (gainer != loser) begin
+          txn = host_ctl[loser].send(1'b0, REQ_RDNC, HPA_LINE_W'(shared_line(loser, block_index, offsets[i])));
+          wait_txn(txn, 20_000);
+          expect_status(txn, STATUS_ACCESS_ERR, "losing host reads a flushed line");
+        end
+      end
+    end
+    wait_quiet(20_000, "after the commands");
+    record_cache_counts();
+    check_logs();
+  endtask
+endclass
