@@ -173,7 +173,7 @@ Counterexamples
 
 Every rule that a model depends on has a constant. Setting it false removes the
 rule, and the model then fails as listed. The shipped models set every constant
-true. Each row is a directed test to write when the snoop filter lands.
+true. Each row has a directed top-level test, named in Design review.
 
 .. list-table::
    :header-rows: 1

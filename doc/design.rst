@@ -1264,7 +1264,10 @@ WrBack issues its memory write at once. A refused WrBack is answered with
 For ``SF_EVICT`` the tracker allocates an entry from the eviction reserve with
 operation ``OP_EVICT``, the coherent class and the hash of the victim line,
 and reports it to the filter. The eviction waits only for older entries of
-the victim's hash that have passed the filter, never for its requester. It
+the victim's hash that have passed the filter, never for its requester. An
+entry has passed the filter once it got ``SF_PROCEED`` or ``SF_WAIT_BI``, or
+once an earlier eviction woke it, because that eviction already wrote its
+record into the filter. It
 raises the count of every entry of the victim's hash that has not passed the
 filter, except its requester and any WrBack, and those entries wait for its
 broadcast. The eviction retires at its ``sf_trk_bi_done``. The requester waits

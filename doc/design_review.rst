@@ -40,8 +40,9 @@ Findings
      - An eviction waits only for older entries of the victim's hash that
        have passed the filter stage. A request that finds its line's way
        marked waits for the eviction and retries.
-     - Pipeline model (``make model``). Directed test not yet written (snoop
-       filter not built).
+     - Pipeline model (``make model``). Top-level test
+       ``coherent_evict_same_hash_reduced``, filter unit tests
+       ``sf_full_evict_same_hash`` and ``sf_reduced_evict_same_hash``
    * - R3
      - The back-invalidate table fills with entries waiting on write-backs.
        A further coherent request waits inside the filter stage, and the
@@ -50,8 +51,10 @@ Findings
      - A request enters the filter stage only with a table entry reserved,
        abandons a lookup that needs an unavailable eviction entry, and the
        stage never waits. WrBack has priority at the filter port.
-     - Pipeline model (``make model``). Directed test and progress proof not
-       yet written (snoop filter not built).
+     - Pipeline model (``make model``). Top-level tests
+       ``coherent_table_full`` and ``coherent_table_full_reduced``, filter
+       unit tests ``sf_full_table_full`` and ``sf_reduced_table_full``. The
+       progress proof does not yet include the filter.
    * - R4
      - A host sends WrBack X and then RdE X on the other channel. The RdE is
        allocated first, so the write-back empties the filter while the host
@@ -75,7 +78,9 @@ Findings
      - high
      - A WrBack that is legal only through the table leaves the filter
        unchanged.
-     - Protocol model (``make model``). Directed test not yet written.
+     - Protocol model (``make model``). Top-level test
+       ``coherent_cross_wrback``, filter unit tests ``sf_full_wrback`` and
+       ``sf_reduced_wrback``
    * - R7
      - A's RdS waits in the tracker when A's port resets. The filter walker
        passes the line first, the RdS then adds A, and the port leaves reset
@@ -83,8 +88,10 @@ Findings
      - high
      - The port-reset walker starts after the port's last tracker entry has
        retired.
-     - Not yet covered (snoop filter not built). Top-level test
-       ``port_reset_64`` covers the private part.
+     - Top-level tests ``coherent_port_reset_64`` and
+       ``coherent_port_reset_64_reduced`` (coherent tags outstanding, then
+       traffic that would meet a stale filter entry), ``port_reset_64`` for
+       the private part, filter unit test ``sf_full_port_reset``
    * - R8
      - The fabric manager moves a decoder range of host A while A holds a
        dirty shared line. The back-invalidate is addressed through the new
@@ -107,7 +114,8 @@ Findings
      - medium
      - The bank count is a parameter (2 in the reduced build). ``make pnr``
        runs unit by unit when the reduced build exceeds 40,000 cells.
-     - ``make pnr`` cell count (not yet run)
+     - ``make pnr`` cell count: the reduced build has 162,119 cells, so it
+       runs unit by unit
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can
        allocate and the proofs say nothing.
@@ -121,7 +129,9 @@ Findings
      - The pipeline hash includes one line bit outside the set index, and
        that bit is dropped from the tag. A way is valid when its sharer mask
        is non-zero.
-     - Not yet covered (snoop filter not built)
+     - Filter unit tests at full and reduced size (``sf_full_*`` and
+       ``sf_reduced_*``), whose ways are 32 bits wide. Other geometries
+       widen the way.
 
 Second reading
 --------------
@@ -142,13 +152,17 @@ Second reading
        and it reads memory before the write-back arrives.
      - high
      - See the Coherence models page for the rule the models settled.
-     - Pipeline model (``make model``). Directed test not yet written.
+     - Pipeline model (``make model``). Top-level tests
+       ``coherent_evict_older_read`` and
+       ``coherent_evict_older_read_reduced``
    * - S2
      - A write-back empties a way that is marked for eviction. Another miss
        takes the way, and the pending eviction then overwrites that record.
      - high
      - See the Coherence models page for the rule the models settled.
-     - Pipeline model (``make model``). Directed test not yet written.
+     - Pipeline model (``make model``). Top-level test
+       ``coherent_evict_emptied_way``, filter unit tests
+       ``sf_full_marked_way`` and ``sf_reduced_marked_way``
    * - S3
      - After a global reset the block table is FREE while memory keeps an
        earlier owner's data. ADD hands the block to another host unsanitized.

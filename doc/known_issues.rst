@@ -15,21 +15,20 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - Snoop filter and back-invalidation (``slv_sf``)
-     - Not written yet. Shared-coherent blocks are ordered like private ones
-       and no BIInv is ever sent, so two hosts that cache one shared line can
-       read stale data. Until it lands, only private blocks are safe. The
-       rules the unit must follow are settled in Coherence models.
-   * - Port-reset and block-flush walkers of the filter
-     - Part of the snoop filter. A port reset and a RELEASE of a coherent
-       block finish without them.
-   * - Directed tests of findings R2, R3, R6, R7 and of cases S1, S2, S5
-     - They need the snoop filter, except S5, which is planned as a top-level
-       test. The models cover R2, R3, R4, R6, S1 and S2.
-   * - Two of the thirty mutant rows
-     - The rows of the snoop filter are drawn when its own tests first pass.
-       28 rows are in the table now. Rows M003 and M004 have left it because
-       a later edit moved their lines.
+   * - Directed top-level test of case S5
+     - Planned. The grant-stage unit tests cover the per-host slot minimum.
+   * - Replacement mutant rows
+     - The table holds rows M001 to M030. Rows whose line has moved or gone
+       (``make mutants`` prints them as ``line-gone``) leave the run, and
+       replacement rows for their units have not been drawn yet, so fewer
+       than thirty mutants run.
+   * - Snoop filter inclusion proof at small size
+     - The harness ``formal/slv_sf_inclusion.sby`` is in the tree, but no run
+       of it has reached a result that counts. An earlier form of it reached
+       none of its cover points within its depth, because the clear after
+       reset outlasted the depth, so its pass was vacuous. The committed form
+       (bounded at depth 79) has not been run to its end. It is not in
+       ``make ci``.
    * - Tests that kill mutants M021, M022, M023 and M028
      - These deliberate test bugs survive the unit tests of the host port and
        the memory port. They are listed with their reasons in
@@ -60,13 +59,16 @@ Failing tests
        device refuse such a request with an access error, so the test must be
        brought in line with it.
    * - ``sanitize_full_block``
-     - Not yet run to completion. At about 1,000 simulated cycles a second,
-       sanitizing a 256 MB block takes about an hour, past the per-test
-       time-out of ``make test``.
-   * - ``mport_full_ras_busy``
-     - A sanitize write can wait more than eight cycles while both places of
-       the memory port's write queue hold host writes whose data has not yet
-       reached the data buffer.
+     - Not run to completion. A 256 MB block needs at least 2,097,152 cycles
+       of sanitize writes, and the test list caps the run at 30,000 cycles
+       (``+max_cycles``), where the testbench's cycle limit ends it.
+   * - ``coherent_illegal_wrback``
+     - Stopped on the tracker's entry accounting checker, whose model freed a
+       refused WrBack's entry at its retire step, before its NDR take. The
+       checker model is corrected and the test has not run again since.
+   * - ``hport_rate_rwd``
+     - The RWD channel of one port moves 0.667 beats a cycle in steady state
+       against one a cycle. See ``slv_hport`` under Weaknesses.
    * - ``ras_scrub_reenable_inside``
      - Clearing ENABLE while a scrub read is in flight does not return the
        position to the first line, because the scrub looks at ENABLE only
@@ -97,9 +99,20 @@ Not run
    * - Check
      - State
    * - ``make pnr``
-     - Not run. The full-size synthesis has 819,044 cells, so the reduced
-       build is expected to exceed the 40,000 cells of a whole-block run. The gate-level reset check that it includes also needs a
+     - Not finished. The reduced build synthesizes to 162,119 cells, above
+       the 40,000 of a whole-block run, so ``make pnr`` takes it unit by unit.
+       A first run stopped at clock tree synthesis of ``slv_hport``, because
+       repairing hold at every input pin hit the resizer's buffer limit. The
+       minimum input delay now counts the sender's clock insertion delay. A
+       second run of ``slv_hport`` (as it stood before the filter landed)
+       placed, built the clock tree and globally routed it with no setup or
+       hold violation at the slow corner (worst setup slack 448 ps, 24,087
+       cells), and was stopped during detailed routing. No unit has reached
+       a routed, DRC-clean result. The gate-level reset check also needs a
        testbench in ``dv/gate/``, which is not written.
+   * - ``make synth``
+     - Not run since the snoop filter landed, so the flip-flop count and the
+       timing figure in Missed targets are of the design before it.
    * - ``make coverage``
      - Not run, and it does not yet read the test plan's cover points.
    * - ``make formal`` in CI
@@ -120,17 +133,30 @@ Weaknesses found by reading
        tag or overrun from the same source before the first is sent replaces
        it, and the loss is not counted.
    * - ``slv_hport``
-     - A host port returns at most one DRS line every three cycles.
-   * - ``slv_hport``
-     - The NDR and BISNP take signals depend combinationally on the link's
-       ready.
+     - The RWD channel of one port moves 0.667 beats a cycle in steady state
+       (``hport_rate_rwd``), below one a cycle. Four RWD credits cover a
+       12-cycle turnaround of the port's line buffer. Six lines would reach
+       one beat a cycle.
+   * - ``slv_sf``
+     - At the test block size of 64 KB and 1,024 sets the set index covers
+       the whole block offset, so half of each pipeline's sets are never
+       used. The shipped block size of 256 MB is not affected.
+   * - ``slv_sf``
+     - Not synthesized or timed yet. The decide stage (way select, decision
+       and new set in one cycle) is the likely critical path.
+   * - ``slv_sf``
+     - If no decoder range of a host holds a block, a BIInv for a line of the
+       block goes out with a wrong address. The registers keep the ranges of
+       a host that owns a shared-coherent block from changing.
+   * - ``slv_sf``
+     - The condition of flush completion that no flush operation is still in
+       the set pipeline has no test that fails without it.
+   * - ``slv_trk``
+     - The order proof ties every filter lookup to ``SF_PROCEED``, so the
+       eviction path is covered by the unit and top-level tests only.
    * - ``slv_dbuf``
      - A second write to a beat that is already written is not refused in the
        RTL. Only the bound checker catches it.
-   * - ``slv_mport``
-     - Writes issue in order and each waits for its slot data, so a write
-       whose data is late holds up later writes and sanitize writes at that
-       port.
    * - ``slv_qos``
      - If the per-host minimums add up to more than a pool minus its
        reserves, that pipeline stops granting. The registers do not refuse

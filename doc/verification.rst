@@ -251,7 +251,85 @@ issues.
    * - ``sanitize_full_block``
      - ADD of a 256 MB block after reset, 4-way interleave
      - Every line written with zeros, random lines read as zeros
-     - not run (known issue 3)
+     - ends at its 30,000-cycle limit (known issue 3)
+
+Coherent traffic
+~~~~~~~~~~~~~~~~
+
+The coherent tests run hosts that cache lines of shared-coherent blocks in
+the states INVALID, SHARED, EXCLUSIVE and MODIFIED and obey every host rule
+of the interface specification. They answer BIInv (with a WrBack first for a
+modified line), store random data to owned lines and check every BISNP
+address and tag. The reference model keeps the current value of each coherent
+line and checks every RdS and RdE response and every host copy against it. On
+every BISNP it checks that no earlier response to that host for that line is
+still to come.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Status
+   * - ``coherent_random_s1``, ``_s2``, ``coherent_random_reduced_s1``
+     - Random RdNC, RdS, RdE and WrBack from every host on a few shared lines,
+       mixed with private traffic, full and reduced builds
+     - passes
+   * - ``coherent_owner_sharers``
+     - RdNC, RdS and RdE against an owner and against sharers
+     - passes
+   * - ``coherent_cross_wrback``
+     - A WrBack crossing the BIInv of another host's RdE (finding R6)
+     - passes
+   * - ``coherent_illegal_wrback``
+     - WrBack from a host that does not own the line: access error, nothing
+       written
+     - see Known issues
+   * - ``coherent_wrnc_refused``
+     - WrNC to a shared-coherent block refused
+     - passes
+   * - ``coherent_bisnp_order``
+     - A BISNP never overtakes an earlier response to the same host
+     - passes
+   * - ``coherent_same_offset``, ``_reduced``
+     - Lines of several blocks at one offset
+     - passes
+   * - ``coherent_evict_rde``, ``_reduced``
+     - A filter eviction during an ownership request
+     - passes
+   * - ``coherent_table_full``, ``_reduced``
+     - The back-invalidate table full of dirty owners (finding R3)
+     - passes
+   * - ``coherent_evict_same_hash_reduced``
+     - An eviction whose victim has its requester's line hash (finding R2)
+     - passes
+   * - ``coherent_evict_older_read``, ``_reduced``
+     - An older RdNC of the victim when its eviction starts (case S1)
+     - passes
+   * - ``coherent_evict_emptied_way``
+     - A WrBack empties a way marked for eviction (case S2)
+     - passes
+   * - ``coherent_bi_port_reset``
+     - A back-invalidate sent to a host whose port is in reset
+     - passes
+   * - ``coherent_port_reset_64``, ``_reduced``
+     - Port reset with 64 tags outstanding, coherent ones among them, then
+       traffic that would meet a stale filter entry (finding R7)
+     - passes
+   * - ``coherent_release``, ``_reduced``
+     - RELEASE of a shared block under traffic, flushed before it is
+       sanitized, and the next owner reads zeros
+     - passes
+
+The snoop filter has a unit testbench of its own in ``dv/unit/sf``. It plays
+the tracker and the hosts at the filter's ports, and its reference model
+keeps each line's holders by the filter actions of the interface
+specification. Its tests cover hits, misses, evictions, WrBack legal through
+the filter or the table, illegal WrBack, a full table, an eviction whose
+victim shares its requester's hash, a marked way, the port-reset walk, the
+block flush, the clear after reset and random traffic, at full size on both
+pipelines, at reduced size, with one pipeline, with 16 sets and with 64 KB
+blocks.
 
 Measured figures
 ----------------
@@ -265,11 +343,11 @@ Measured figures
      - Measured by
    * - Aggregate delivery
      - at least 1.8 lines a cycle
-     - 1.987 lines a cycle
+     - 1.864 lines a cycle
      - ``make test TESTS=private_accept``
    * - Idle added latency
      - at most 14 cycles
-     - 11 cycles
+     - 13 cycles
      - ``make test TESTS=private_accept``
 
 Known issues
@@ -282,11 +360,15 @@ Known issues
 #. Requests that a host transferred before the MOVE command was written are
    answered with ``STATUS_ACCESS_ERR``. The specification lets only requests
    accepted after the block became REVOKING be refused.
-#. ``sanitize_full_block`` writes 4,194,304 lines. At the simulation speed of
-   the full build (about 1,000 cycles a second) it is expected to run for
-   about an hour, past the 1200 s test time-out, and it has not been run.
+#. ``sanitize_full_block`` writes 4,194,304 lines, which takes at least
+   2,097,152 cycles. The test list caps it at 30,000 cycles (``+max_cycles``)
+   so that the testbench's cycle limit ends it, and it has not run to its
+   end.
+#. ``coherent_illegal_wrback`` stopped on the tracker's entry accounting
+   checker, whose model freed a refused WrBack's entry at its retire step
+   instead of at its NDR take. The checker model is corrected and the test
+   stays listed as a known issue until it has run again.
 
-The following are not covered by the top-level tests: the shared-coherent
-mode, back-invalidation and BIRSP (the snoop filter is not built), patrol
+The following are not covered by the top-level tests: patrol
 scrub, decoder range writes under traffic, the interrupt output, the load class
 beyond the idle check, and the host and tag fields of error records.

@@ -63,7 +63,8 @@ module slv_trk_proof_chk
     // Coherent reads leave at their DRS take and evictions at their last BIAck
     read_free &= ~model_coherent_read_q;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (model_valid_q[entry] && (retire_set[entry] || evict_retire[entry])) begin
+      if (model_valid_q[entry] && ((retire_set[entry] && model_coherent_read_q[entry]) ||
+                                   evict_retire[entry])) begin
         ndr_free[entry] = 1'b1;
       end
     end

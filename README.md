@@ -9,10 +9,10 @@ subchannel controllers, and the fabric manager assigns capacity to hosts in
 ```
  host 0..7                                                        memory 0..3
  ----------+                                                      +-----------
- REQ  RWD  | slv_hport --> slv_qos --> pipe 0: slv_decode --> slv_trk --+--> slv_mport --> AXI4
- BIRSP     |   (x8)       (grant)      pipe 1: slv_decode --> slv_trk --+     (x4)
- NDR  DRS  | <-- responses                                              |
- BISNP     | <------------------ slv_dbuf (256 slots, 8 banks) <--------+
+ REQ  RWD  | slv_hport --> slv_qos --> pipe 0: slv_decode --> slv_trk <--> slv_sf --+--> slv_mport --> AXI4
+ BIRSP     |   (x8)       (grant)      pipe 1: slv_decode --> slv_trk <--> slv_sf --+     (x4)
+ NDR  DRS  | <-- responses                                                         |
+ BISNP     | <------------------ slv_dbuf (256 slots, 8 banks) <-------------------+
  ----------+       slv_dcm (block table)   slv_ras (scrub, sanitize)   slv_csr (APB, irq)
 ```
 
@@ -31,10 +31,11 @@ subchannel controllers, and the fabric manager assigns capacity to hosts in
   entries and slots, and a load class in every response.
 - Poison from memory to the reader and from host writes to memory, patrol
   scrub, and an error record queue.
+- An inclusive snoop filter of 16K lines (8 ways, one half per pipeline) over
+  shared-coherent blocks, with a back-invalidate table, filter evictions,
+  write-backs that cross a back-invalidate, and walkers for port reset, block
+  flush and the clear after reset.
 - Four AXI4 memory ports with 256-bit data.
-
-The snoop filter and back-invalidation for shared-coherent blocks are not
-built yet (see Known issues).
 
 ## Documents
 
@@ -77,29 +78,33 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size | at most 100,000 | 69,954 | `make synth` |
-| Standard cells at full size (ASAP7, before placement) | none | 819,044 | `make synth` |
-| Worst setup slack of data paths at 450 MHz, slow corner, before placement | 0 ps or more | -535.6 ps (missed) | `make synth` |
-| Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 11 cycles | `make test` (`private_accept`) |
-| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory | at least 1.8 lines a cycle | 1.987 lines a cycle | `make test` (`private_accept`) |
+| Flip-flops at full size, before the snoop filter landed | at most 100,000 | 69,954 | `make synth` |
+| Standard cells at full size (ASAP7, before placement), before the snoop filter landed | none | 819,044 | `make synth` |
+| Worst setup slack of data paths at 450 MHz, slow corner, before placement, before the snoop filter landed | 0 ps or more | -535.6 ps (missed) | `make synth` |
+| Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
+| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
+| DRS, NDR and RWD channels of one host port in steady state | one transfer a cycle | 1.000, 1.000 and 0.667 (RWD missed) | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
 | Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress | all pass | 4 of 4 jobs pass, two of them bounded (depths 16 and 10) | `make formal` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress | all pass | 4 of 4 jobs pass, two of them bounded (depths 16 and 10); the filter inclusion job has not been run to a result | `make formal` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
 `make test` prints the delivery and latency figures each time it runs
-`private_accept`. `make pnr` has not been run.
+`private_accept`. `make synth` has not been run since the snoop filter
+landed. The reduced build has 162,119 cells, so `make pnr` takes it unit by
+unit, and no unit has finished layout yet (see Known issues).
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
-- The snoop filter and back-invalidation are not built, so shared-coherent
-  blocks are not yet coherent. Only private blocks are safe.
 - The 450 MHz clock misses its target (worst setup slack -535.6 ps before
   placement).
 - The random private-traffic tests fail after a deliberate credit overrun,
   and a few other tests are listed as known issues (`xfail:` in the test
   lists).
-- `make pnr` and `make coverage` have not been run.
+- The RWD channel of a host port moves 0.667 beats a cycle, below one.
+- `make pnr` has not finished a unit, `make synth` has not been run on the
+  design with the snoop filter, and `make coverage` has not been run.
+- The snoop filter inclusion proof has not yet been run to a result.
