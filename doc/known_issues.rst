@@ -62,10 +62,6 @@ Failing tests
      - Not run to completion. A 256 MB block needs at least 2,097,152 cycles
        of sanitize writes, and the test list caps the run at 30,000 cycles
        (``+max_cycles``), where the testbench's cycle limit ends it.
-   * - ``coherent_illegal_wrback``
-     - Stopped on the tracker's entry accounting checker, whose model freed a
-       refused WrBack's entry at its retire step, before its NDR take. The
-       checker model is corrected and the test has not run again since.
    * - ``hport_rate_rwd``
      - The RWD channel of one port moves 0.667 beats a cycle in steady state
        against one a cycle. See ``slv_hport`` under Weaknesses.

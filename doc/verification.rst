@@ -284,7 +284,7 @@ still to come.
    * - ``coherent_illegal_wrback``
      - WrBack from a host that does not own the line: access error, nothing
        written
-     - see Known issues
+     - passes
    * - ``coherent_wrnc_refused``
      - WrNC to a shared-coherent block refused
      - passes
@@ -364,10 +364,6 @@ Known issues
    2,097,152 cycles. The test list caps it at 30,000 cycles (``+max_cycles``)
    so that the testbench's cycle limit ends it, and it has not run to its
    end.
-#. ``coherent_illegal_wrback`` stopped on the tracker's entry accounting
-   checker, whose model freed a refused WrBack's entry at its retire step
-   instead of at its NDR take. The checker model is corrected and the test
-   stays listed as a known issue until it has run again.
 
 The following are not covered by the top-level tests: patrol
 scrub, decoder range writes under traffic, the interrupt output, the load class
