@@ -50,16 +50,16 @@ of the build machine, as reported by ``make formal``.
        per request, and a tag is freed only by its response
      - ``slv_hport``
      - 1 pipeline, any one of the 128 tags
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded
      - 16
      - PASS
-     - 388 s
+     - 136 s
    * - A request is forwarded to the grant stage at most once per accepted
        tag
      - ``slv_hport``
      - as above
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded
      - 16
      - PASS
@@ -68,12 +68,13 @@ of the build machine, as reported by ``make formal``.
        is not issued to memory before the older has woken, unless it is a
        WrBack
      - ``slv_trk``
-     - ENTRIES 4, NUM_HOSTS 2, NUM_MPORTS 1
+     - ENTRIES 4, NUM_HOSTS 2, NUM_MPORTS 1, every filter lookup answered
+       with ``SF_PROCEED``
      - smtbmc yices
      - bounded
      - 10
      - PASS
-     - 91 s
+     - 838 s on a loaded machine
    * - A valid entry is not allocated again, the valid entries are exactly
        the live requests, charged entries equal valid entries plus reported
        frees, and the occupancy count equals the valid entries
@@ -309,7 +310,7 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_hport_tags`` prove
      - ``slv_hport_egress``: the tag is cleared on every DRS beat, not only
        the last
-     - FAIL at step 9, the port frees the tag before its last beat
+     - FAIL at step 10, the port frees the tag before its last beat
    * - ``slv_trk_order`` prove
      - ``slv_trk``: the allocation ignores a match on entry 0
      - FAIL at step 4, a younger read issues before entry 0 wakes
