@@ -267,8 +267,9 @@ Units
      - 2 halves of 1024 x 256 in RAM macros, 16 table entries each
      - 2 halves of 64 x 256 in RAM macros, 4 table entries each
    * - ``slv_mport``
-     - Two input queues of 4, write queue of 2, W line queue of 2, W buffer
-       of 3 beats, R skid of 2 beats, AR and AW registers. Flops
+     - Two input queues of 4, write pool of 3, commit queue of 2, order
+       queue of 2, W buffer of 4 beats, R skid of 3 beats, AR and AW
+       registers. Flops
      - 4 ports
      - 2 ports
    * - ``slv_dcm``
@@ -486,12 +487,20 @@ Memory port
 Each memory port has an input queue of 4 per pipeline. A read arbiter and a
 write arbiter, each round-robin over the queue heads and the RAS request, run
 in each cycle. The read winner loads the AR register. The write winner enters
-a write queue of 2, and the head launches (loads the AW register and queues its
-line for W) once ``dbuf_mport_slot_ready`` shows both beats in its slot. W beats
-are read from the slot one per cycle into a W buffer of 3, with release on beat
-1. Sanitize writes send zero beats without reading the buffer.
+a write pool of 3 places, of which host writes may hold at most 2, so a
+sanitize write always finds a place. Each place watches its slot in
+``dbuf_mport_slot_ready``, and the oldest host write whose line is in its slot
+is read first, so a write whose data is late does not hold up later ones. Its
+two beats are read from the slot, with release on beat 1, and only then is the
+line committed: AW is loaded and the line passes a commit queue of 2 and an
+order queue of 2 into a W buffer of 4 beats, so W follows AW order. Sanitize
+writes commit straight from the pool with zero beats and take turns with host
+lines. A host write takes about 6 cycles from entering the port to AW valid,
+and a read 2. The write timeline in Latency was worked out for the earlier
+port, and AW and the first W beat now come about two cycles later than it
+lists (counted from the RTL, not measured).
 
-R beats enter an R skid of 2 and are written to their slot, beat 0 and then
+R beats enter an R skid of 3 and are written to their slot, beat 0 and then
 beat 1, with poison when the response is SLVERR or DECERR. After the last beat
 is written the port sends ``mport_trk_rd_done``. B is always accepted and
 becomes ``mport_trk_wr_done``, with the error set for any response other than
@@ -500,9 +509,8 @@ OKAY. Scrub data is dropped, and a RAS read or write completes with
 
 When the RAS request has waited 7 cycles, the pipelines' requests of the same
 direction are masked. RAS then issues within 8 cycles once its channel can
-take it. A write whose data is still being copied holds the write queue, which
-delays later writes of the port but never reads. The wait is bounded because the
-data is already scheduled by its move.
+take it. Once RAS has waited 7 cycles, host lines stop committing until it
+has gone.
 
 Dynamic-capacity manager
 ~~~~~~~~~~~~~~~~~~~~~~~~

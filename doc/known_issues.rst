@@ -147,6 +147,12 @@ Weaknesses found by reading
    * - ``slv_sf``
      - The condition of flush completion that no flush operation is still in
        the set pipeline has no test that fails without it.
+   * - ``slv_mport``
+     - A host write that finds no free place in the write pool blocks the
+       reads behind it in that pipeline's input queue, which can stall the
+       tracker's issue register (50 to 85 cycles per port in 12,000 in
+       ``private_accept``). The unit has about 645 lines of logic and should
+       be split.
    * - ``slv_trk``
      - The order proof ties every filter lookup to ``SF_PROCEED``, so the
        eviction path is covered by the unit and top-level tests only.

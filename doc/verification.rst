@@ -34,8 +34,9 @@ the final verdict.
        request without a credit on purpose.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
-     - Fixed latency (80 cycles, ``+latency=N``), one data beat a cycle each
-       way, random ready on AR, AW and W, random gaps between R and B bursts
+     - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
+       shared by R and W that moves one beat a cycle, with the two beats of a
+       line kept together as one DDR burst in either direction, random ready on AR, AW and W, random gaps between R and B bursts
        that vanish once two bursts are waiting, both R beats of a burst back to
        back, bursts returned in random order across IDs (``+mem_in_order`` keeps
        order). Sparse storage in which an absent line reads as zero. Read data
