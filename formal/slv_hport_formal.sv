@@ -64,34 +64,35 @@ module slv_hport_formal
   end
 
   // Unit under proof
-  logic                                    hport_lnk_req_ready;
-  logic                                    hport_lnk_req_credit;
-  logic                                    hport_lnk_rwd_ready;
-  logic                                    hport_lnk_rwd_credit;
-  logic                                    hport_lnk_birsp_ready;
-  logic                                    hport_lnk_birsp_credit;
-  logic                                    hport_lnk_ndr_valid;
-  ndr_msg_t                                hport_lnk_ndr_msg;
-  logic                                    hport_lnk_drs_valid;
-  drs_msg_t                                hport_lnk_drs_msg;
-  logic                                    hport_lnk_bisnp_valid;
-  bisnp_msg_t                              hport_lnk_bisnp_msg;
-  logic                                    hport_reset_active;
-  logic          [                   0:0]  hport_qos_req_valid;
-  host_req_t     [                   0:0]  hport_qos_req;
-  logic          [                   0:0]  hport_qos_rwd_valid;
-  host_req_t     [                   0:0]  hport_qos_rwd;
-  logic                                    hport_dbuf_wr_valid;
-  dbuf_write_t                             hport_dbuf_wr;
-  logic                                    hport_dbuf_drs_take;
-  logic          [                   0:0]  hport_trk_ndr_take;
-  logic                                    hport_sf_bisnp_take;
-  logic                                    hport_sf_birsp_valid;
-  logic          [             TAG_W-1:0]  hport_sf_birsp_tag;
-  logic                                    hport_csr_event_valid;
-  event_t                                  hport_csr_event;
-  logic                                    hport_ras_error_valid;
-  error_record_t                           hport_ras_error;
+  logic                                 hport_lnk_req_ready;
+  logic                                 hport_lnk_req_credit;
+  logic                                 hport_lnk_rwd_ready;
+  logic                                 hport_lnk_rwd_credit;
+  logic                                 hport_lnk_birsp_ready;
+  logic                                 hport_lnk_birsp_credit;
+  logic                                 hport_lnk_ndr_valid;
+  ndr_msg_t                             hport_lnk_ndr_msg;
+  logic                                 hport_lnk_drs_valid;
+  drs_msg_t                             hport_lnk_drs_msg;
+  logic                                 hport_lnk_bisnp_valid;
+  bisnp_msg_t                           hport_lnk_bisnp_msg;
+  logic                                 hport_reset_active;
+  logic          [                 0:0] hport_qos_req_valid;
+  host_req_t     [                 0:0] hport_qos_req;
+  logic          [                 0:0] hport_qos_rwd_valid;
+  host_req_t     [                 0:0] hport_qos_rwd;
+  logic                                 hport_dbuf_wr_valid;
+  dbuf_write_t                          hport_dbuf_wr;
+  logic                                 hport_dbuf_drs_take;
+  logic          [                 0:0] hport_trk_ndr_take;
+  logic                                 hport_sf_bisnp_take;
+  logic                                 hport_sf_birsp_valid;
+  logic          [           TAG_W-1:0] hport_sf_birsp_tag;
+  logic                                 hport_csr_event_valid;
+  event_t                               hport_csr_event;
+  logic                                 hport_ras_error_valid;
+  error_record_t                        hport_ras_error;
+  logic          [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
 
   slv_hport #(
       .HOST_ID    (0),
@@ -162,7 +163,8 @@ module slv_hport_formal
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
       .hport_ras_error_valid (hport_ras_error_valid),
-      .hport_ras_error       (hport_ras_error)
+      .hport_ras_error       (hport_ras_error),
+      .hport_csr_error_pulse (hport_csr_error_pulse)
   );
 
   // Decode the link handshakes
@@ -258,9 +260,11 @@ module slv_hport_formal
   end
 
   // Track granted write lines until the tracker moves their data
-  logic [RWD_CREDITS-1:0] granted_q;
-  logic [RWD_CREDITS-1:0] granted_set;
-  logic [RWD_CREDITS-1:0] granted_clear;
+  localparam int unsigned RWD_BUF_LINES = 1 << RWD_BUF_W;
+
+  logic [RWD_BUF_LINES-1:0] granted_q;
+  logic [RWD_BUF_LINES-1:0] granted_set;
+  logic [RWD_BUF_LINES-1:0] granted_clear;
 
   always_comb begin
     granted_set   = '0;
@@ -278,6 +282,28 @@ module slv_hport_formal
       granted_q <= '0;
     end else begin
       granted_q <= (granted_q & ~granted_clear) | granted_set;
+    end
+  end
+
+  // Count the RWD credits held by the host, and the free lines of the port
+  localparam int unsigned RWD_HELD_W = 4;
+
+  logic [RWD_HELD_W-1:0] rwd_host_credit_q;
+  logic [RWD_HELD_W-1:0] rwd_free_lines;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !u_hport.port_open) begin
+      rwd_host_credit_q <= '0;
+    end else begin
+      rwd_host_credit_q <= rwd_host_credit_q + RWD_HELD_W'(hport_lnk_rwd_credit)
+          - RWD_HELD_W'(rwd_first);
+    end
+  end
+
+  always_comb begin
+    rwd_free_lines = '0;
+    for (int unsigned line = 0; line < u_hport.RWD_LINES; line++) begin
+      rwd_free_lines = rwd_free_lines + RWD_HELD_W'(!u_hport.u_ingress.buffer_busy_q[line]);
     end
   end
 
@@ -305,10 +331,8 @@ module slv_hport_formal
                                         granted_q[trk_hport_move.rwd_buf]));
 
       // Return no more link credits than the port can count
-      assume (!lnk_hport_ndr_credit ||
-              (u_hport.u_egress.ndr_credit_count < LINK_CREDITS_MAX));
-      assume (!lnk_hport_drs_credit ||
-              (u_hport.u_egress.drs_credit_count < LINK_CREDITS_MAX));
+      assume (!lnk_hport_ndr_credit || (u_hport.u_egress.ndr_credit_count < LINK_CREDITS_MAX));
+      assume (!lnk_hport_drs_credit || (u_hport.u_egress.drs_credit_count < LINK_CREDITS_MAX));
       assume (!lnk_hport_bisnp_credit);
 
       // Carry no data
@@ -332,6 +356,14 @@ module slv_hport_formal
       assert (!forward_watched || (outstanding_q && !forwarded_q));
       assert (!(qos_hport_req_pop && qos_hport_rwd_pop &&
                 (hport_qos_req[0].tag == watch_tag) && (hport_qos_rwd[0].tag == watch_tag)));
+    end
+  end
+
+  // Back every RWD credit of the host with a free line, and grant at most the credit count
+  always_comb begin
+    if (rst_n) begin
+      assert (rwd_host_credit_q <= RWD_HELD_W'(RWD_CREDITS));
+      assert (rwd_free_lines >= rwd_host_credit_q);
     end
   end
 

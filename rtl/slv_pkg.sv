@@ -37,7 +37,7 @@ package slv_pkg;
   localparam int unsigned SLOT_IDX_W = 8;
   localparam int unsigned LINE_HASH_W = 12;
   localparam int unsigned BI_IDX_W = 5;
-  localparam int unsigned RWD_BUF_W = 2;
+  localparam int unsigned RWD_BUF_W = 3;
   localparam int unsigned COUNT_W = 9;
 
   // Memory ports
@@ -408,6 +408,19 @@ package slv_pkg;
     logic [MPORT_W-1:0]    mport;
     logic [MEM_LINE_W-1:0] mem_line;
   } error_record_t;
+
+  // Protocol error kinds counted per host port
+  typedef enum logic [2:0] {
+    PORT_ERR_REQ_DUP       = 3'd0,
+    PORT_ERR_RWD_DUP       = 3'd1,
+    PORT_ERR_REQ_OVERRUN   = 3'd2,
+    PORT_ERR_RWD_OVERRUN   = 3'd3,
+    PORT_ERR_BIRSP_OVERRUN = 3'd4,
+    PORT_ERR_BIRSP_BAD     = 3'd5
+  } port_error_e;
+
+  localparam int unsigned PORT_ERROR_KINDS = 6;
+  localparam int unsigned PORT_ERROR_COUNT_W = 8;
 
   // Per-host QoS settings
   typedef struct packed {

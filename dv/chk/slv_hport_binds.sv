@@ -4,7 +4,8 @@ bind slv_hport slv_hport_chk #(
     .HOST_ID         (HOST_ID),
     .NUM_PIPES       (NUM_PIPES),
     .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
-    .ORDER_COUNT_W   (ORDER_COUNT_W)
+    .ORDER_COUNT_W   (ORDER_COUNT_W),
+    .RWD_LINES       (RWD_LINES)
 ) u_slv_hport_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -19,6 +20,7 @@ bind slv_hport slv_hport_chk #(
     .lnk_hport_birsp_valid (lnk_hport_birsp_valid),
     .hport_lnk_birsp_ready (hport_lnk_birsp_ready),
     .hport_lnk_birsp_credit(hport_lnk_birsp_credit),
+    .birsp_bad             (birsp_bad_valid),
     .hport_lnk_ndr_valid   (hport_lnk_ndr_valid),
     .lnk_hport_ndr_ready   (lnk_hport_ndr_ready),
     .hport_lnk_ndr_msg     (hport_lnk_ndr_msg),
@@ -65,17 +67,22 @@ bind slv_hport slv_hport_chk #(
     .ndr_credit_count      (u_egress.ndr_credit_count),
     .drs_credit_count      (u_egress.drs_credit_count),
     .bisnp_credit_count    (u_snoop.bisnp_credit_count),
-    .req_queue_push        (u_ingress.req_queue_push),
+    .req_queue_push        (u_ingress.req_queue_push_r),
     .req_queue_ready       (u_ingress.req_queue_ready),
-    .rwd_queue_push        (u_ingress.rwd_queue_push),
+    .rwd_queue_push        (u_ingress.rwd_queue_push_r),
     .rwd_queue_ready       (u_ingress.rwd_queue_ready),
-    .rwd_buffer_alloc      (u_ingress.rwd_accept),
+    .rwd_buffer_alloc      (u_ingress.rwd_accept_r),
     .rwd_buffer_free_valid (u_ingress.buffer_free_valid),
     .rwd_buffer_busy       (u_ingress.buffer_busy_q),
-    .ndr_hold_valid        (u_egress.ndr_hold_valid_q),
-    .bisnp_hold_valid      (u_snoop.hold_valid_q),
+    .port_open             (port_open),
+    .rwd_accept_stage      (u_ingress.rwd_accept_c),
+    .rwd_line_spare        (u_ingress.line_spare_q),
+    .rwd_line_owed         (u_ingress.line_owed_q),
+    .ndr_hold_valid        (u_egress.ndr_hold_valid_h),
+    .bisnp_hold_valid      (u_snoop.hold_valid_h),
     .drs_spare_push        (u_egress.drs_spare_push),
     .drs_spare_room        (u_egress.drs_spare_room),
-    .drs_return_valid      (u_egress.drs_return_valid_q),
-    .drs_inside            (u_egress.drs_inside_q)
+    .drs_return_valid      (u_egress.drs_return_valid_d),
+    .drs_inside            (u_egress.drs_inside_q),
+    .hport_csr_error_pulse (hport_csr_error_pulse)
 );

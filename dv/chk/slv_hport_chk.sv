@@ -7,10 +7,14 @@ module slv_hport_chk
     parameter  int unsigned NUM_PIPES        = 2,
     parameter  int unsigned LINK_CREDITS_MAX = 16,
     parameter  int unsigned ORDER_COUNT_W    = 3,
+    parameter  int unsigned RWD_LINES        = 6,
     localparam int unsigned REQ_COUNT_W      = $clog2(REQ_CREDITS + 1),
     localparam int unsigned RWD_COUNT_W      = $clog2(RWD_CREDITS + 1),
     localparam int unsigned BIRSP_COUNT_W    = $clog2(BIRSP_CREDITS + 1),
-    localparam int unsigned LINK_COUNT_W     = $clog2(LINK_CREDITS_MAX + 1)
+    localparam int unsigned LINK_COUNT_W     = $clog2(LINK_CREDITS_MAX + 1),
+    localparam int unsigned LINE_COUNT_W     = $clog2(RWD_LINES + 1),
+    localparam int unsigned SPARE_W          = $clog2(RWD_LINES - RWD_CREDITS + 1),
+    localparam int unsigned OWED_W           = $clog2(RWD_CREDITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +31,7 @@ module slv_hport_chk
     input logic             lnk_hport_birsp_valid,
     input logic             hport_lnk_birsp_ready,
     input logic             hport_lnk_birsp_credit,
+    input logic             birsp_bad,
 
     // Link block, device to host
     input logic       hport_lnk_ndr_valid,
@@ -87,13 +92,20 @@ module slv_hport_chk
     input logic [    NUM_PIPES-1:0] rwd_queue_ready,
     input logic                     rwd_buffer_alloc,
     input logic                     rwd_buffer_free_valid,
-    input logic [  RWD_CREDITS-1:0] rwd_buffer_busy,
+    input logic [    RWD_LINES-1:0] rwd_buffer_busy,
+    input logic                     port_open,
+    input logic                     rwd_accept_stage,
+    input logic [      SPARE_W-1:0] rwd_line_spare,
+    input logic [       OWED_W-1:0] rwd_line_owed,
     input logic [    NUM_PIPES-1:0] ndr_hold_valid,
     input logic [    NUM_PIPES-1:0] bisnp_hold_valid,
     input logic                     drs_spare_push,
     input logic                     drs_spare_room,
     input logic                     drs_return_valid,
-    input logic [ORDER_COUNT_W-1:0] drs_inside
+    input logic [ORDER_COUNT_W-1:0] drs_inside,
+
+    // Error counter pulses
+    input logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse
 );
 
   default clocking @(posedge clk);
@@ -444,6 +456,36 @@ module slv_hport_chk
   assert property (rwd_buffer_alloc |-> rwd_buffer_free_valid)
   else $error("RWD buffer overflow");
 
+  // Every RWD credit held by the host is backed by a free line
+  logic [LINE_COUNT_W-1:0] rwd_busy_lines;
+
+  always_comb begin
+    rwd_busy_lines = '0;
+    for (int unsigned line = 0; line < RWD_LINES; line++) begin
+      rwd_busy_lines = rwd_busy_lines + LINE_COUNT_W'(rwd_buffer_busy[line]);
+    end
+  end
+
+  a_rwd_lines_cover_credits :
+  assert property (32'(RWD_LINES) - 32'(rwd_busy_lines) >= 32'(rwd_host_credit_q))
+  else $error("host holds %0d RWD credits with %0d lines busy", rwd_host_credit_q, rwd_busy_lines);
+
+  // Busy, spare and owed lines add up to the lines beyond the credits
+  a_rwd_line_account :
+  assert property (port_open |-> 32'(rwd_busy_lines) + 32'(rwd_line_spare) - 32'(rwd_line_owed)
+      - 32'(rwd_accept_stage) == 32'(RWD_LINES - RWD_CREDITS))
+  else
+    $error(
+        "RWD line account off: %0d busy, %0d spare, %0d owed",
+        rwd_busy_lines,
+        rwd_line_spare,
+        rwd_line_owed
+    );
+
+  a_rwd_spare_or_owed :
+  assert property (rwd_line_spare == '0 || rwd_line_owed == '0)
+  else $error("RWD lines both spare and owed");
+
   a_drs_buffer_room :
   assert property (drs_spare_push |-> drs_spare_room)
   else $error("DRS beat buffer overflow");
@@ -534,6 +576,54 @@ module slv_hport_chk
       32'(drs_inside) == drs_inside_model && drs_inside_model < (1 << ORDER_COUNT_W))
   else $error("port counts %0d DRS lines inside, model %0d", drs_inside, drs_inside_model);
 
+  // Model the protocol errors of each cycle, one pulse each in the next cycle
+  logic port_open_model;
+  logic req_stalled_q;
+  logic rwd_stalled_q;
+  logic birsp_stalled_q;
+  logic [PORT_ERROR_KINDS-1:0] error_model;
+
+  assign port_open_model = !hport_reset_active && $past(init_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_stalled_q   <= 1'b0;
+      rwd_stalled_q   <= 1'b0;
+      birsp_stalled_q <= 1'b0;
+    end else begin
+      req_stalled_q   <= lnk_hport_req_valid && !hport_lnk_req_ready && port_open_model;
+      rwd_stalled_q   <= lnk_hport_rwd_valid && !hport_lnk_rwd_ready && port_open_model;
+      birsp_stalled_q <= lnk_hport_birsp_valid && !hport_lnk_birsp_ready && port_open_model;
+    end
+  end
+
+  always_comb begin
+    error_model = '0;
+    error_model[PORT_ERR_REQ_DUP] = req_transfer && tag_model_q[lnk_hport_req_tag];
+    error_model[PORT_ERR_RWD_DUP] = rwd_first_transfer && !rwd_tag_new;
+    error_model[PORT_ERR_REQ_OVERRUN] = lnk_hport_req_valid && !hport_lnk_req_ready
+        && port_open_model && !req_stalled_q;
+    error_model[PORT_ERR_RWD_OVERRUN] = lnk_hport_rwd_valid && !hport_lnk_rwd_ready
+        && port_open_model && !rwd_stalled_q;
+    error_model[PORT_ERR_BIRSP_OVERRUN] = lnk_hport_birsp_valid && !hport_lnk_birsp_ready
+        && port_open_model && !birsp_stalled_q;
+    error_model[PORT_ERR_BIRSP_BAD] = birsp_bad;
+  end
+
+  logic [PORT_ERROR_KINDS-1:0] error_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_model_q <= '0;
+    end else begin
+      error_model_q <= error_model;
+    end
+  end
+
+  a_error_pulse :
+  assert property (hport_csr_error_pulse == error_model_q)
+  else $error("error pulses %b, expected %b", hport_csr_error_pulse, error_model_q);
+
   // Control outputs are known after reset
   a_known :
   assert property (!$isunknown(
@@ -554,7 +644,8 @@ module slv_hport_chk
         hport_sf_bisnp_take,
         hport_trk_ndr_take,
         hport_qos_req_valid,
-        hport_qos_rwd_valid
+        hport_qos_rwd_valid,
+        hport_csr_error_pulse
       }
   ))
   else $error("control output unknown after reset");

@@ -321,17 +321,19 @@ module slv_tb_host
       // Host-to-device transfers
       if (req_valid && req_ready) begin
         if (in_port_reset) fail("REQ accepted while the port is in reset");
+        // An overrun message waits for the next returned credit and spends it
         if (verbose && req_txn.overrun)
           $display("host %0d at cycle %0d: message without a credit accepted", HOST, cycle);
-        if (!req_txn.overrun) ctl.req_credits--;
+        ctl.req_credits--;
         issue(req_txn);
         req_txn = null;
       end else if (req_valid && !req_txn.overrun && device_up && !in_port_reset && !port_reset_req)
         fail($sformatf("REQ ready low while the host holds %0d credits", ctl.req_credits));
       if (rwd_valid && rwd_ready) begin
         if (in_port_reset) fail("RWD accepted while the port is in reset");
+        ctl.rwd_beats++;
         if (!rwd_second) begin
-          if (!rwd_txn.overrun) ctl.rwd_credits--;
+          ctl.rwd_credits--;
           issue(rwd_txn);
           rwd_second = 1'b1;
         end else begin
@@ -370,11 +372,13 @@ module slv_tb_host
 
       if (ndr_valid && ndr_ready && !in_port_reset) begin
         link_take(NDR, "NDR");
+        ctl.ndr_messages++;
         if (ctl.outstanding.exists(int'(ndr_msg.tag)))
           ctl.outstanding[int'(ndr_msg.tag)].resp_load_class = ndr_msg.load_class;
         complete(int'(ndr_msg.tag), 1'b0, status_e'(ndr_msg.status), '0, 1'b0);
       end
       if (drs_valid && drs_ready && !in_port_reset) begin
+        ctl.drs_beats++;
         if (!drs_middle) begin
           link_take(DRS, "DRS");
           if (drs_msg.last) fail($sformatf("DRS tag %0d: first beat has last set", drs_msg.tag));
@@ -482,6 +486,16 @@ module slv_tb_host
       if (rwd_txn == null && can_send && ctl.rwd_credits > 0) begin
         rwd_txn = pick(1'b1);
         rwd_second = 1'b0;
+      end else if (rwd_txn == null && can_send && ctl.rwd_overrun_requests > 0 && device_up
+                   && rng.below(100) < 2) begin
+        rwd_txn = pick(1'b1);
+        rwd_second = 1'b0;
+        if (rwd_txn != null) begin
+          if (verbose) $display("host %0d at cycle %0d: sends RWD tag %0d without a credit", HOST, cycle, rwd_txn.tag);
+          rwd_txn.overrun = 1'b1;
+          ctl.rwd_overrun_requests--;
+          ctl.overruns_sent++;
+        end
       end
       if (rwd_txn != null) begin
         rwd_valid <= 1'b1;

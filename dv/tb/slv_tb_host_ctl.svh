@@ -28,6 +28,7 @@ class slv_tb_host_ctl;
   int link_drs_credits;
   int link_bisnp_credits;
   int overrun_requests;
+  int rwd_overrun_requests;
   int dup_requests;
 
   // Record
@@ -54,6 +55,11 @@ class slv_tb_host_ctl;
   longint full_credit_cycle;
   int credit_strobes;
 
+  // Link transfers, for rate figures
+  longint rwd_beats;
+  longint ndr_messages;
+  longint drs_beats;
+
   function new(int host);
     this.host = host;
     gen = null;
@@ -74,6 +80,7 @@ class slv_tb_host_ctl;
     link_drs_credits = 16;
     link_bisnp_credits = 8;
     overrun_requests = 0;
+    rwd_overrun_requests = 0;
     dup_requests = 0;
     keep_finished = 1'b0;
     clear_counts();

@@ -92,10 +92,16 @@ module slv_hport
     output logic          hport_csr_event_valid,
     output event_t        hport_csr_event,
     output logic          hport_ras_error_valid,
-    output error_record_t hport_ras_error
+    output error_record_t hport_ras_error,
+
+    // One pulse per protocol error, by kind
+    output logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse
 );
 
   localparam int unsigned LINK_CREDITS_MAX = 16;
+
+  // Lines of the RWD buffer, enough for one beat a cycle over a 12-cycle line turnaround
+  localparam int unsigned RWD_LINES = 6;
 
   // Responses a BISNP can find ahead of it inside the port
   localparam int unsigned ORDER_COUNT_W = 3;
@@ -162,20 +168,21 @@ module slv_hport
   logic birsp_overrun_valid;
   logic birsp_bad_valid;
 
-  logic [SOURCES-1:0] source_detect;
-  logic [SOURCES-1:0][TAG_W-1:0] source_tag;
+  logic [SOURCES-1:0] source_detect_r;
+  logic [SOURCES-1:0][TAG_W-1:0] source_tag_r;
   logic [SOURCES-1:0] source_pending_q;
   logic [SOURCES-1:0][TAG_W-1:0] source_tag_q;
   logic [1:0] reset_cause_q;
   logic [SOURCES-1:0] source_grant;
   logic [SOURCE_IDX_W-1:0] source_grant_idx;
   logic source_grant_valid;
-  logic event_valid_q;
-  event_t event_q;
+  logic event_valid_e;
+  event_t event_e;
   event_t event_next;
-  logic error_valid_q;
-  error_record_t error_q;
+  logic error_valid_e;
+  error_record_t error_e;
   error_record_t error_next;
+  logic [PORT_ERROR_KINDS-1:0] error_pulse_e;
 
   // Port reset
   assign reset_request = lnk_hport_reset_req || csr_hport_reset_req;
@@ -225,7 +232,8 @@ module slv_hport
   slv_hport_ingress #(
       .HOST_ID    (HOST_ID),
       .NUM_PIPES  (NUM_PIPES),
-      .BLOCK_SHIFT(BLOCK_SHIFT)
+      .BLOCK_SHIFT(BLOCK_SHIFT),
+      .RWD_LINES  (RWD_LINES)
   ) u_ingress (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -360,37 +368,37 @@ module slv_hport
   end
 
   // Collect protocol errors
-  assign source_detect[SOURCE_REQ_DUP] = req_dup_valid;
-  assign source_detect[SOURCE_RWD_DUP] = rwd_dup_valid;
-  assign source_detect[SOURCE_REQ_OVERRUN] = req_overrun_valid;
-  assign source_detect[SOURCE_RWD_OVERRUN] = rwd_overrun_valid;
-  assign source_detect[SOURCE_BIRSP_OVERRUN] = birsp_overrun_valid;
-  assign source_detect[SOURCE_BIRSP_BAD] = birsp_bad_valid;
-  assign source_detect[SOURCE_PORT_RESET] = reset_start;
+  assign source_detect_r[SOURCE_REQ_DUP] = req_dup_valid;
+  assign source_detect_r[SOURCE_RWD_DUP] = rwd_dup_valid;
+  assign source_detect_r[SOURCE_REQ_OVERRUN] = req_overrun_valid;
+  assign source_detect_r[SOURCE_RWD_OVERRUN] = rwd_overrun_valid;
+  assign source_detect_r[SOURCE_BIRSP_OVERRUN] = birsp_overrun_valid;
+  assign source_detect_r[SOURCE_BIRSP_BAD] = birsp_bad_valid;
+  assign source_detect_r[SOURCE_PORT_RESET] = reset_start;
 
-  assign source_tag[SOURCE_REQ_DUP] = lnk_hport_req_msg.tag;
-  assign source_tag[SOURCE_RWD_DUP] = lnk_hport_rwd_msg.tag;
-  assign source_tag[SOURCE_REQ_OVERRUN] = lnk_hport_req_msg.tag;
-  assign source_tag[SOURCE_RWD_OVERRUN] = lnk_hport_rwd_msg.tag;
-  assign source_tag[SOURCE_BIRSP_OVERRUN] = lnk_hport_birsp_msg.tag;
-  assign source_tag[SOURCE_BIRSP_BAD] = lnk_hport_birsp_msg.tag;
-  assign source_tag[SOURCE_PORT_RESET] = '0;
+  assign source_tag_r[SOURCE_REQ_DUP] = lnk_hport_req_msg.tag;
+  assign source_tag_r[SOURCE_RWD_DUP] = lnk_hport_rwd_msg.tag;
+  assign source_tag_r[SOURCE_REQ_OVERRUN] = lnk_hport_req_msg.tag;
+  assign source_tag_r[SOURCE_RWD_OVERRUN] = lnk_hport_rwd_msg.tag;
+  assign source_tag_r[SOURCE_BIRSP_OVERRUN] = lnk_hport_birsp_msg.tag;
+  assign source_tag_r[SOURCE_BIRSP_BAD] = lnk_hport_birsp_msg.tag;
+  assign source_tag_r[SOURCE_PORT_RESET] = '0;
 
   // Keep the newest report of each source until it is sent
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         source_pending_q[source] <= 1'b0;
-      end else if (source_detect[source] || source_grant[source]) begin
-        source_pending_q[source] <= source_detect[source];
+      end else if (source_detect_r[source] || source_grant[source]) begin
+        source_pending_q[source] <= source_detect_r[source];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         source_tag_q[source] <= '0;
-      end else if (source_detect[source]) begin
-        source_tag_q[source] <= source_tag[source];
+      end else if (source_detect_r[source]) begin
+        source_tag_q[source] <= source_tag_r[source];
       end
     end
   end
@@ -462,27 +470,43 @@ module slv_hport
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
-      error_valid_q <= 1'b0;
+      event_valid_e <= 1'b0;
+      error_valid_e <= 1'b0;
     end else begin
-      event_valid_q <= source_grant_valid;
-      error_valid_q <= source_grant_valid && !source_grant[SOURCE_PORT_RESET];
+      event_valid_e <= source_grant_valid;
+      error_valid_e <= source_grant_valid && !source_grant[SOURCE_PORT_RESET];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q <= '0;
-      error_q <= '0;
+      event_e <= '0;
+      error_e <= '0;
     end else if (source_grant_valid) begin
-      event_q <= event_next;
-      error_q <= error_next;
+      event_e <= event_next;
+      error_e <= error_next;
     end
   end
 
-  assign hport_csr_event_valid = event_valid_q;
-  assign hport_csr_event = event_q;
-  assign hport_ras_error_valid = error_valid_q;
-  assign hport_ras_error = error_q;
+  // Pulse every detected error for the counters, without the arbiter in the way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_pulse_e <= '0;
+    end else begin
+      error_pulse_e[PORT_ERR_REQ_DUP] <= source_detect_r[SOURCE_REQ_DUP];
+      error_pulse_e[PORT_ERR_RWD_DUP] <= source_detect_r[SOURCE_RWD_DUP];
+      error_pulse_e[PORT_ERR_REQ_OVERRUN] <= source_detect_r[SOURCE_REQ_OVERRUN];
+      error_pulse_e[PORT_ERR_RWD_OVERRUN] <= source_detect_r[SOURCE_RWD_OVERRUN];
+      error_pulse_e[PORT_ERR_BIRSP_OVERRUN] <= source_detect_r[SOURCE_BIRSP_OVERRUN];
+      error_pulse_e[PORT_ERR_BIRSP_BAD] <= source_detect_r[SOURCE_BIRSP_BAD];
+    end
+  end
+
+  assign hport_csr_error_pulse = error_pulse_e;
+
+  assign hport_csr_event_valid = event_valid_e;
+  assign hport_csr_event = event_e;
+  assign hport_ras_error_valid = error_valid_e;
+  assign hport_ras_error = error_e;
 
 endmodule

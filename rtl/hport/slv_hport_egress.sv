@@ -91,26 +91,26 @@ module slv_hport_egress
   // NDR
   logic ndr_credit_available;
   logic [NUM_PIPES-1:0] ndr_take;
-  logic [NUM_PIPES-1:0] ndr_hold_valid_q;
+  logic [NUM_PIPES-1:0] ndr_hold_valid_h;
   logic [NUM_PIPES-1:0] ndr_hold_valid_next;
   logic [NUM_PIPES-1:0] ndr_hold_enable;
-  ndr_ready_t [NUM_PIPES-1:0] ndr_hold_q;
+  ndr_ready_t [NUM_PIPES-1:0] ndr_hold_h;
   logic [NUM_PIPES-1:0] ndr_hold_remain;
   logic [NUM_PIPES-1:0] ndr_pick;
   logic [NUM_PIPES-1:0] ndr_pop;
   logic ndr_pick_valid;
   ndr_ready_t ndr_pick_msg;
   logic ndr_move;
-  logic ndr_transfer;
+  logic ndr_transfer_o;
   logic ndr_out_free;
   logic ndr_out_load;
-  logic ndr_out_valid_q;
+  logic ndr_out_valid_o;
   logic ndr_out_valid_next;
-  ndr_msg_t ndr_out_q;
+  ndr_msg_t ndr_out_o;
   logic ndr_skid_load;
-  logic ndr_skid_valid_q;
+  logic ndr_skid_valid_o;
   logic ndr_skid_valid_next;
-  ndr_ready_t ndr_skid_q;
+  ndr_ready_t ndr_skid_o;
   ndr_ready_t ndr_out_source;
 
   // DRS
@@ -126,17 +126,17 @@ module slv_hport_egress
   drs_ready_t drs_source;
   logic drs_source_beat;
   logic drs_read_free;
-  logic drs_read_grant;
+  logic drs_read_grant_i;
   logic [DRS_BEAT_COUNT_W-1:0] drs_beats_committed;
   logic drs_beat_room;
   logic drs_issue;
-  logic drs_read_valid_q;
-  dbuf_read_t drs_read_q;
-  beat_info_t drs_read_info_q;
-  logic drs_return_valid_q;
-  beat_info_t drs_return_info_q;
-  logic drs_arrive;
-  drs_beat_t drs_arrive_beat;
+  logic drs_read_valid_i;
+  dbuf_read_t drs_read_i;
+  beat_info_t drs_read_info_i;
+  logic drs_return_valid_d;
+  beat_info_t drs_return_info_d;
+  logic drs_arrive_d;
+  drs_beat_t drs_arrive_beat_d;
   logic drs_spare_valid;
   logic drs_spare_push;
   logic drs_spare_pop;
@@ -146,10 +146,10 @@ module slv_hport_egress
   drs_beat_t drs_candidate;
   logic drs_out_free;
   logic drs_out_load;
-  logic drs_out_valid_q;
+  logic drs_out_valid_o;
   logic drs_out_valid_enable;
-  drs_msg_t drs_out_q;
-  logic drs_transfer;
+  drs_msg_t drs_out_o;
+  logic drs_transfer_o;
   logic drs_credit_spend;
   logic [ORDER_COUNT_W-1:0] drs_inside_q;
 
@@ -175,27 +175,27 @@ module slv_hport_egress
   );
 
   // Take each pipeline's NDR into its own register, or drop it during a port reset
-  assign ndr_take = trk_hport_ndr_valid & (reset_active ? '1 : (~ndr_hold_valid_q | ndr_pop));
+  assign ndr_take = trk_hport_ndr_valid & (reset_active ? '1 : (~ndr_hold_valid_h | ndr_pop));
   assign hport_trk_ndr_take = ndr_take;
 
-  assign ndr_hold_remain = ndr_hold_valid_q & ~ndr_pop;
+  assign ndr_hold_remain = ndr_hold_valid_h & ~ndr_pop;
   assign ndr_hold_valid_next = flush ? '0 : (ndr_hold_remain | ndr_take);
   assign ndr_hold_enable = {NUM_PIPES{flush}} | ndr_take | ndr_pop;
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_ndr_hold
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ndr_hold_valid_q[pipe] <= 1'b0;
+        ndr_hold_valid_h[pipe] <= 1'b0;
       end else if (ndr_hold_enable[pipe]) begin
-        ndr_hold_valid_q[pipe] <= ndr_hold_valid_next[pipe];
+        ndr_hold_valid_h[pipe] <= ndr_hold_valid_next[pipe];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ndr_hold_q[pipe] <= '0;
+        ndr_hold_h[pipe] <= '0;
       end else if (ndr_take[pipe]) begin
-        ndr_hold_q[pipe] <= trk_hport_ndr[pipe];
+        ndr_hold_h[pipe] <= trk_hport_ndr[pipe];
       end
     end
   end
@@ -235,70 +235,70 @@ module slv_hport_egress
       end
     end
 
-    assign ndr_pick[0] = ndr_hold_valid_q[0] && (!ndr_hold_valid_q[1] || !first_q);
-    assign ndr_pick[1] = ndr_hold_valid_q[1] && (!ndr_hold_valid_q[0] || first_q);
+    assign ndr_pick[0] = ndr_hold_valid_h[0] && (!ndr_hold_valid_h[1] || !first_q);
+    assign ndr_pick[1] = ndr_hold_valid_h[1] && (!ndr_hold_valid_h[0] || first_q);
   end else begin : g_ndr_single
-    assign ndr_pick = ndr_hold_valid_q;
+    assign ndr_pick = ndr_hold_valid_h;
   end
 
-  assign ndr_pick_valid = (ndr_hold_valid_q != '0);
+  assign ndr_pick_valid = (ndr_hold_valid_h != '0);
 
   always_comb begin
     ndr_pick_msg = '0;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (ndr_pick[pipe]) ndr_pick_msg = ndr_hold_q[pipe];
+      if (ndr_pick[pipe]) ndr_pick_msg = ndr_hold_h[pipe];
     end
   end
 
   // Move the pick on while the skid register is free, so the link's ready never reaches a take.
   // An NDR moved as a port reset starts is dropped with the output.
-  assign ndr_move = !reset_active && ndr_pick_valid && ndr_credit_available && !ndr_skid_valid_q;
+  assign ndr_move = !reset_active && ndr_pick_valid && ndr_credit_available && !ndr_skid_valid_o;
   assign ndr_pop = ndr_move ? ndr_pick : '0;
 
   // Output register with a skid register behind it
-  assign ndr_transfer = ndr_out_valid_q && lnk_hport_ndr_ready;
-  assign ndr_out_free = !ndr_out_valid_q || ndr_transfer;
-  assign ndr_out_load = !flush && ndr_out_free && (ndr_skid_valid_q || ndr_move);
+  assign ndr_transfer_o = ndr_out_valid_o && lnk_hport_ndr_ready;
+  assign ndr_out_free = !ndr_out_valid_o || ndr_transfer_o;
+  assign ndr_out_load = !flush && ndr_out_free && (ndr_skid_valid_o || ndr_move);
   assign ndr_skid_load = !flush && ndr_move && !ndr_out_free;
-  assign ndr_out_source = ndr_skid_valid_q ? ndr_skid_q : ndr_pick_msg;
+  assign ndr_out_source = ndr_skid_valid_o ? ndr_skid_o : ndr_pick_msg;
 
-  assign ndr_out_valid_next = !flush && (ndr_out_load || (ndr_out_valid_q && !ndr_transfer));
-  assign ndr_skid_valid_next = !flush && (ndr_skid_load || (ndr_skid_valid_q && !ndr_out_free));
+  assign ndr_out_valid_next = !flush && (ndr_out_load || (ndr_out_valid_o && !ndr_transfer_o));
+  assign ndr_skid_valid_next = !flush && (ndr_skid_load || (ndr_skid_valid_o && !ndr_out_free));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ndr_out_valid_q  <= 1'b0;
-      ndr_skid_valid_q <= 1'b0;
+      ndr_out_valid_o  <= 1'b0;
+      ndr_skid_valid_o <= 1'b0;
     end else begin
-      ndr_out_valid_q  <= ndr_out_valid_next;
-      ndr_skid_valid_q <= ndr_skid_valid_next;
+      ndr_out_valid_o  <= ndr_out_valid_next;
+      ndr_skid_valid_o <= ndr_skid_valid_next;
     end
   end
 
   // Stamp the load class as the NDR enters the output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ndr_out_q <= '0;
+      ndr_out_o <= '0;
     end else if (ndr_out_load) begin
-      ndr_out_q.tag <= ndr_out_source.tag;
-      ndr_out_q.status <= ndr_out_source.status;
-      ndr_out_q.load_class <= qos_hport_load_class;
+      ndr_out_o.tag <= ndr_out_source.tag;
+      ndr_out_o.status <= ndr_out_source.status;
+      ndr_out_o.load_class <= qos_hport_load_class;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ndr_skid_q <= '0;
+      ndr_skid_o <= '0;
     end else if (ndr_skid_load) begin
-      ndr_skid_q <= ndr_pick_msg;
+      ndr_skid_o <= ndr_pick_msg;
     end
   end
 
-  assign hport_lnk_ndr_valid = ndr_out_valid_q;
-  assign hport_lnk_ndr_msg = ndr_out_q;
+  assign hport_lnk_ndr_valid = ndr_out_valid_o;
+  assign hport_lnk_ndr_msg = ndr_out_o;
 
-  assign ndr_tag_clear_valid = ndr_transfer;
-  assign ndr_tag_clear = ndr_out_q.tag;
+  assign ndr_tag_clear_valid = ndr_transfer_o;
+  assign ndr_tag_clear = ndr_out_o.tag;
 
   // Count NDRs inside the port
   always_comb begin
@@ -308,7 +308,7 @@ module slv_hport_egress
     end
   end
 
-  assign ndr_handover = ndr_transfer;
+  assign ndr_handover = ndr_transfer_o;
 
   // DRS credits from the link block
   slv_credit_tx #(
@@ -348,15 +348,15 @@ module slv_hport_egress
   assign drs_source_beat = drs_line_valid && drs_read_beat_q;
 
   // Count beats read or held, against the places left when each arrives
-  assign drs_beats_committed = DRS_BEAT_COUNT_W'(drs_out_valid_q)
-      + DRS_BEAT_COUNT_W'(drs_spare_count) + DRS_BEAT_COUNT_W'(drs_read_valid_q)
-      + DRS_BEAT_COUNT_W'(drs_return_valid_q);
+  assign drs_beats_committed = DRS_BEAT_COUNT_W'(drs_out_valid_o)
+      + DRS_BEAT_COUNT_W'(drs_spare_count) + DRS_BEAT_COUNT_W'(drs_read_valid_i)
+      + DRS_BEAT_COUNT_W'(drs_return_valid_d);
   assign drs_beat_room = flush
-      || (drs_beats_committed < (DRS_BEAT_PLACES + DRS_BEAT_COUNT_W'(drs_transfer)));
+      || (drs_beats_committed < (DRS_BEAT_PLACES + DRS_BEAT_COUNT_W'(drs_transfer_o)));
 
   // Spend the line's credit on its beat 0 read, so no beat waits for a credit after its read
-  assign drs_read_grant = drs_read_valid_q && dbuf_hport_rd_ready;
-  assign drs_read_free = !drs_read_valid_q || dbuf_hport_rd_ready;
+  assign drs_read_grant_i = drs_read_valid_i && dbuf_hport_rd_ready;
+  assign drs_read_free = !drs_read_valid_i || dbuf_hport_rd_ready;
   assign drs_issue = drs_read_free && drs_source_valid && drs_beat_room
       && (flush || drs_source_beat || drs_credit_available);
   assign drs_credit_spend = drs_issue && !drs_source_beat && !flush;
@@ -373,62 +373,62 @@ module slv_hport_egress
   // Register each beat read, so no pick reaches a bank arbiter in its own cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_read_valid_q <= 1'b0;
-    end else if (drs_issue || drs_read_grant) begin
-      drs_read_valid_q <= drs_issue;
+      drs_read_valid_i <= 1'b0;
+    end else if (drs_issue || drs_read_grant_i) begin
+      drs_read_valid_i <= drs_issue;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_read_q      <= '0;
-      drs_read_info_q <= '0;
+      drs_read_i      <= '0;
+      drs_read_info_i <= '0;
     end else if (drs_issue) begin
-      drs_read_q.slot         <= drs_source.slot;
-      drs_read_q.beat         <= drs_source_beat;
-      drs_read_q.release_slot <= drs_source_beat;
-      drs_read_info_q.tag     <= drs_source.tag;
-      drs_read_info_q.poison  <= drs_source.poison;
-      drs_read_info_q.last    <= drs_source_beat;
+      drs_read_i.slot         <= drs_source.slot;
+      drs_read_i.beat         <= drs_source_beat;
+      drs_read_i.release_slot <= drs_source_beat;
+      drs_read_info_i.tag     <= drs_source.tag;
+      drs_read_info_i.poison  <= drs_source.poison;
+      drs_read_info_i.last    <= drs_source_beat;
     end
   end
 
-  assign hport_dbuf_rd_valid = drs_read_valid_q;
-  assign hport_dbuf_rd = drs_read_q;
+  assign hport_dbuf_rd_valid = drs_read_valid_i;
+  assign hport_dbuf_rd = drs_read_i;
 
   // Follow each granted read to its data in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_return_valid_q <= 1'b0;
+      drs_return_valid_d <= 1'b0;
     end else begin
-      drs_return_valid_q <= drs_read_grant;
+      drs_return_valid_d <= drs_read_grant_i;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_return_info_q <= '0;
-    end else if (drs_read_grant) begin
-      drs_return_info_q <= drs_read_info_q;
+      drs_return_info_d <= '0;
+    end else if (drs_read_grant_i) begin
+      drs_return_info_d <= drs_read_info_i;
     end
   end
 
   // Form the arriving beat, dropping data during a port reset
-  assign drs_arrive = dbuf_hport_rdata_valid && !flush;
-  assign drs_arrive_beat.tag = drs_return_info_q.tag;
-  assign drs_arrive_beat.poison = drs_return_info_q.poison || dbuf_hport_rdata.poison;
-  assign drs_arrive_beat.last = drs_return_info_q.last;
-  assign drs_arrive_beat.data = dbuf_hport_rdata.data;
+  assign drs_arrive_d = dbuf_hport_rdata_valid && !flush;
+  assign drs_arrive_beat_d.tag = drs_return_info_d.tag;
+  assign drs_arrive_beat_d.poison = drs_return_info_d.poison || dbuf_hport_rdata.poison;
+  assign drs_arrive_beat_d.last = drs_return_info_d.last;
+  assign drs_arrive_beat_d.data = dbuf_hport_rdata.data;
 
   // Feed the output register from the spare beats first, then from the arriving beat
-  assign drs_candidate_valid = drs_spare_valid || drs_arrive;
-  assign drs_candidate = drs_spare_valid ? drs_spare_head : drs_arrive_beat;
+  assign drs_candidate_valid = drs_spare_valid || drs_arrive_d;
+  assign drs_candidate = drs_spare_valid ? drs_spare_head : drs_arrive_beat_d;
 
-  assign drs_transfer = drs_out_valid_q && lnk_hport_drs_ready;
-  assign drs_out_free = !drs_out_valid_q || drs_transfer;
+  assign drs_transfer_o = drs_out_valid_o && lnk_hport_drs_ready;
+  assign drs_out_free = !drs_out_valid_o || drs_transfer_o;
   assign drs_out_load = !flush && drs_out_free && drs_candidate_valid;
 
-  assign drs_spare_push = drs_arrive && (drs_spare_valid || !drs_out_load);
+  assign drs_spare_push = drs_arrive_d && (drs_spare_valid || !drs_out_load);
   assign drs_spare_pop = drs_spare_valid && (flush || drs_out_load);
 
   slv_fifo #(
@@ -439,44 +439,44 @@ module slv_hport_egress
       .rst_n     (rst_n),
       .in_valid  (drs_spare_push),
       .in_ready  (drs_spare_room),
-      .in_data   (drs_arrive_beat),
+      .in_data   (drs_arrive_beat_d),
       .out_valid (drs_spare_valid),
       .out_ready (drs_spare_pop),
       .out_data  (drs_spare_head),
       .fifo_count(drs_spare_count)
   );
 
-  assign drs_out_valid_enable = flush || drs_out_load || drs_transfer;
+  assign drs_out_valid_enable = flush || drs_out_load || drs_transfer_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_out_valid_q <= 1'b0;
+      drs_out_valid_o <= 1'b0;
     end else if (drs_out_valid_enable) begin
-      drs_out_valid_q <= drs_out_load;
+      drs_out_valid_o <= drs_out_load;
     end
   end
 
   // Stamp the load class as the beat enters the output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drs_out_q <= '0;
+      drs_out_o <= '0;
     end else if (drs_out_load) begin
-      drs_out_q.tag <= drs_candidate.tag;
-      drs_out_q.poison <= drs_candidate.poison;
-      drs_out_q.last <= drs_candidate.last;
-      drs_out_q.load_class <= qos_hport_load_class;
-      drs_out_q.data <= drs_candidate.data;
+      drs_out_o.tag <= drs_candidate.tag;
+      drs_out_o.poison <= drs_candidate.poison;
+      drs_out_o.last <= drs_candidate.last;
+      drs_out_o.load_class <= qos_hport_load_class;
+      drs_out_o.data <= drs_candidate.data;
     end
   end
 
-  assign hport_lnk_drs_valid = drs_out_valid_q;
-  assign hport_lnk_drs_msg = drs_out_q;
+  assign hport_lnk_drs_valid = drs_out_valid_o;
+  assign hport_lnk_drs_msg = drs_out_o;
 
-  assign drs_tag_clear_valid = drs_transfer && drs_out_q.last;
-  assign drs_tag_clear = drs_out_q.tag;
+  assign drs_tag_clear_valid = drs_transfer_o && drs_out_o.last;
+  assign drs_tag_clear = drs_out_o.tag;
 
   // Count lines taken and not yet sent to their last beat
-  assign drs_handover = drs_transfer && drs_out_q.last;
+  assign drs_handover = drs_transfer_o && drs_out_o.last;
   assign drs_inside_next = flush ? '0
       : (drs_inside_q + ORDER_COUNT_W'(drs_take) - ORDER_COUNT_W'(drs_handover));
 
@@ -488,8 +488,8 @@ module slv_hport_egress
     end
   end
 
-  assign egress_idle = (ndr_hold_valid_q == '0) && !ndr_out_valid_q && !ndr_skid_valid_q
-      && (drs_line_count == '0) && !drs_read_valid_q && !drs_return_valid_q
-      && (drs_spare_count == '0) && !drs_out_valid_q;
+  assign egress_idle = (ndr_hold_valid_h == '0) && !ndr_out_valid_o && !ndr_skid_valid_o
+      && (drs_line_count == '0) && !drs_read_valid_i && !drs_return_valid_d
+      && (drs_spare_count == '0) && !drs_out_valid_o;
 
 endmodule

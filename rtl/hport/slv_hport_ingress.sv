@@ -5,7 +5,8 @@ module slv_hport_ingress
 #(
     parameter int unsigned HOST_ID     = 0,
     parameter int unsigned NUM_PIPES   = 2,
-    parameter int unsigned BLOCK_SHIFT = 28
+    parameter int unsigned BLOCK_SHIFT = 28,
+    parameter int unsigned RWD_LINES   = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +63,18 @@ module slv_hport_ingress
   localparam int unsigned REQ_FREE_W = 2;
   localparam int unsigned RWD_FREE_W = 3;
   localparam int unsigned REQ_QUEUE_COUNT_W = $clog2(REQ_CREDITS + 1);
-  localparam int unsigned RWD_QUEUE_COUNT_W = $clog2(RWD_CREDITS + 1);
+
+  localparam int unsigned RWD_SPARE_LINES = RWD_LINES - RWD_CREDITS;
+  localparam int unsigned RWD_QUEUE_COUNT_W = $clog2(RWD_LINES + 1);
+  localparam int unsigned LINE_COUNT_W = $clog2(RWD_LINES + 1);
+  localparam int unsigned SPARE_W = $clog2(RWD_SPARE_LINES + 1);
+  localparam int unsigned OWED_W = $clog2(RWD_CREDITS + 1);
+  localparam int unsigned RESERVE_W = LINE_COUNT_W + 1;
+
+  // Line indices travel in the rwd_buf field of the headers
+  if ((RWD_LINES < RWD_CREDITS) || (RWD_LINES > (1 << RWD_BUF_W))) begin : g_lines_check
+    $error("RWD_LINES must lie between RWD_CREDITS and 2 ** RWD_BUF_W");
+  end
 
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
@@ -89,62 +101,71 @@ module slv_hport_ingress
   endfunction
 
   logic req_ready;
-  logic req_transfer;
-  logic req_dup;
-  logic req_accept;
-  logic req_pipe;
-  req_entry_t req_entry;
+  logic req_transfer_r;
+  logic req_dup_r;
+  logic req_accept_r;
+  logic req_pipe_r;
+  req_entry_t req_entry_r;
   logic [REQ_FREE_W-1:0] req_free_count;
 
-  logic [NUM_PIPES-1:0] req_queue_push;
+  logic [NUM_PIPES-1:0] req_queue_push_r;
   logic [NUM_PIPES-1:0] req_queue_valid;
   logic [NUM_PIPES-1:0] req_queue_pop;
   req_entry_t [NUM_PIPES-1:0] req_queue_head;
 
   logic rwd_ready;
-  logic rwd_transfer;
-  logic rwd_first;
-  logic rwd_second;
-  logic rwd_dup;
-  logic rwd_accept;
-  logic rwd_pipe;
-  host_req_t rwd_entry;
+  logic rwd_transfer_r;
+  logic rwd_first_r;
+  logic rwd_second_r;
+  logic rwd_dup_r;
+  logic rwd_accept_r;
+  logic rwd_pipe_r;
+  host_req_t rwd_entry_r;
   logic rwd_mid_q;
   logic rwd_mid_next;
   logic rwd_mid_drop_q;
   logic rwd_mid_pipe_q;
   logic [RWD_BUF_W-1:0] rwd_mid_buffer_q;
   logic rwd_mid_enable;
-  logic rwd_second_write;
-  logic rwd_dup_done;
+  logic rwd_second_write_r;
+  logic rwd_dup_done_r;
   logic [RWD_FREE_W-1:0] rwd_free_count;
 
-  logic [NUM_PIPES-1:0] rwd_queue_push;
+  logic [NUM_PIPES-1:0] rwd_queue_push_r;
   logic [NUM_PIPES-1:0] rwd_queue_valid;
   logic [NUM_PIPES-1:0] rwd_queue_pop;
   logic [NUM_PIPES-1:0] rwd_queue_offer;
   host_req_t [NUM_PIPES-1:0] rwd_queue_head;
   logic [NUM_PIPES-1:0][RWD_QUEUE_COUNT_W-1:0] rwd_queue_count;
 
-  logic [RWD_CREDITS-1:0] buffer_busy_q;
-  logic [RWD_CREDITS-1:0] buffer_alloc;
-  logic [RWD_CREDITS-1:0] buffer_free;
-  logic [RWD_CREDITS-1:0] buffer_flush;
-  logic [RWD_CREDITS-1:0] buffer_poison_q;
+  logic [RWD_LINES-1:0] buffer_busy_q;
+  logic [RWD_LINES-1:0] buffer_alloc_r;
+  logic [RWD_LINES-1:0] buffer_free;
+  logic [RWD_LINES-1:0] buffer_flush;
+  logic [RWD_LINES-1:0] buffer_poison_q;
   logic [RWD_BUF_W-1:0] buffer_free_idx;
-  logic [RWD_CREDITS-1:0] buffer_free_onehot;
-  logic [BEAT_W-1:0] buffer_data_q[RWD_CREDITS][BEATS_PER_LINE];
+  logic [RWD_LINES-1:0] buffer_free_onehot;
+  logic [BEAT_W-1:0] buffer_data_q[RWD_LINES][BEATS_PER_LINE];
 
-  logic [RWD_CREDITS-1:0] move_pending_q;
-  logic [RWD_CREDITS-1:0] move_pending_set;
-  logic [RWD_CREDITS-1:0] move_discard;
-  logic [RWD_CREDITS-1:0][SLOT_IDX_W-1:0] move_slot_q;
-  logic [RWD_CREDITS-1:0][SLOT_IDX_W-1:0] move_slot_next;
+  logic rwd_accept_c;
+  logic [LINE_COUNT_W-1:0] line_free_count;
+  logic signed [RESERVE_W-1:0] line_reserve;
+  logic [SPARE_W-1:0] line_spare_q;
+  logic [SPARE_W-1:0] line_spare_next;
+  logic [OWED_W-1:0] line_owed_q;
+  logic [OWED_W-1:0] line_owed_next;
+  logic line_account_enable;
+
+  logic [RWD_LINES-1:0] move_pending_q;
+  logic [RWD_LINES-1:0] move_pending_set;
+  logic [RWD_LINES-1:0] move_discard;
+  logic [RWD_LINES-1:0][SLOT_IDX_W-1:0] move_slot_q;
+  logic [RWD_LINES-1:0][SLOT_IDX_W-1:0] move_slot_next;
   logic move_pick_valid;
   logic [RWD_BUF_W-1:0] move_pick_idx;
-  logic [RWD_CREDITS-1:0] move_pick_onehot;
+  logic [RWD_LINES-1:0] move_pick_onehot;
 
-  logic mover_active_q;
+  logic mover_active_m;
 
   // Queue room and a free line follow from the credits, as the bound checker asserts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,31 +175,31 @@ module slv_hport_ingress
   logic buffer_free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [RWD_BUF_W-1:0] mover_buffer_q;
-  logic mover_beat_q;
-  logic mover_write;
-  logic mover_done;
+  logic [RWD_BUF_W-1:0] mover_buffer_m;
+  logic mover_beat_m;
+  logic mover_write_m;
+  logic mover_done_m;
   logic mover_load;
   logic mover_active_enable;
-  logic [RWD_CREDITS-1:0] mover_done_onehot;
+  logic [RWD_LINES-1:0] mover_done_onehot_m;
 
   // REQ handshake and tag check
-  assign req_transfer = lnk_hport_req_valid && req_ready;
-  assign req_dup = tag_outstanding[lnk_hport_req_msg.tag];
-  assign req_accept = req_transfer && !req_dup;
-  assign req_pipe = pipe_of_line(lnk_hport_req_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
+  assign req_transfer_r = lnk_hport_req_valid && req_ready;
+  assign req_dup_r = tag_outstanding[lnk_hport_req_msg.tag];
+  assign req_accept_r = req_transfer_r && !req_dup_r;
+  assign req_pipe_r = pipe_of_line(lnk_hport_req_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
 
-  assign req_entry.tag = lnk_hport_req_msg.tag;
-  assign req_entry.op = op_of_req(lnk_hport_req_msg.opcode);
-  assign req_entry.hpa_line = lnk_hport_req_msg.addr;
+  assign req_entry_r.tag = lnk_hport_req_msg.tag;
+  assign req_entry_r.op = op_of_req(lnk_hport_req_msg.opcode);
+  assign req_entry_r.hpa_line = lnk_hport_req_msg.addr;
 
-  assign req_tag_set_valid = req_accept;
+  assign req_tag_set_valid = req_accept_r;
   assign req_tag_set = lnk_hport_req_msg.tag;
-  assign req_dup_valid = req_transfer && req_dup;
+  assign req_dup_valid = req_transfer_r && req_dup_r;
 
   // REQ queues, one per pipeline
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_req_queue
-    assign req_queue_push[pipe] = req_accept && (req_pipe == 1'(pipe));
+    assign req_queue_push_r[pipe] = req_accept_r && (req_pipe_r == 1'(pipe));
     assign req_queue_pop[pipe] = req_queue_valid[pipe] && (reset_active || qos_hport_req_pop[pipe]);
 
     slv_fifo #(
@@ -187,9 +208,9 @@ module slv_hport_ingress
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (req_queue_push[pipe]),
+        .in_valid  (req_queue_push_r[pipe]),
         .in_ready  (req_queue_ready[pipe]),
-        .in_data   (req_entry),
+        .in_data   (req_entry_r),
         .out_valid (req_queue_valid[pipe]),
         .out_ready (req_queue_pop[pipe]),
         .out_data  (req_queue_head[pipe]),
@@ -205,7 +226,7 @@ module slv_hport_ingress
 
   // Return a REQ credit per pop and per dropped message
   always_comb begin
-    req_free_count = REQ_FREE_W'(req_transfer && req_dup);
+    req_free_count = REQ_FREE_W'(req_transfer_r && req_dup_r);
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       req_free_count = req_free_count + REQ_FREE_W'(req_queue_pop[pipe]);
     end
@@ -220,7 +241,7 @@ module slv_hport_ingress
       .port_open        (port_open),
       .port_open_next   (port_open_next),
       .msg_valid        (lnk_hport_req_valid),
-      .msg_consume      (req_transfer),
+      .msg_consume      (req_transfer_r),
       .msg_continue_next(1'b0),
       .free_count       (req_free_count),
       .credit_strobe    (hport_lnk_req_credit),
@@ -231,23 +252,23 @@ module slv_hport_ingress
   assign hport_lnk_req_ready = req_ready;
 
   // RWD handshake and tag check
-  assign rwd_transfer = lnk_hport_rwd_valid && rwd_ready;
-  assign rwd_first = rwd_transfer && !rwd_mid_q;
-  assign rwd_second = rwd_transfer && rwd_mid_q;
+  assign rwd_transfer_r = lnk_hport_rwd_valid && rwd_ready;
+  assign rwd_first_r = rwd_transfer_r && !rwd_mid_q;
+  assign rwd_second_r = rwd_transfer_r && rwd_mid_q;
 
   // A REQ accepted in the same cycle claims its tag first
-  assign rwd_dup = tag_outstanding[lnk_hport_rwd_msg.tag]
-      || (req_accept && (lnk_hport_req_msg.tag == lnk_hport_rwd_msg.tag));
-  assign rwd_accept = rwd_first && !rwd_dup;
-  assign rwd_pipe = pipe_of_line(lnk_hport_rwd_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
+  assign rwd_dup_r = tag_outstanding[lnk_hport_rwd_msg.tag]
+      || (req_accept_r && (lnk_hport_req_msg.tag == lnk_hport_rwd_msg.tag));
+  assign rwd_accept_r = rwd_first_r && !rwd_dup_r;
+  assign rwd_pipe_r = pipe_of_line(lnk_hport_rwd_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
 
-  assign rwd_tag_set_valid = rwd_accept;
+  assign rwd_tag_set_valid = rwd_accept_r;
   assign rwd_tag_set = lnk_hport_rwd_msg.tag;
-  assign rwd_dup_valid = rwd_first && rwd_dup;
+  assign rwd_dup_valid = rwd_first_r && rwd_dup_r;
 
   // Track the second beat
-  assign rwd_mid_next = port_open && (rwd_transfer ? !rwd_mid_q : rwd_mid_q);
-  assign rwd_mid_enable = rwd_transfer || !port_open;
+  assign rwd_mid_next = port_open && (rwd_transfer_r ? !rwd_mid_q : rwd_mid_q);
+  assign rwd_mid_enable = rwd_transfer_r || !port_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,19 +283,19 @@ module slv_hport_ingress
       rwd_mid_drop_q   <= 1'b0;
       rwd_mid_pipe_q   <= 1'b0;
       rwd_mid_buffer_q <= '0;
-    end else if (rwd_first) begin
-      rwd_mid_drop_q   <= rwd_dup;
-      rwd_mid_pipe_q   <= rwd_pipe;
+    end else if (rwd_first_r) begin
+      rwd_mid_drop_q   <= rwd_dup_r;
+      rwd_mid_pipe_q   <= rwd_pipe_r;
       rwd_mid_buffer_q <= buffer_free_idx;
     end
   end
 
-  assign rwd_second_write = rwd_second && !rwd_mid_drop_q;
-  assign rwd_dup_done = rwd_second && rwd_mid_drop_q;
+  assign rwd_second_write_r = rwd_second_r && !rwd_mid_drop_q;
+  assign rwd_dup_done_r = rwd_second_r && rwd_mid_drop_q;
 
   // Allocate a line of the RWD buffer on the first beat
   slv_ffs #(
-      .N(RWD_CREDITS)
+      .N(RWD_LINES)
   ) u_buffer_ffs (
       .ffs_in    (~buffer_busy_q),
       .ffs_valid (buffer_free_valid),
@@ -282,18 +303,18 @@ module slv_hport_ingress
       .ffs_onehot(buffer_free_onehot)
   );
 
-  assign buffer_alloc = rwd_accept ? buffer_free_onehot : '0;
+  assign buffer_alloc_r = rwd_accept_r ? buffer_free_onehot : '0;
 
   // Queue RWD headers, holding back the newest until its second beat
-  assign rwd_entry.tag = lnk_hport_rwd_msg.tag;
-  assign rwd_entry.op = op_of_rwd(lnk_hport_rwd_msg.opcode);
-  assign rwd_entry.hpa_line = lnk_hport_rwd_msg.addr;
-  assign rwd_entry.rwd_buf = buffer_free_idx;
+  assign rwd_entry_r.tag = lnk_hport_rwd_msg.tag;
+  assign rwd_entry_r.op = op_of_rwd(lnk_hport_rwd_msg.opcode);
+  assign rwd_entry_r.hpa_line = lnk_hport_rwd_msg.addr;
+  assign rwd_entry_r.rwd_buf = buffer_free_idx;
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_rwd_queue
     logic head_incomplete;
 
-    assign rwd_queue_push[pipe] = rwd_accept && (rwd_pipe == 1'(pipe));
+    assign rwd_queue_push_r[pipe] = rwd_accept_r && (rwd_pipe_r == 1'(pipe));
     assign head_incomplete = rwd_mid_q && !rwd_mid_drop_q && (rwd_mid_pipe_q == 1'(pipe))
         && (rwd_queue_count[pipe] == RWD_QUEUE_COUNT_W'(1));
     assign rwd_queue_offer[pipe] = rwd_queue_valid[pipe] && !reset_active && !head_incomplete;
@@ -302,13 +323,13 @@ module slv_hport_ingress
 
     slv_fifo #(
         .WIDTH($bits(host_req_t)),
-        .DEPTH(RWD_CREDITS)
+        .DEPTH(RWD_LINES)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (rwd_queue_push[pipe]),
+        .in_valid  (rwd_queue_push_r[pipe]),
         .in_ready  (rwd_queue_ready[pipe]),
-        .in_data   (rwd_entry),
+        .in_data   (rwd_entry_r),
         .out_valid (rwd_queue_valid[pipe]),
         .out_ready (rwd_queue_pop[pipe]),
         .out_data  (rwd_queue_head[pipe]),
@@ -330,12 +351,12 @@ module slv_hport_ingress
   end
 
   // Store beats and line poison
-  for (genvar line = 0; line < RWD_CREDITS; line++) begin : g_line
+  for (genvar line = 0; line < RWD_LINES; line++) begin : g_line
     logic first_write;
     logic second_write;
 
-    assign first_write  = buffer_alloc[line];
-    assign second_write = rwd_second_write && (rwd_mid_buffer_q == RWD_BUF_W'(line));
+    assign first_write  = buffer_alloc_r[line];
+    assign second_write = rwd_second_write_r && (rwd_mid_buffer_q == RWD_BUF_W'(line));
 
     always_ff @(posedge clk) begin
       if (first_write) begin
@@ -375,7 +396,7 @@ module slv_hport_ingress
     end
   end
 
-  for (genvar line = 0; line < RWD_CREDITS; line++) begin : g_move_slot
+  for (genvar line = 0; line < RWD_LINES; line++) begin : g_move_slot
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         move_slot_q[line] <= '0;
@@ -387,7 +408,7 @@ module slv_hport_ingress
 
   // Pick the next pending move
   slv_ffs #(
-      .N(RWD_CREDITS)
+      .N(RWD_LINES)
   ) u_move_ffs (
       .ffs_in    (move_pending_q),
       .ffs_valid (move_pick_valid),
@@ -395,10 +416,10 @@ module slv_hport_ingress
       .ffs_onehot(move_pick_onehot)
   );
 
-  assign mover_write = mover_active_q && dbuf_hport_wr_ready;
-  assign mover_done = mover_write && mover_beat_q;
-  assign mover_load = move_pick_valid && (!mover_active_q || mover_done);
-  assign mover_active_enable = mover_load || mover_done;
+  assign mover_write_m = mover_active_m && dbuf_hport_wr_ready;
+  assign mover_done_m = mover_write_m && mover_beat_m;
+  assign mover_load = move_pick_valid && (!mover_active_m || mover_done_m);
+  assign mover_active_enable = mover_load || mover_done_m;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,58 +431,101 @@ module slv_hport_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mover_active_q <= 1'b0;
+      mover_active_m <= 1'b0;
     end else if (mover_active_enable) begin
-      mover_active_q <= mover_load;
+      mover_active_m <= mover_load;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mover_buffer_q <= '0;
+      mover_buffer_m <= '0;
     end else if (mover_load) begin
-      mover_buffer_q <= move_pick_idx;
+      mover_buffer_m <= move_pick_idx;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mover_beat_q <= 1'b0;
-    end else if (mover_load || mover_write) begin
-      mover_beat_q <= !mover_load && !mover_beat_q;
+      mover_beat_m <= 1'b0;
+    end else if (mover_load || mover_write_m) begin
+      mover_beat_m <= !mover_load && !mover_beat_m;
     end
   end
 
   // Copy the line into its slot, beat 0 then beat 1
-  assign hport_dbuf_wr_valid  = mover_active_q;
-  assign hport_dbuf_wr.slot   = move_slot_q[mover_buffer_q];
-  assign hport_dbuf_wr.beat   = mover_beat_q;
-  assign hport_dbuf_wr.poison = buffer_poison_q[mover_buffer_q];
-  assign hport_dbuf_wr.data   = buffer_data_q[mover_buffer_q][mover_beat_q];
+  assign hport_dbuf_wr_valid  = mover_active_m;
+  assign hport_dbuf_wr.slot   = move_slot_q[mover_buffer_m];
+  assign hport_dbuf_wr.beat   = mover_beat_m;
+  assign hport_dbuf_wr.poison = buffer_poison_q[mover_buffer_m];
+  assign hport_dbuf_wr.data   = buffer_data_q[mover_buffer_m][mover_beat_m];
 
   // Release lines
   always_comb begin
-    mover_done_onehot = '0;
-    mover_done_onehot[mover_buffer_q] = mover_done;
+    mover_done_onehot_m = '0;
+    mover_done_onehot_m[mover_buffer_m] = mover_done_m;
   end
 
-  assign buffer_free = mover_done_onehot | move_discard | buffer_flush;
+  assign buffer_free = mover_done_onehot_m | move_discard | buffer_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_busy_q <= '0;
-    end else if ((buffer_alloc != '0) || (buffer_free != '0)) begin
-      buffer_busy_q <= (buffer_busy_q & ~buffer_free) | buffer_alloc;
+    end else if ((buffer_alloc_r != '0) || (buffer_free != '0)) begin
+      buffer_busy_q <= (buffer_busy_q & ~buffer_free) | buffer_alloc_r;
     end
   end
 
-  // Return an RWD credit per freed line and per dropped message
+  // Count freed lines
   always_comb begin
-    rwd_free_count = RWD_FREE_W'(rwd_dup_done);
-    for (int unsigned line = 0; line < RWD_CREDITS; line++) begin
-      rwd_free_count = rwd_free_count + RWD_FREE_W'(buffer_free[line]);
+    line_free_count = '0;
+    for (int unsigned line = 0; line < RWD_LINES; line++) begin
+      line_free_count = line_free_count + LINE_COUNT_W'(buffer_free[line]);
     end
   end
+
+  // Register the allocation for the line account, off the tag check path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rwd_accept_c <= 1'b0;
+    end else begin
+      rwd_accept_c <= rwd_accept_r;
+    end
+  end
+
+  // Track free lines that back no credit (spare) and credits waiting for a line (owed)
+  assign line_reserve = RESERVE_W'(line_spare_q) - RESERVE_W'(line_owed_q)
+      + RESERVE_W'(line_free_count) - RESERVE_W'(rwd_accept_c);
+
+  always_comb begin
+    if (!port_open) begin
+      line_spare_next = SPARE_W'(RWD_SPARE_LINES);
+      line_owed_next  = '0;
+    end else if (line_reserve < 0) begin
+      line_spare_next = '0;
+      line_owed_next  = OWED_W'(-line_reserve);
+    end else begin
+      line_spare_next = SPARE_W'(line_reserve);
+      line_owed_next  = '0;
+    end
+  end
+
+  assign line_account_enable = !port_open || rwd_accept_c || (line_free_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_spare_q <= SPARE_W'(RWD_SPARE_LINES);
+      line_owed_q  <= '0;
+    end else if (line_account_enable) begin
+      line_spare_q <= line_spare_next;
+      line_owed_q  <= line_owed_next;
+    end
+  end
+
+  // Return an RWD credit per allocation that finds a spare line, per line that pays an owed
+  // credit and per dropped message
+  assign rwd_free_count = RWD_FREE_W'(rwd_dup_done_r) + RWD_FREE_W'(rwd_accept_c)
+      + RWD_FREE_W'(line_owed_q) - RWD_FREE_W'(line_owed_next);
 
   slv_hport_credit #(
       .CREDITS(RWD_CREDITS),
@@ -472,7 +536,7 @@ module slv_hport_ingress
       .port_open        (port_open),
       .port_open_next   (port_open_next),
       .msg_valid        (lnk_hport_rwd_valid),
-      .msg_consume      (rwd_first),
+      .msg_consume      (rwd_first_r),
       .msg_continue_next(rwd_mid_next),
       .free_count       (rwd_free_count),
       .credit_strobe    (hport_lnk_rwd_credit),

@@ -60,11 +60,11 @@ module slv_hport_snoop
 
   logic flush;
   logic [NUM_PIPES-1:0] bisnp_take;
-  logic [NUM_PIPES-1:0] hold_valid_q;
+  logic [NUM_PIPES-1:0] hold_valid_h;
   logic [NUM_PIPES-1:0] hold_valid_enable;
-  bisnp_msg_t [NUM_PIPES-1:0] hold_q;
-  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_ndr_ahead_q;
-  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_drs_ahead_q;
+  bisnp_msg_t [NUM_PIPES-1:0] hold_h;
+  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_ndr_ahead_h;
+  logic [NUM_PIPES-1:0][ORDER_COUNT_W-1:0] hold_drs_ahead_h;
   logic [NUM_PIPES-1:0] hold_clear;
   logic [NUM_PIPES-1:0] hold_grant;
   logic [NUM_PIPES-1:0] hold_pop;
@@ -72,23 +72,23 @@ module slv_hport_snoop
   bisnp_msg_t hold_pick;
 
   logic bisnp_move;
-  logic out_valid_q;
+  logic out_valid_o;
   logic out_free;
   logic out_load;
   logic out_valid_enable;
-  bisnp_msg_t out_q;
-  logic skid_valid_q;
+  bisnp_msg_t out_o;
+  logic skid_valid_o;
   logic skid_load;
   logic skid_valid_enable;
-  bisnp_msg_t skid_q;
-  logic bisnp_transfer;
+  bisnp_msg_t skid_o;
+  logic bisnp_transfer_o;
 
   logic birsp_ready;
-  logic birsp_transfer;
-  logic birsp_known;
-  logic birsp_good;
-  logic birsp_valid_q;
-  logic [TAG_W-1:0] birsp_tag_q;
+  logic birsp_transfer_r;
+  logic birsp_known_r;
+  logic birsp_good_r;
+  logic birsp_valid_b;
+  logic [TAG_W-1:0] birsp_tag_b;
 
   logic [BISNP_TAGS-1:0] pending_q;
   logic [BISNP_TAGS-1:0] pending_set;
@@ -115,45 +115,45 @@ module slv_hport_snoop
   );
 
   // Take each pipeline's offer into its own register, or for the host during a port reset
-  assign bisnp_take = sf_hport_bisnp_valid & (reset_active ? '1 : (~hold_valid_q | hold_pop));
+  assign bisnp_take = sf_hport_bisnp_valid & (reset_active ? '1 : (~hold_valid_h | hold_pop));
   assign hport_sf_bisnp_take = bisnp_take;
 
   // Hold each snoop behind the responses taken before it
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_hold
-    assign hold_clear[pipe] = hold_valid_q[pipe] && (hold_ndr_ahead_q[pipe] == '0)
-        && (hold_drs_ahead_q[pipe] == '0);
+    assign hold_clear[pipe] = hold_valid_h[pipe] && (hold_ndr_ahead_h[pipe] == '0)
+        && (hold_drs_ahead_h[pipe] == '0);
     assign hold_valid_enable[pipe] = flush || bisnp_take[pipe] || hold_pop[pipe];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_valid_q[pipe] <= 1'b0;
+        hold_valid_h[pipe] <= 1'b0;
       end else if (hold_valid_enable[pipe]) begin
-        hold_valid_q[pipe] <= !flush && bisnp_take[pipe];
+        hold_valid_h[pipe] <= !flush && bisnp_take[pipe];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_q[pipe] <= '0;
+        hold_h[pipe] <= '0;
       end else if (bisnp_take[pipe]) begin
-        hold_q[pipe] <= sf_hport_bisnp[pipe];
+        hold_h[pipe] <= sf_hport_bisnp[pipe];
       end
     end
 
     // Count the responses ahead, which leave in the order they were taken
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_ndr_ahead_q[pipe] <= '0;
-        hold_drs_ahead_q[pipe] <= '0;
+        hold_ndr_ahead_h[pipe] <= '0;
+        hold_drs_ahead_h[pipe] <= '0;
       end else if (bisnp_take[pipe]) begin
-        hold_ndr_ahead_q[pipe] <= ndr_inside_next;
-        hold_drs_ahead_q[pipe] <= drs_inside_next;
+        hold_ndr_ahead_h[pipe] <= ndr_inside_next;
+        hold_drs_ahead_h[pipe] <= drs_inside_next;
       end else begin
-        if (ndr_handover && (hold_ndr_ahead_q[pipe] != '0)) begin
-          hold_ndr_ahead_q[pipe] <= hold_ndr_ahead_q[pipe] - 1'b1;
+        if (ndr_handover && (hold_ndr_ahead_h[pipe] != '0)) begin
+          hold_ndr_ahead_h[pipe] <= hold_ndr_ahead_h[pipe] - 1'b1;
         end
-        if (drs_handover && (hold_drs_ahead_q[pipe] != '0)) begin
-          hold_drs_ahead_q[pipe] <= hold_drs_ahead_q[pipe] - 1'b1;
+        if (drs_handover && (hold_drs_ahead_h[pipe] != '0)) begin
+          hold_drs_ahead_h[pipe] <= hold_drs_ahead_h[pipe] - 1'b1;
         end
       end
     end
@@ -174,52 +174,52 @@ module slv_hport_snoop
 
   // Move the winner on while the skid register is free, so the link's ready never reaches a take.
   // A snoop moved as a port reset starts is dropped with the output and answered by the walker.
-  assign bisnp_move = !reset_active && hold_grant_valid && bisnp_credit_available && !skid_valid_q;
+  assign bisnp_move = !reset_active && hold_grant_valid && bisnp_credit_available && !skid_valid_o;
   assign hold_pop   = bisnp_move ? hold_grant : '0;
 
   always_comb begin
     hold_pick = '0;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (hold_grant[pipe]) hold_pick = hold_q[pipe];
+      if (hold_grant[pipe]) hold_pick = hold_h[pipe];
     end
   end
 
   // Output register with a skid register behind it
-  assign bisnp_transfer = out_valid_q && lnk_hport_bisnp_ready;
-  assign out_free = !out_valid_q || bisnp_transfer;
-  assign out_load = !flush && out_free && (skid_valid_q || bisnp_move);
+  assign bisnp_transfer_o = out_valid_o && lnk_hport_bisnp_ready;
+  assign out_free = !out_valid_o || bisnp_transfer_o;
+  assign out_load = !flush && out_free && (skid_valid_o || bisnp_move);
   assign skid_load = !flush && bisnp_move && !out_free;
-  assign out_valid_enable = flush || out_load || bisnp_transfer;
-  assign skid_valid_enable = flush || skid_load || (skid_valid_q && out_free);
+  assign out_valid_enable = flush || out_load || bisnp_transfer_o;
+  assign skid_valid_enable = flush || skid_load || (skid_valid_o && out_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
+      out_valid_o  <= 1'b0;
+      skid_valid_o <= 1'b0;
     end else begin
-      if (out_valid_enable) out_valid_q <= out_load;
-      if (skid_valid_enable) skid_valid_q <= skid_load;
+      if (out_valid_enable) out_valid_o <= out_load;
+      if (skid_valid_enable) skid_valid_o <= skid_load;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_q <= '0;
+      out_o <= '0;
     end else if (out_load) begin
-      out_q <= skid_valid_q ? skid_q : hold_pick;
+      out_o <= skid_valid_o ? skid_o : hold_pick;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_q <= '0;
+      skid_o <= '0;
     end else if (skid_load) begin
-      skid_q <= hold_pick;
+      skid_o <= hold_pick;
     end
   end
 
-  assign hport_lnk_bisnp_valid = out_valid_q;
-  assign hport_lnk_bisnp_msg   = out_q;
+  assign hport_lnk_bisnp_valid = out_valid_o;
+  assign hport_lnk_bisnp_msg   = out_o;
 
   // BIRSP credits, returned as each response is taken
   slv_hport_credit #(
@@ -231,22 +231,22 @@ module slv_hport_snoop
       .port_open        (port_open),
       .port_open_next   (port_open_next),
       .msg_valid        (lnk_hport_birsp_valid),
-      .msg_consume      (birsp_transfer),
+      .msg_consume      (birsp_transfer_r),
       .msg_continue_next(1'b0),
-      .free_count       (birsp_transfer),
+      .free_count       (birsp_transfer_r),
       .credit_strobe    (hport_lnk_birsp_credit),
       .msg_ready        (birsp_ready),
       .overrun          (birsp_overrun_valid)
   );
 
   assign hport_lnk_birsp_ready = birsp_ready;
-  assign birsp_transfer = lnk_hport_birsp_valid && birsp_ready;
+  assign birsp_transfer_r = lnk_hport_birsp_valid && birsp_ready;
 
   // Check the response against the snoops sent
-  assign birsp_known = (lnk_hport_birsp_msg.tag[TAG_W-1:BI_IDX_W] == '0)
+  assign birsp_known_r = (lnk_hport_birsp_msg.tag[TAG_W-1:BI_IDX_W] == '0)
       && pending_q[lnk_hport_birsp_msg.tag[BI_IDX_W-1:0]];
-  assign birsp_good = birsp_transfer && birsp_known && (lnk_hport_birsp_msg.opcode == BIRSP_BIACK);
-  assign birsp_bad_valid = birsp_transfer && !birsp_good;
+  assign birsp_good_r = birsp_transfer_r && birsp_known_r && (lnk_hport_birsp_msg.opcode == BIRSP_BIACK);
+  assign birsp_bad_valid = birsp_transfer_r && !birsp_good_r;
 
   // Answer pending snoops during a port reset, lowest tag first
   slv_ffs #(
@@ -266,13 +266,13 @@ module slv_hport_snoop
       pending_set[sf_hport_bisnp[pipe].tag[BI_IDX_W-1:0]] |= bisnp_take[pipe];
     end
     pending_clear = walker_ack ? walker_onehot : '0;
-    pending_clear[lnk_hport_birsp_msg.tag[BI_IDX_W-1:0]] |= birsp_good;
+    pending_clear[lnk_hport_birsp_msg.tag[BI_IDX_W-1:0]] |= birsp_good_r;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
-    end else if ((bisnp_take != '0) || walker_ack || birsp_good) begin
+    end else if ((bisnp_take != '0) || walker_ack || birsp_good_r) begin
       pending_q <= (pending_q & ~pending_clear) | pending_set;
     end
   end
@@ -280,23 +280,23 @@ module slv_hport_snoop
   // Register the response to the snoop filter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      birsp_valid_q <= 1'b0;
+      birsp_valid_b <= 1'b0;
     end else begin
-      birsp_valid_q <= birsp_good || walker_ack;
+      birsp_valid_b <= birsp_good_r || walker_ack;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      birsp_tag_q <= '0;
-    end else if (birsp_good || walker_ack) begin
-      birsp_tag_q <= birsp_good ? lnk_hport_birsp_msg.tag : TAG_W'(walker_idx);
+      birsp_tag_b <= '0;
+    end else if (birsp_good_r || walker_ack) begin
+      birsp_tag_b <= birsp_good_r ? lnk_hport_birsp_msg.tag : TAG_W'(walker_idx);
     end
   end
 
-  assign hport_sf_birsp_valid = birsp_valid_q;
-  assign hport_sf_birsp_tag = birsp_tag_q;
+  assign hport_sf_birsp_valid = birsp_valid_b;
+  assign hport_sf_birsp_tag = birsp_tag_b;
 
-  assign snoop_idle = (pending_q == '0) && (hold_valid_q == '0) && !out_valid_q && !skid_valid_q;
+  assign snoop_idle = (pending_q == '0) && (hold_valid_h == '0) && !out_valid_o && !skid_valid_o;
 
 endmodule

@@ -107,6 +107,7 @@ module slv_hport_dbuf_tb;
   event_t hport_csr_event;
   logic hport_ras_error_valid;
   error_record_t hport_ras_error;
+  logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
 
   // Data buffer, host port 0 connected and host port 1 idle
   logic [NUM_PIPES-1:0] dbuf_trk_slot_valid;
@@ -209,7 +210,8 @@ module slv_hport_dbuf_tb;
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
       .hport_ras_error_valid (hport_ras_error_valid),
-      .hport_ras_error       (hport_ras_error)
+      .hport_ras_error       (hport_ras_error),
+      .hport_csr_error_pulse (hport_csr_error_pulse)
   );
 
   assign host_wr_valid[1] = 1'b0;

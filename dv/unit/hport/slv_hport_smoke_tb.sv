@@ -12,6 +12,7 @@ module slv_hport_smoke_tb;
   localparam int unsigned BISNP_TAGS = 1 << BI_IDX_W;
   localparam int unsigned SLOTS = 1 << SLOT_IDX_W;
   localparam int unsigned DECODE_CYCLES = 4;
+  localparam int unsigned BAD_BIRSP_TAG = 5;
 
   logic clk;
   logic rst_n;
@@ -82,6 +83,7 @@ module slv_hport_smoke_tb;
   event_t hport_csr_event;
   logic hport_ras_error_valid;
   error_record_t hport_ras_error;
+  logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
 
   slv_hport #(
       .HOST_ID    (HOST_ID),
@@ -152,7 +154,8 @@ module slv_hport_smoke_tb;
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
       .hport_ras_error_valid (hport_ras_error_valid),
-      .hport_ras_error       (hport_ras_error)
+      .hport_ras_error       (hport_ras_error),
+      .hport_csr_error_pulse (hport_csr_error_pulse)
   );
 
   // Test state
@@ -240,6 +243,8 @@ module slv_hport_smoke_tb;
   int unsigned error_responses;
   int unsigned dup_events;
   int unsigned dup_records;
+  int unsigned dup_pulses;
+  int unsigned other_pulses;
   int unsigned reset_events;
   int unsigned dropped_responses;
   int unsigned moves_written;
@@ -264,6 +269,10 @@ module slv_hport_smoke_tb;
   logic pipe_of_slot[SLOTS];
   logic [TAG_W-1:0] dup_tag;
   logic in_port_reset;
+  logic pair_armed;
+  logic order_watch;
+  event_code_e order_codes[$];
+  logic [TAG_W-1:0] order_tags[$];
 
   // Draw a 256-bit beat
   function automatic logic [BEAT_W-1:0] random_beat();
@@ -550,6 +559,15 @@ module slv_hport_smoke_tb;
           lnk_hport_req_msg.opcode <= 3'd0;
           lnk_hport_req_msg.addr <= HPA_LINE_W'($urandom);
           $display("cycle %0d: sending REQ with outstanding tag %0d", cycle, dup_tag);
+
+          // Both channels hold a credit, so the BIRSP transfers with the REQ
+          if (pair_armed && !lnk_hport_birsp_valid && birsp_credit > 0) begin
+            pair_armed = 1'b0;
+            lnk_hport_birsp_valid <= 1'b1;
+            lnk_hport_birsp_msg.tag <= TAG_W'(BAD_BIRSP_TAG);
+            lnk_hport_birsp_msg.opcode <= BIRSP_BIACK;
+            $display("cycle %0d: sending a BIAck for tag %0d with no BISNP", cycle, BAD_BIRSP_TAG);
+          end
         end else begin
           tag = pick_tag();
           if (tag >= 0) begin
@@ -828,7 +846,10 @@ module slv_hport_smoke_tb;
       end
 
       // Protocol records
-      if (hport_csr_event_valid) begin
+      if (order_watch) begin
+        if (hport_csr_event_valid) order_codes.push_back(hport_csr_event.code);
+        if (hport_ras_error_valid) order_tags.push_back(hport_ras_error.tag);
+      end else if (hport_csr_event_valid) begin
         if (hport_csr_event.host != HOST_W'(HOST_ID)) fail("event host wrong");
         case (hport_csr_event.code)
           EVT_DUP_TAG: begin
@@ -839,7 +860,7 @@ module slv_hport_smoke_tb;
           default: fail($sformatf("unexpected event %0d", hport_csr_event.code));
         endcase
       end
-      if (hport_ras_error_valid) begin
+      if (hport_ras_error_valid && !order_watch) begin
         if (hport_ras_error.code != ERR_PROTOCOL || hport_ras_error.tag != dup_tag
             || hport_ras_error.host != HOST_W'(HOST_ID) || hport_ras_error.mport != '0
             || hport_ras_error.mem_line != '0) begin
@@ -847,6 +868,14 @@ module slv_hport_smoke_tb;
         end
         dup_records++;
       end
+
+      // Error counter pulses
+      dup_pulses += $countones(
+          hport_csr_error_pulse & PORT_ERROR_KINDS'((1 << PORT_ERR_REQ_DUP) | (1 << PORT_ERR_RWD_DUP))
+      );
+      other_pulses += $countones(
+          hport_csr_error_pulse & ~PORT_ERROR_KINDS'((1 << PORT_ERR_REQ_DUP) | (1 << PORT_ERR_RWD_DUP))
+      );
 
       qos_hport_load_class <= LOAD_CLASS_W'($urandom);
 
@@ -933,6 +962,67 @@ module slv_hport_smoke_tb;
     snoops_on  = 1'b1;
   endtask
 
+  // Report a lone duplicate, then a duplicate and a bad BIRSP of one cycle
+  // The responses wait at the stalled link, so the granted tag stays outstanding. The
+  // duplicate's source was served last, so round-robin sends the bad BIRSP first.
+  task automatic report_order();
+    int tag;
+    link_stall  = 1'b1;
+    order_watch = 1'b1;
+    send_one    = 1'b1;
+    tag         = -1;
+    repeat (2000) begin
+      @(posedge clk);
+      for (int index = 0; index < NUM_TAGS; index++) begin
+        if (answer_expected[index] && host_tag[index].granted) tag = index;
+      end
+      if (tag >= 0) break;
+    end
+    if (tag < 0) begin
+      fail("REQ for the report order never granted");
+      return;
+    end
+    $display("cycle %0d: tag %0d granted, sending a lone duplicate", cycle, tag);
+    dup_armed = 1'b1;
+    send_one  = 1'b1;
+    repeat (500) begin
+      @(posedge clk);
+      if (order_codes.size() != 0) break;
+    end
+    repeat (10) @(posedge clk);
+    $display("cycle %0d: sending a duplicate and a bad BIRSP together", cycle);
+    pair_armed = 1'b1;
+    dup_armed  = 1'b1;
+    send_one   = 1'b1;
+    repeat (500) begin
+      @(posedge clk);
+      if (order_codes.size() >= 3) break;
+    end
+    repeat (10) @(posedge clk);
+    if (order_codes.size() != 3 || order_tags.size() != 3) begin
+      fail($sformatf(
+           "%0d events and %0d records for the report order, expected 3 each",
+           order_codes.size(),
+           order_tags.size()
+           ));
+    end else begin
+      if (order_codes[0] != EVT_DUP_TAG || order_tags[0] != TAG_W'(tag))
+        fail("lone duplicate not reported");
+      if (order_codes[1] != EVT_BAD_BIRSP || order_tags[1] != TAG_W'(BAD_BIRSP_TAG))
+        fail($sformatf(
+             "bad BIRSP not reported ahead of the duplicate (event %0d, record tag %0d)",
+             order_codes[1],
+             order_tags[1]
+             ));
+      if (order_codes[2] != EVT_DUP_TAG || order_tags[2] != TAG_W'(tag))
+        fail($sformatf(
+             "duplicate not reported after the bad BIRSP (event %0d, record tag %0d)",
+             order_codes[2],
+             order_tags[2]
+             ));
+    end
+  endtask
+
   // Stimulus
   initial begin
     int unsigned cycles;
@@ -1014,6 +1104,8 @@ module slv_hport_smoke_tb;
     collide_armed = 1'b0;
     collide_pending = 1'b0;
     collisions = 0;
+    pair_armed = 1'b0;
+    order_watch = 1'b0;
     reset_length = 0;
 
     $display("reset");
@@ -1067,8 +1159,13 @@ module slv_hport_smoke_tb;
     if (dup_expected < 2 || dup_events != dup_expected || dup_records != dup_expected)
       fail($sformatf(
            "dup expected %0d, events %0d, records %0d", dup_expected, dup_events, dup_records));
+    if (dup_pulses != dup_expected || other_pulses != 0)
+      fail($sformatf(
+           "dup expected %0d, pulses %0d, other pulses %0d", dup_expected, dup_pulses, other_pulses
+           ));
     if (reset_events != 3) fail($sformatf("%0d port reset events", reset_events));
     if (reads_done < 50 || writes_done < 30 || birsp_count < 10) fail("too little traffic");
+    report_order();
 
     $display("reads %0d, writes %0d, error responses %0d, dropped at reset %0d, snoops %0d/%0d",
              reads_done, writes_done, error_responses, dropped_responses, birsp_count, bisnp_sent);
