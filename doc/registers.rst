@@ -6,8 +6,10 @@ addresses and 32-bit data. Every register is one aligned 32-bit word. Transfers 
 with zero wait states, so ``pready`` is always high. A transfer to an address that holds no
 register, or to an address that is not word aligned, completes with ``pslverr`` set. Such
 a write changes nothing and such a read returns zero. Writes to read-only registers are
-ignored without an error, and bits not named in a table read as zero. The C header
-``include/slv_regs.h`` gives the same offsets and fields.
+ignored without an error, and bits not named in a table read as zero. Per-host registers
+exist only for the hosts of the build (PARAM_PORTS [7:0]), so a transfer to a register of
+any other host completes with ``pslverr`` set. The C header ``include/slv_regs.h`` gives
+the same offsets and fields.
 
 In the access column, RO is read-only, RW is read-write, WO is write-only (reads return
 zero), W1C is write-one-to-clear and RP is read-to-pop.
@@ -49,8 +51,8 @@ Identification and status
      - STATUS
      - RO
      - 0x0
-     - [0] INIT_DONE, the block table is cleared and the ports accept traffic. [1] DCM_BUSY,
-       the capacity manager is clearing the table or running a command
+     - [0] INIT_DONE, the block table and the snoop filter are cleared and the ports accept
+       traffic. [1] DCM_BUSY, the capacity manager is clearing the table or running a command
 
 The full-size build reads 0x04020408 from PARAM_PORTS, 0x01000100 from PARAM_POOLS and
 0x001C0800 from PARAM_BLOCKS.
@@ -73,12 +75,12 @@ Interrupt
      - 0x0
      - [0] EVENT, the event log is not empty. [1] ERROR, the error record queue is not empty.
        [2] CMD_DONE, the capacity manager finished a command. [3] RANGE_REFUSED, a range
-       commit was refused
+       commit was refused. [4] QOS_REFUSED, a QOS_MIN write was refused
    * - 0x024
      - IRQ_ENABLE
      - RW
      - 0x0
-     - [3:0] one enable per IRQ_STATUS bit
+     - [4:0] one enable per IRQ_STATUS bit
 
 A status bit is set in every cycle in which its condition holds, so EVENT and ERROR set
 again at once while their queue still holds an entry. Writing one clears a bit unless it
@@ -261,6 +263,10 @@ itself, and those that find the log full are counted in EVENT_OVERFLOW.
    * - 5
      - BAD_BIRSP
      - Set by the host port
+   * - 6
+     - QOS_REFUSED
+     - [17] slot pool exceeded, [16] entry pool exceeded, [15:0] the refused QOS_MIN value.
+       The host field names the host
 
 Error records
 ~~~~~~~~~~~~~
@@ -376,9 +382,10 @@ one line or a block table lookup for the next block. Blocks that are not assigne
 skipped after their lookup. A read is sent to the memory port and line given by the block's
 interleave, and one read is outstanding at a time, so a step takes at least one memory
 round trip. A read that completes with an error logs one SCRUB record. Clearing ENABLE
-returns the position to the first line. Change the start and end with ENABLE clear,
-because the two words of a line are written separately. A last line below the first line
-stops the walk.
+returns the position to the first line. A read or lookup that is in flight at that moment
+still completes, and the next step is taken at the first line even when ENABLE is set
+again before it completes. Change the start and end with ENABLE clear, because the two
+words of a line are written separately. A last line below the first line stops the walk.
 
 Load class
 ----------
@@ -445,6 +452,48 @@ Each host h has four registers at 0x200 + 0x10 x h.
      - RW
      - 0
      - [7:0] minimum tracker entries, [15:8] minimum data buffer slots, per pipeline
+
+The minimums of all hosts must fit in a pipeline's pools after the reserves. The sum of
+the minimum entries may be at most
+``TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE``, and the sum of the minimum
+slots at most ``DBUF_SLOTS / NUM_PIPES - RWD_RESERVE`` (118 entries and 120 slots at full
+size, 26 and 28 in the reduced build). A QOS_MIN write that would take either sum past its limit is refused. It completes without
+an error but leaves both fields of the register unchanged, logs an EVT_QOS_REFUSED event and
+sets IRQ_STATUS.QOS_REFUSED. To move minimums between hosts, lower one host's minimums
+before you raise another's.
+
+Protocol error counters
+-----------------------
+
+Each host port counts its protocol errors by kind. Each host h has two registers at
+0x300 + 0x8 x h.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x0
+     - PORT_ERR_COUNT0
+     - W1C
+     - 0x0
+     - [7:0] REQ duplicate tags, [15:8] RWD duplicate tags, [23:16] REQ credit overruns,
+       [31:24] RWD credit overruns
+   * - +0x4
+     - PORT_ERR_COUNT1
+     - W1C
+     - 0x0
+     - [7:0] BIRSP credit overruns, [15:8] BIRSP with an unknown or idle tag
+
+Every counter is 8 bits wide, counts each error of its kind once and stops at 255. The
+counters also count an error whose event was not logged. Writing a non-zero value to a
+counter's byte clears that counter, and the other bytes of the write may be zero to leave
+their counters as they are. An error in the cycle of the clear is counted after it, so the
+counter then reads 1. A port reset does not clear the counters.
 
 Decoder ranges
 --------------

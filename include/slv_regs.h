@@ -36,6 +36,7 @@
 #define SLV_IRQ_ERROR                 0x00000002u
 #define SLV_IRQ_CMD_DONE              0x00000004u
 #define SLV_IRQ_RANGE_REFUSED         0x00000008u
+#define SLV_IRQ_QOS_REFUSED           0x00000010u
 
 /* Commands */
 #define SLV_CMD                       0x040u
@@ -94,6 +95,7 @@
 #define SLV_EVT_RANGE_REFUSED         3u
 #define SLV_EVT_PORT_RESET            4u
 #define SLV_EVT_BAD_BIRSP             5u
+#define SLV_EVT_QOS_REFUSED           6u
 
 /* Info of SLV_EVT_CMD_RESULT */
 #define SLV_EVENT_RESULT_SHIFT        11u
@@ -106,6 +108,12 @@
 #define SLV_EVENT_RANGE_MASK          0x00000300u
 #define SLV_EVENT_REASON_SHIFT        0u
 #define SLV_EVENT_REASON_MASK         0x0000000Fu
+
+/* Info of SLV_EVT_QOS_REFUSED */
+#define SLV_EVENT_MIN_SHIFT           0u
+#define SLV_EVENT_MIN_MASK            0x0000FFFFu
+#define SLV_EVENT_ENTRIES_OVER        0x00010000u
+#define SLV_EVENT_SLOTS_OVER          0x00020000u
 
 /* Error record queue */
 #define SLV_ERROR_LO                  0x054u
@@ -191,6 +199,25 @@
 #define SLV_QOS_MIN_ENTRIES_MASK      0x000000FFu
 #define SLV_QOS_MIN_SLOTS_SHIFT       8u
 #define SLV_QOS_MIN_SLOTS_MASK        0x0000FF00u
+
+/* Protocol error counters */
+#define SLV_PORT_ERR_BASE             0x300u
+#define SLV_PORT_ERR_HOST_STRIDE      0x8u
+#define SLV_PORT_ERR_COUNT0(host)     (SLV_PORT_ERR_BASE + SLV_PORT_ERR_HOST_STRIDE * (host) + 0x0u)
+#define SLV_PORT_ERR_COUNT1(host)     (SLV_PORT_ERR_BASE + SLV_PORT_ERR_HOST_STRIDE * (host) + 0x4u)
+#define SLV_PORT_ERR_REQ_DUP_SHIFT    0u
+#define SLV_PORT_ERR_REQ_DUP_MASK     0x000000FFu
+#define SLV_PORT_ERR_RWD_DUP_SHIFT    8u
+#define SLV_PORT_ERR_RWD_DUP_MASK     0x0000FF00u
+#define SLV_PORT_ERR_REQ_OVERRUN_SHIFT 16u
+#define SLV_PORT_ERR_REQ_OVERRUN_MASK 0x00FF0000u
+#define SLV_PORT_ERR_RWD_OVERRUN_SHIFT 24u
+#define SLV_PORT_ERR_RWD_OVERRUN_MASK 0xFF000000u
+#define SLV_PORT_ERR_BIRSP_OVERRUN_SHIFT 0u
+#define SLV_PORT_ERR_BIRSP_OVERRUN_MASK 0x000000FFu
+#define SLV_PORT_ERR_BIRSP_BAD_SHIFT  8u
+#define SLV_PORT_ERR_BIRSP_BAD_MASK   0x0000FF00u
+#define SLV_PORT_ERR_COUNT_MAX        255u
 
 /* Decoder range views */
 #define SLV_RANGE_VIEW_BASE           0x400u

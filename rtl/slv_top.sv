@@ -231,6 +231,7 @@ module slv_top
   logic          [NUM_HOSTS-1:0]                      hport_reset_active;
   logic          [NUM_HOSTS-1:0]                      hport_csr_event_valid;
   event_t        [NUM_HOSTS-1:0]                      hport_csr_event;
+  logic          [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
   logic                                               csr_ras_scrub_enable;
   logic          [DPA_LINE_W-1:0]                     csr_ras_scrub_start;
   logic          [DPA_LINE_W-1:0]                     csr_ras_scrub_end;
@@ -344,7 +345,8 @@ module slv_top
         .hport_csr_event_valid (hport_csr_event_valid[host]),
         .hport_csr_event       (hport_csr_event[host]),
         .hport_ras_error_valid (hport_ras_error_valid[host]),
-        .hport_ras_error       (hport_ras_error[host])
+        .hport_ras_error       (hport_ras_error[host]),
+        .hport_csr_error_pulse (hport_csr_error_pulse[host])
     );
   end
 
@@ -680,13 +682,15 @@ module slv_top
 
   // Registers
   slv_csr #(
-      .NUM_HOSTS  (NUM_HOSTS),
-      .NUM_MPORTS (NUM_MPORTS),
-      .NUM_PIPES  (NUM_PIPES),
-      .TRK_ENTRIES(TRK_ENTRIES),
-      .DBUF_SLOTS (DBUF_SLOTS),
-      .BT_BLOCKS  (BT_BLOCKS),
-      .BLOCK_SHIFT(BLOCK_SHIFT)
+      .NUM_HOSTS    (NUM_HOSTS),
+      .NUM_MPORTS   (NUM_MPORTS),
+      .NUM_PIPES    (NUM_PIPES),
+      .TRK_ENTRIES  (TRK_ENTRIES),
+      .DBUF_SLOTS   (DBUF_SLOTS),
+      .RWD_RESERVE  (RWD_RESERVE),
+      .EVICT_RESERVE(EVICT_RESERVE),
+      .BT_BLOCKS    (BT_BLOCKS),
+      .BLOCK_SHIFT  (BLOCK_SHIFT)
   ) u_csr (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
@@ -708,11 +712,12 @@ module slv_top
       .dcm_csr_event_valid   (dcm_csr_event_valid),
       .dcm_csr_event         (dcm_csr_event),
       .dcm_csr_busy          (dcm_csr_busy),
-      .dcm_init_done         (dcm_init_done),
+      .init_done             (init_done),
       .csr_hport_reset_req   (csr_hport_reset_req),
       .hport_reset_active    (hport_reset_active),
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
+      .hport_csr_error_pulse (hport_csr_error_pulse),
       .csr_ras_scrub_enable  (csr_ras_scrub_enable),
       .csr_ras_scrub_start   (csr_ras_scrub_start),
       .csr_ras_scrub_end     (csr_ras_scrub_end),

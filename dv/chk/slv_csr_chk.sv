@@ -3,7 +3,12 @@
 module slv_csr_chk
   import slv_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS = 8
+    parameter int unsigned NUM_HOSTS     = 8,
+    parameter int unsigned NUM_PIPES     = 2,
+    parameter int unsigned TRK_ENTRIES   = 256,
+    parameter int unsigned DBUF_SLOTS    = 256,
+    parameter int unsigned RWD_RESERVE   = 8,
+    parameter int unsigned EVICT_RESERVE = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +29,16 @@ module slv_csr_chk
     input logic event_valid,
     input logic event_pop,
     input logic [4:0] event_count,
-    input logic [2:0] cmd_count
+    input logic [2:0] cmd_count,
+
+    input qos_host_cfg_t [NUM_HOSTS-1:0] csr_qos_host_cfg,
+    input logic cmd_refused_l,
+    input logic range_event_valid,
+    input logic min_refused_l,
+
+    input logic [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] hport_csr_error_pulse,
+    input logic [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] port_error_clear,
+    input logic [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0][PORT_ERROR_COUNT_W-1:0] port_error_count_q
 );
 
   default clocking @(posedge clk);
@@ -79,6 +93,63 @@ module slv_csr_chk
   command_count_bound :
   assert property (cmd_count <= 3'd4)
   else $error("command queue count above its depth");
+
+  // Check the local event sources
+  one_local_event :
+  assert property ($onehot0({cmd_refused_l, range_event_valid, min_refused_l}))
+  else $error("two register block events in one cycle");
+
+  // Check the minimums against the pools
+  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE;
+  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE;
+
+  int min_entries_sum;
+  int min_slots_sum;
+
+  always_comb begin
+    min_entries_sum = 0;
+    min_slots_sum   = 0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      min_entries_sum += int'(csr_qos_host_cfg[host].min_entries);
+      min_slots_sum += int'(csr_qos_host_cfg[host].min_slots);
+    end
+  end
+
+  minimums_fit :
+  assert property ((min_entries_sum <= MIN_ENTRIES_LIMIT) && (min_slots_sum <= MIN_SLOTS_LIMIT))
+  else $error("minimums %0d entries, %0d slots exceed the pools", min_entries_sum, min_slots_sum);
+
+  // Check the protocol error counters
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_count_host
+    for (genvar kind = 0; kind < PORT_ERROR_KINDS; kind++) begin : g_kind
+      logic [PORT_ERROR_COUNT_W-1:0] count;
+      logic [PORT_ERROR_COUNT_W-1:0] expected_q;
+      logic started_q;
+
+      assign count = port_error_count_q[host][kind];
+
+      // Predict the count from the pulse and the clear of the cycle before
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          started_q  <= 1'b0;
+          expected_q <= '0;
+        end else begin
+          started_q <= 1'b1;
+          if (port_error_clear[host][kind]) begin
+            expected_q <= PORT_ERROR_COUNT_W'(hport_csr_error_pulse[host][kind]);
+          end else if (hport_csr_error_pulse[host][kind] && (count != '1)) begin
+            expected_q <= count + 1'b1;
+          end else begin
+            expected_q <= count;
+          end
+        end
+      end
+
+      count_step :
+      assert property (started_q |-> (count == expected_q))
+      else $error("host %0d kind %0d: count %0d, expected %0d", host, kind, count, expected_q);
+    end
+  end
 
   // Check the decoder ranges
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host

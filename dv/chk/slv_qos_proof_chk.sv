@@ -51,55 +51,131 @@ module slv_qos_proof_chk
     end
   end
 
-  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
-    int entry_held_q;
-    int slot_held_q;
-    int entry_after;
-    int slot_after;
-    logic room;
-    logic req_granted;
-    logic rwd_granted;
+  // Hold the minimums of the last cycle
+  // The grant stage decides with the minimums it registered, and it grants nothing in the cycle
+  // after a change, so the minimums of the previous cycle are the ones in force.
+  int entry_min_q[NUM_HOSTS];
+  int slot_min_q [NUM_HOSTS];
 
-    always_comb begin
-      entry_after = entry_held_q;
-      slot_after = slot_held_q;
-      req_granted = 1'b0;
-      rwd_granted = 1'b0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        entry_after += int'(qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe]) -
-            int'(trk_qos_entry_free_count[pipe][host]);
-        slot_after += int'(qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe]) -
-            int'(dbuf_qos_slot_free_count[pipe][host]);
-        req_granted |= qos_hport_req_pop[host][pipe];
+        entry_min_q[host] <= 0;
+        slot_min_q[host]  <= 0;
+      end
+    end else begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        entry_min_q[host] <= int'(csr_qos_host_cfg[host].min_entries);
+        slot_min_q[host]  <= int'(csr_qos_host_cfg[host].min_slots);
+      end
+    end
+  end
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+    int   entry_used_q [NUM_HOSTS];
+    int   slot_used_q  [NUM_HOSTS];
+    int   entry_held;
+    int   slot_held;
+    int   entry_charge;
+    int   slot_charge;
+    logic room;
+    logic rwd_granted;
+    logic req_fits;
+    logic rwd_fits;
+
+    // Sum what is held and what is charged
+    // A host is charged the larger of its use and its minimum. Frees are counted here as they
+    // arrive, before the grant stage sees them, so the sums never exceed its own estimate.
+    always_comb begin
+      entry_held = 0;
+      slot_held = 0;
+      entry_charge = 0;
+      slot_charge = 0;
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        entry_held += entry_used_q[host];
+        slot_held += slot_used_q[host];
+        entry_charge += (entry_used_q[host] > entry_min_q[host]) ? entry_used_q[host] :
+            entry_min_q[host];
+        slot_charge += (slot_used_q[host] > slot_min_q[host]) ? slot_used_q[host] :
+            slot_min_q[host];
+      end
+    end
+
+    // Check every grant against the limits of its kind
+    // A host below its minimum in a pool draws on its own reservation there and may go on while
+    // the charge sum leaves the RWD reserve and nothing more.
+    always_comb begin
+      rwd_granted = 1'b0;
+      req_fits = 1'b1;
+      rwd_fits = 1'b1;
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        logic entry_below;
+        logic slot_below;
+        logic entry_req_ok;
+        logic slot_req_ok;
+        logic entry_rwd_ok;
+        logic slot_rwd_ok;
+        entry_below = entry_used_q[host] < entry_min_q[host];
+        slot_below = slot_used_q[host] < slot_min_q[host];
+        entry_req_ok = entry_below ? (entry_charge <= int'(POOL_ENTRIES)) :
+            (entry_charge < int'(POOL_ENTRIES - RWD_RESERVE));
+        slot_req_ok = slot_below ? (slot_charge <= int'(POOL_SLOTS)) :
+            (slot_charge < int'(POOL_SLOTS - RWD_RESERVE));
+        entry_rwd_ok = entry_below ? (entry_charge <= int'(POOL_ENTRIES)) :
+            (entry_charge < int'(POOL_ENTRIES));
+        slot_rwd_ok = slot_below ? (slot_charge <= int'(POOL_SLOTS)) :
+            (slot_charge < int'(POOL_SLOTS));
+        if (qos_hport_req_pop[host][pipe] && !(entry_req_ok && slot_req_ok)) req_fits = 1'b0;
+        if (qos_hport_rwd_pop[host][pipe] && !(entry_rwd_ok && slot_rwd_ok)) rwd_fits = 1'b0;
         rwd_granted |= qos_hport_rwd_pop[host][pipe];
       end
     end
 
+    // Count what each host holds
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_held_q <= 0;
-        slot_held_q  <= 0;
+        for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+          entry_used_q[host] <= 0;
+          slot_used_q[host]  <= 0;
+        end
       end else begin
-        entry_held_q <= entry_after;
-        slot_held_q  <= slot_after;
+        for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+          entry_used_q[host] <= entry_used_q[host] +
+              int'(qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe]) -
+              int'(trk_qos_entry_free_count[pipe][host]);
+          slot_used_q[host] <= slot_used_q[host] +
+              int'(qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe]) -
+              int'(dbuf_qos_slot_free_count[pipe][host]);
+        end
       end
     end
 
-    assign room = (entry_held_q < int'(POOL_ENTRIES)) && (slot_held_q < int'(POOL_SLOTS));
+    assign room = (entry_held < int'(POOL_ENTRIES)) && (slot_held < int'(POOL_SLOTS));
 
     // Keep the reserve for writes
     req_outside_reserve :
-    assert property (req_granted |-> (entry_held_q < int'(POOL_ENTRIES - RWD_RESERVE)) &&
-                     (slot_held_q < int'(POOL_SLOTS - RWD_RESERVE)))
-    else $error("pipe %0d: REQ granted into the RWD reserve", pipe);
+    assert property (req_fits)
+    else
+      $error(
+          "pipe %0d: REQ granted into the RWD reserve (entries charged %0d, slots charged %0d)",
+          pipe,
+          entry_charge,
+          slot_charge
+      );
 
     rwd_inside_pool :
-    assert property (rwd_granted |-> room)
-    else $error("pipe %0d: RWD granted with the pool full", pipe);
+    assert property (rwd_fits && (!rwd_granted || room))
+    else
+      $error(
+          "pipe %0d: RWD granted with the pool full (entries charged %0d, slots charged %0d)",
+          pipe,
+          entry_charge,
+          slot_charge
+      );
 
     // Grant a waiting write within the bound while the pool has room
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-      int wait_q;
+      int   wait_q;
       logic waiting;
 
       assign waiting = bound_applies && room && hport_qos_rwd_valid[host][pipe] &&

@@ -19,6 +19,7 @@ package slv_tb_regs_pkg;
   localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_CMD_DONE = 2;
   localparam int unsigned IRQ_RANGE_REFUSED = 3;
+  localparam int unsigned IRQ_QOS_REFUSED = 4;
 
   // Commands, events and error records
   localparam bit [15:0] REG_CMD = 16'h040;
@@ -31,6 +32,9 @@ package slv_tb_regs_pkg;
   localparam bit [15:0] REG_ERROR_COUNT = 16'h05C;
   localparam bit [15:0] REG_ERROR_OVERFLOW = 16'h060;
   localparam int unsigned CMD_RESULT_QUEUE_FULL = 15;
+  localparam int unsigned EVENT_CODE_QOS_REFUSED = 6;
+  localparam int unsigned QOS_REFUSED_ENTRIES_OVER = 16;
+  localparam int unsigned QOS_REFUSED_SLOTS_OVER = 17;
 
   // Port resets
   localparam bit [15:0] REG_PORT_RESET = 16'h080;
@@ -52,6 +56,12 @@ package slv_tb_regs_pkg;
   localparam bit [15:0] QOS_RATE = 16'h4;
   localparam bit [15:0] QOS_BURST = 16'h8;
   localparam bit [15:0] QOS_MIN = 16'hC;
+
+  // Per-host protocol error counters
+  localparam bit [15:0] REG_PORT_ERR_BASE = 16'h300;
+  localparam bit [15:0] PORT_ERR_HOST_STRIDE = 16'h008;
+  localparam bit [15:0] PORT_ERR_COUNT0 = 16'h0;
+  localparam bit [15:0] PORT_ERR_COUNT1 = 16'h4;
 
   // Decoder ranges, read back and staged
   localparam bit [15:0] REG_RANGE_VIEW_BASE = 16'h400;

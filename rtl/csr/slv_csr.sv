@@ -3,13 +3,15 @@
 module slv_csr
   import slv_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS   = 8,
-    parameter int unsigned NUM_MPORTS  = 4,
-    parameter int unsigned NUM_PIPES   = 2,
-    parameter int unsigned TRK_ENTRIES = 256,
-    parameter int unsigned DBUF_SLOTS  = 256,
-    parameter int unsigned BT_BLOCKS   = 2048,
-    parameter int unsigned BLOCK_SHIFT = 28
+    parameter int unsigned NUM_HOSTS     = 8,
+    parameter int unsigned NUM_MPORTS    = 4,
+    parameter int unsigned NUM_PIPES     = 2,
+    parameter int unsigned TRK_ENTRIES   = 256,
+    parameter int unsigned DBUF_SLOTS    = 256,
+    parameter int unsigned RWD_RESERVE   = 8,
+    parameter int unsigned EVICT_RESERVE = 2,
+    parameter int unsigned BT_BLOCKS     = 2048,
+    parameter int unsigned BLOCK_SHIFT   = 28
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,13 +41,14 @@ module slv_csr
     input  logic     dcm_csr_event_valid,
     input  event_t   dcm_csr_event,
     input  logic     dcm_csr_busy,
-    input  logic     dcm_init_done,
+    input  logic     init_done,
 
     // Host ports
-    output logic   [NUM_HOSTS-1:0] csr_hport_reset_req,
-    input  logic   [NUM_HOSTS-1:0] hport_reset_active,
-    input  logic   [NUM_HOSTS-1:0] hport_csr_event_valid,
-    input  event_t [NUM_HOSTS-1:0] hport_csr_event,
+    output logic   [NUM_HOSTS-1:0]                       csr_hport_reset_req,
+    input  logic   [NUM_HOSTS-1:0]                       hport_reset_active,
+    input  logic   [NUM_HOSTS-1:0]                       hport_csr_event_valid,
+    input  event_t [NUM_HOSTS-1:0]                       hport_csr_event,
+    input  logic   [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] hport_csr_error_pulse,
 
     // Patrol scrub
     output logic                  csr_ras_scrub_enable,
@@ -103,15 +106,18 @@ module slv_csr
   localparam logic [APB_ADDR_W-1:0] REG_RANGE_SELECT = 16'h0118;
   localparam logic [APB_ADDR_W-1:0] REG_RANGE_COMMIT = 16'h011C;
 
-  // Per-host blocks: QoS at 0x200 + 16 x host, ranges at 0x400 + 128 x host + 32 x range
+  // Per-host blocks: QoS at 0x200 + 16 x host, error counters at 0x300 + 8 x host, ranges at
+  // 0x400 + 128 x host + 32 x range
   localparam logic [APB_ADDR_W-1:0] QOS_BASE = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] PORT_ERROR_BASE = 16'h0300;
   localparam logic [APB_ADDR_W-1:0] RANGE_BASE = 16'h0400;
   localparam int unsigned QOS_HOST_SHIFT = 4;
+  localparam int unsigned PORT_ERROR_HOST_SHIFT = 3;
   localparam int unsigned RANGE_HOST_SHIFT = 7;
   localparam int unsigned RANGE_INDEX_SHIFT = 5;
 
   localparam logic [APB_DATA_W-1:0] DEVICE_ID = 32'h534C_5601;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_W = 5;
   localparam int unsigned CMD_DEPTH = 4;
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned EVENT_DEPTH = 16;
@@ -124,14 +130,25 @@ module slv_csr
   localparam int unsigned SCRUB_HIGH_W = DPA_LINE_W - APB_DATA_W;
   localparam int unsigned LINE_HIGH_W = MEM_LINE_W - APB_DATA_W;
   localparam int unsigned TRK_HALF = TRK_ENTRIES / NUM_PIPES;
+  localparam int unsigned SLOT_HALF = DBUF_SLOTS / NUM_PIPES;
+  localparam int unsigned COUNTERS_PER_WORD = APB_DATA_W / PORT_ERROR_COUNT_W;
 
-  // A command refused by a full queue is logged with this result
+  // Minimums may add up to at most the pool less its reserves
+  localparam int unsigned MIN_W = $bits(csr_qos_host_cfg[0].min_entries);
+  localparam int unsigned MIN_SUM_W = MIN_W + HOST_W + 1;
+  localparam int unsigned ENTRIES_LIMIT = TRK_HALF - EVICT_RESERVE - RWD_RESERVE;
+  localparam logic [MIN_SUM_W-1:0] MIN_ENTRIES_LIMIT = MIN_SUM_W'(ENTRIES_LIMIT);
+  localparam logic [MIN_SUM_W-1:0] MIN_SLOTS_LIMIT = MIN_SUM_W'(SLOT_HALF - RWD_RESERVE);
+
+  // Logged for a refused QOS_MIN write
+  localparam event_code_e EVT_QOS_REFUSED = event_code_e'(4'd6);
 
   // Interrupt bits
   localparam int unsigned IRQ_EVENT = 0;
   localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_CMD_DONE = 2;
   localparam int unsigned IRQ_RANGE_REFUSED = 3;
+  localparam int unsigned IRQ_QOS_REFUSED = 4;
 
   localparam logic [7:0] QOS_WEIGHT_RESET = 8'd1;
   localparam logic [15:0] QOS_BURST_RESET = 16'd16;
@@ -142,15 +159,19 @@ module slv_csr
   logic [APB_ADDR_W-1:0] address;
   logic address_mapped;
   logic [APB_DATA_W-1:0] read_data;
-  logic [APB_DATA_W-1:0] read_data_q;
-  logic slave_error_q;
-  logic event_pop_q;
-  logic error_pop_q;
+  logic [APB_DATA_W-1:0] read_data_a;
+  logic slave_error_a;
+  logic event_pop_a;
+  logic error_pop_a;
 
   logic in_qos;
+  logic in_port_error;
   logic in_range;
   logic [HOST_W-1:0] qos_host;
   logic [1:0] qos_word;
+  logic [HOST_W-1:0] port_error_host;
+  logic port_error_word;
+  logic port_error_host_known;
   logic [HOST_W-1:0] range_host;
   logic [RANGE_W-1:0] range_index;
   logic [2:0] range_word;
@@ -171,14 +192,29 @@ module slv_csr
   logic [2:0][COUNT_W-1:0] load_threshold_q;
   qos_host_cfg_t [NUM_HOSTS-1:0] qos_q;
 
+  logic min_write;
+  logic [MIN_SUM_W-1:0] min_entries_others;
+  logic [MIN_SUM_W-1:0] min_slots_others;
+  logic [MIN_SUM_W-1:0] min_entries_others_a;
+  logic [MIN_SUM_W-1:0] min_slots_others_a;
+  logic min_entries_over;
+  logic min_slots_over;
+  logic min_refused;
+  logic min_refused_l;
+  event_t min_event_l;
+
+  logic [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0][PORT_ERROR_COUNT_W-1:0] port_error_count_q;
+  logic [NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] port_error_clear;
+  logic [2*COUNTERS_PER_WORD-1:0][PORT_ERROR_COUNT_W-1:0] port_error_read;
+
   logic cmd_write;
   logic cmd_push_ready;
   logic [CMD_W-1:0] cmd_data;
   logic [CMD_W-1:0] cmd_head;
   logic [CMD_COUNT_W-1:0] cmd_count;
   dcm_cmd_t cmd_word;
-  logic cmd_refused_q;
-  logic [BLOCK_IDX_W-1:0] cmd_refused_block_q;
+  logic cmd_refused_l;
+  logic [BLOCK_IDX_W-1:0] cmd_refused_block_l;
 
   logic [EVENT_SOURCES-1:0] event_push;
   logic [EVENT_SOURCES-1:0][EVENT_W-1:0] event_push_data;
@@ -202,20 +238,25 @@ module slv_csr
   // Decode APB phases
   assign apb_setup = apb_csr_psel && !apb_csr_penable;
   assign apb_access = apb_csr_psel && apb_csr_penable;
-  assign apb_write = apb_access && apb_csr_pwrite && !slave_error_q;
+  assign apb_write = apb_access && apb_csr_pwrite && !slave_error_a;
   assign address = apb_csr_paddr;
 
   // Locate per-host blocks
   assign in_qos = (address >= QOS_BASE) && (address < QOS_BASE + (16'd1 << (QOS_HOST_SHIFT + 3)));
+  assign in_port_error = (address >= PORT_ERROR_BASE) &&
+      (address < PORT_ERROR_BASE + (16'd1 << (PORT_ERROR_HOST_SHIFT + 3)));
   assign in_range = (address >= RANGE_BASE) &&
       (address < RANGE_BASE + (16'd1 << (RANGE_HOST_SHIFT + 3)));
   assign qos_host = address[QOS_HOST_SHIFT+:HOST_W];
   assign qos_word = address[3:2];
+  assign port_error_host = address[PORT_ERROR_HOST_SHIFT+:HOST_W];
+  assign port_error_word = address[2];
   assign range_host = address[RANGE_HOST_SHIFT+:HOST_W];
   assign range_index = address[RANGE_INDEX_SHIFT+:RANGE_W];
   assign range_word = address[4:2];
   assign qos_host_known = ({1'b0, qos_host} < (HOST_W + 1)'(NUM_HOSTS));
   assign range_host_known = ({1'b0, range_host} < (HOST_W + 1)'(NUM_HOSTS));
+  assign port_error_host_known = ({1'b0, port_error_host} < (HOST_W + 1)'(NUM_HOSTS));
 
   assign read_range = csr_dec_range[range_host][range_index];
 
@@ -235,6 +276,12 @@ module slv_csr
           default:
           read_data = APB_DATA_W'({qos_q[qos_host].min_slots, qos_q[qos_host].min_entries});
         endcase
+      end
+    end else if (in_port_error) begin
+      address_mapped = port_error_host_known;
+      if (port_error_host_known) begin
+        read_data = port_error_word ? port_error_read[COUNTERS_PER_WORD+:COUNTERS_PER_WORD] :
+            port_error_read[0+:COUNTERS_PER_WORD];
       end
     end else if (in_range) begin
       address_mapped = range_host_known && (range_word < 3'd6);
@@ -256,7 +303,7 @@ module slv_csr
         read_data = {8'(RANGES_PER_HOST), 8'(NUM_PIPES), 8'(NUM_MPORTS), 8'(NUM_HOSTS)};
         REG_PARAM_POOLS: read_data = {16'(DBUF_SLOTS), 16'(TRK_ENTRIES)};
         REG_PARAM_BLOCKS: read_data = {8'd0, 8'(BLOCK_SHIFT), 16'(BT_BLOCKS)};
-        REG_STATUS: read_data = APB_DATA_W'({dcm_csr_busy, dcm_init_done});
+        REG_STATUS: read_data = APB_DATA_W'({dcm_csr_busy, init_done});
         REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
         REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
         REG_CMD: read_data = '0;
@@ -308,38 +355,39 @@ module slv_csr
   // Capture read data and the error in the setup phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_data_q   <= '0;
-      slave_error_q <= 1'b0;
+      read_data_a   <= '0;
+      slave_error_a <= 1'b0;
     end else if (apb_setup) begin
-      read_data_q   <= apb_csr_pwrite ? '0 : read_data;
-      slave_error_q <= !address_mapped;
+      read_data_a   <= apb_csr_pwrite ? '0 : read_data;
+      slave_error_a <= !address_mapped;
     end
   end
 
   // Pop only what the setup phase returned
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_pop_q <= 1'b0;
-      error_pop_q <= 1'b0;
+      event_pop_a <= 1'b0;
+      error_pop_a <= 1'b0;
     end else begin
-      event_pop_q <= apb_setup && !apb_csr_pwrite && (address == REG_EVENT) && event_valid;
-      error_pop_q <= apb_setup && !apb_csr_pwrite && (address == REG_ERROR_HI) &&
+      event_pop_a <= apb_setup && !apb_csr_pwrite && (address == REG_EVENT) && event_valid;
+      error_pop_a <= apb_setup && !apb_csr_pwrite && (address == REG_ERROR_HI) &&
           ras_csr_error_valid;
     end
   end
 
-  assign event_pop = apb_access && event_pop_q;
-  assign csr_ras_error_pop = apb_access && error_pop_q;
+  assign event_pop = apb_access && event_pop_a;
+  assign csr_ras_error_pop = apb_access && error_pop_a;
 
-  assign csr_apb_prdata = read_data_q;
+  assign csr_apb_prdata = read_data_a;
   assign csr_apb_pready = 1'b1;
-  assign csr_apb_pslverr = apb_access && slave_error_q;
+  assign csr_apb_pslverr = apb_access && slave_error_a;
 
   // Interrupt
   assign irq_set[IRQ_EVENT] = (event_count != '0);
   assign irq_set[IRQ_ERROR] = ras_csr_error_valid;
   assign irq_set[IRQ_CMD_DONE] = dcm_csr_event_valid && (dcm_csr_event.code == EVT_CMD_RESULT);
   assign irq_set[IRQ_RANGE_REFUSED] = range_event_valid;
+  assign irq_set[IRQ_QOS_REFUSED] = min_refused_l;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,11 +483,59 @@ module slv_csr
 
   assign csr_qos_load_threshold = load_threshold_q;
 
+  // Sum the other hosts' minimums in the setup phase
+  // QOS_MIN changes only through APB writes, so the sums still hold in the access phase.
+  always_comb begin
+    min_entries_others = '0;
+    min_slots_others   = '0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      if (qos_host != HOST_W'(host)) begin
+        min_entries_others += MIN_SUM_W'(qos_q[host].min_entries);
+        min_slots_others += MIN_SUM_W'(qos_q[host].min_slots);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_entries_others_a <= '0;
+      min_slots_others_a   <= '0;
+    end else if (apb_setup) begin
+      min_entries_others_a <= min_entries_others;
+      min_slots_others_a   <= min_slots_others;
+    end
+  end
+
+  // Refuse minimums that overcommit a pool
+  assign min_write = apb_write && in_qos && (qos_word == 2'd3);
+  assign min_entries_over = (min_entries_others_a + MIN_SUM_W'(apb_csr_pwdata[7:0])) >
+      MIN_ENTRIES_LIMIT;
+  assign min_slots_over = (min_slots_others_a + MIN_SUM_W'(apb_csr_pwdata[15:8])) > MIN_SLOTS_LIMIT;
+  assign min_refused = min_write && (min_entries_over || min_slots_over);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_refused_l <= 1'b0;
+    end else begin
+      min_refused_l <= min_refused;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_event_l <= '0;
+    end else if (min_refused) begin
+      min_event_l.code <= EVT_QOS_REFUSED;
+      min_event_l.host <= qos_host;
+      min_event_l.info <= INFO_W'({min_slots_over, min_entries_over, apb_csr_pwdata[15:0]});
+    end
+  end
+
   // Per-host QoS
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_qos
     logic host_write;
 
-    assign host_write = apb_write && in_qos && (qos_host == HOST_W'(host));
+    assign host_write = apb_write && in_qos && (qos_host == HOST_W'(host)) && !min_refused;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -465,6 +561,48 @@ module slv_csr
   end
 
   assign csr_qos_host_cfg = qos_q;
+
+  // Count protocol errors per host and kind
+  // An error in the cycle of a clear is counted after the clear, so the counter reads 1.
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_port_error
+    for (genvar kind = 0; kind < PORT_ERROR_KINDS; kind++) begin : g_kind
+      localparam int unsigned LANE = (kind % COUNTERS_PER_WORD) * PORT_ERROR_COUNT_W;
+
+      logic count_enable;
+      logic [PORT_ERROR_COUNT_W-1:0] count_next;
+
+      assign port_error_clear[host][kind] = apb_write && in_port_error &&
+          (port_error_host == HOST_W'(host)) &&
+          (port_error_word == 1'(kind / COUNTERS_PER_WORD)) &&
+          (apb_csr_pwdata[LANE+:PORT_ERROR_COUNT_W] != '0);
+
+      assign count_enable = port_error_clear[host][kind] ||
+          (hport_csr_error_pulse[host][kind] && (port_error_count_q[host][kind] != '1));
+
+      always_comb begin
+        if (port_error_clear[host][kind]) begin
+          count_next = PORT_ERROR_COUNT_W'(hport_csr_error_pulse[host][kind]);
+        end else begin
+          count_next = port_error_count_q[host][kind] + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          port_error_count_q[host][kind] <= '0;
+        end else if (count_enable) begin
+          port_error_count_q[host][kind] <= count_next;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    port_error_read = '0;
+    for (int unsigned kind = 0; kind < PORT_ERROR_KINDS; kind++) begin
+      port_error_read[kind] = port_error_count_q[port_error_host][kind];
+    end
+  end
 
   // Decoder ranges
   slv_csr_range #(
@@ -529,27 +667,31 @@ module slv_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_refused_q <= 1'b0;
+      cmd_refused_l <= 1'b0;
     end else begin
-      cmd_refused_q <= cmd_write && !cmd_push_ready;
+      cmd_refused_l <= cmd_write && !cmd_push_ready;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_refused_block_q <= '0;
+      cmd_refused_block_l <= '0;
     end else if (cmd_write && !cmd_push_ready) begin
-      cmd_refused_block_q <= cmd_word.block;
+      cmd_refused_block_l <= cmd_word.block;
     end
   end
 
-  // Event log; range refusals and full-queue refusals never fall in one cycle
+  // Event log
+  // Each local refusal is logged in the cycle after its own APB access, so no two fall in one
+  // cycle.
   always_comb begin
     local_event = range_event;
-    if (cmd_refused_q) begin
+    if (cmd_refused_l) begin
       local_event = '0;
       local_event.code = EVT_CMD_RESULT;
-      local_event.info = INFO_W'({CMD_ERR_QUEUE_FULL, cmd_refused_block_q});
+      local_event.info = INFO_W'({CMD_ERR_QUEUE_FULL, cmd_refused_block_l});
+    end else if (min_refused_l) begin
+      local_event = min_event_l;
     end
   end
 
@@ -562,7 +704,7 @@ module slv_csr
       event_push[1+host] = hport_csr_event_valid[host];
       event_push_data[1+host] = hport_csr_event[host];
     end
-    event_push[LOCAL_SOURCE] = cmd_refused_q || range_event_valid;
+    event_push[LOCAL_SOURCE] = cmd_refused_l || range_event_valid || min_refused_l;
     event_push_data[LOCAL_SOURCE] = local_event;
   end
 

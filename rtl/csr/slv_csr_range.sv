@@ -65,8 +65,8 @@ module slv_csr_range
   logic [RANGES_PER_HOST-1:0] hpa_overlap;
   logic [RANGES_PER_HOST-1:0] dpa_overlap;
   logic commit_accept;
-  logic event_valid_q;
-  event_t event_q;
+  logic event_valid_l;
+  event_t event_l;
 
   range_t [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] range_q;
   logic [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] dpa_end_q;
@@ -230,23 +230,23 @@ module slv_csr_range
   // Log a refusal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
+      event_valid_l <= 1'b0;
     end else begin
-      event_valid_q <= commit_write && !commit_accept;
+      event_valid_l <= commit_write && !commit_accept;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q <= '0;
+      event_l <= '0;
     end else if (commit_write && !commit_accept) begin
-      event_q.code <= EVT_RANGE_REFUSED;
-      event_q.host <= stage_host_q;
-      event_q.info <= INFO_W'({stage_range_q, 4'b0000, check_result});
+      event_l.code <= EVT_RANGE_REFUSED;
+      event_l.host <= stage_host_q;
+      event_l.info <= INFO_W'({stage_range_q, 4'b0000, check_result});
     end
   end
 
-  assign range_event_valid = event_valid_q;
-  assign range_event = event_q;
+  assign range_event_valid = event_valid_l;
+  assign range_event = event_l;
 
 endmodule

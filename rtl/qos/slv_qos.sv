@@ -61,12 +61,12 @@ module slv_qos
   end
 
   // Accounting per pipeline
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] entry_req_ok;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] entry_rwd_ok;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] slot_req_ok;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] slot_rwd_ok;
-  logic [NUM_PIPES-1:0] grant_valid;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] grant_host;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] entry_req_ok_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] entry_rwd_ok_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] slot_req_ok_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] slot_rwd_ok_g;
+  logic [NUM_PIPES-1:0] grant_valid_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] grant_host_g;
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_account
     slv_qos_account #(
@@ -79,12 +79,12 @@ module slv_qos
     ) u_entry_account (
         .clk           (clk),
         .rst_n         (rst_n),
-        .grant_valid   (grant_valid[pipe]),
-        .grant_host    (grant_host[pipe]),
+        .grant_valid   (grant_valid_g[pipe]),
+        .grant_host    (grant_host_g[pipe]),
         .free_count    (trk_qos_entry_free_count[pipe]),
         .host_min      (host_min_entries),
-        .account_req_ok(entry_req_ok[pipe]),
-        .account_rwd_ok(entry_rwd_ok[pipe])
+        .account_req_ok(entry_req_ok_g[pipe]),
+        .account_rwd_ok(entry_rwd_ok_g[pipe])
     );
 
     slv_qos_account #(
@@ -97,28 +97,28 @@ module slv_qos
     ) u_slot_account (
         .clk           (clk),
         .rst_n         (rst_n),
-        .grant_valid   (grant_valid[pipe]),
-        .grant_host    (grant_host[pipe]),
+        .grant_valid   (grant_valid_g[pipe]),
+        .grant_host    (grant_host_g[pipe]),
         .free_count    (dbuf_qos_slot_free_count[pipe]),
         .host_min      (host_min_slots),
-        .account_req_ok(slot_req_ok[pipe]),
-        .account_rwd_ok(slot_rwd_ok[pipe])
+        .account_req_ok(slot_req_ok_g[pipe]),
+        .account_rwd_ok(slot_rwd_ok_g[pipe])
     );
   end
 
   // Find eligible queue heads
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] req_candidate;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] rwd_candidate;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] host_eligible;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] req_candidate_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] rwd_candidate_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] host_eligible_g;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        req_candidate[pipe][host] = hport_qos_req_valid[host][pipe] && entry_req_ok[pipe][host]
-                                    && slot_req_ok[pipe][host];
-        rwd_candidate[pipe][host] = hport_qos_rwd_valid[host][pipe] && entry_rwd_ok[pipe][host]
-                                    && slot_rwd_ok[pipe][host];
-        host_eligible[pipe][host] = req_candidate[pipe][host] || rwd_candidate[pipe][host];
+        req_candidate_g[pipe][host] = hport_qos_req_valid[host][pipe] && entry_req_ok_g[pipe][host]
+                                    && slot_req_ok_g[pipe][host];
+        rwd_candidate_g[pipe][host] = hport_qos_rwd_valid[host][pipe] && entry_rwd_ok_g[pipe][host]
+                                    && slot_rwd_ok_g[pipe][host];
+        host_eligible_g[pipe][host] = req_candidate_g[pipe][host] || rwd_candidate_g[pipe][host];
       end
     end
   end
@@ -150,32 +150,32 @@ module slv_qos
   // Gate hosts on their tokens
   // A host eligible in both pipelines needs one token for its preferred pipeline and two for the
   // other, so two grants in one cycle are always paid for.
-  logic [NUM_HOSTS-1:0] eligible_in_both;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] token_ok;
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] arb_request;
+  logic [NUM_HOSTS-1:0] eligible_in_both_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] token_ok_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] arb_request_g;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      eligible_in_both[host] = (NUM_PIPES > 1) && host_eligible[0][host]
-                               && host_eligible[NUM_PIPES-1][host];
+      eligible_in_both_g[host] = (NUM_PIPES > 1) && host_eligible_g[0][host]
+                               && host_eligible_g[NUM_PIPES-1][host];
     end
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
         if (bucket_unregulated[host]) begin
-          token_ok[pipe][host] = 1'b1;
-        end else if (eligible_in_both[host] && (preferred_pipe_q[host] != 1'(pipe))) begin
-          token_ok[pipe][host] = bucket_has_two[host];
+          token_ok_g[pipe][host] = 1'b1;
+        end else if (eligible_in_both_g[host] && (preferred_pipe_q[host] != 1'(pipe))) begin
+          token_ok_g[pipe][host] = bucket_has_two[host];
         end else begin
-          token_ok[pipe][host] = bucket_has_one[host];
+          token_ok_g[pipe][host] = bucket_has_one[host];
         end
-        arb_request[pipe][host] = host_eligible[pipe][host] && token_ok[pipe][host];
+        arb_request_g[pipe][host] = host_eligible_g[pipe][host] && token_ok_g[pipe][host];
       end
     end
   end
 
   // Arbitrate each pipeline
-  logic [NUM_PIPES-1:0][HOST_IDX_W-1:0] grant_idx;
-  logic [NUM_PIPES-1:0] arb_valid;
+  logic [NUM_PIPES-1:0][HOST_IDX_W-1:0] grant_idx_g;
+  logic [NUM_PIPES-1:0] arb_valid_g;
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_arb
     slv_qos_wrr #(
@@ -184,26 +184,26 @@ module slv_qos
     ) u_wrr (
         .clk            (clk),
         .rst_n          (rst_n),
-        .wrr_request    (arb_request[pipe]),
+        .wrr_request    (arb_request_g[pipe]),
         .wrr_weight     (host_weight),
         .wrr_advance    (!dcm_qos_hold),
-        .wrr_grant      (grant_host[pipe]),
-        .wrr_grant_idx  (grant_idx[pipe]),
-        .wrr_grant_valid(arb_valid[pipe])
+        .wrr_grant      (grant_host_g[pipe]),
+        .wrr_grant_idx  (grant_idx_g[pipe]),
+        .wrr_grant_valid(arb_valid_g[pipe])
     );
 
-    assign grant_valid[pipe] = arb_valid[pipe] && !dcm_qos_hold;
+    assign grant_valid_g[pipe] = arb_valid_g[pipe] && !dcm_qos_hold;
   end
 
   // Alternate REQ and RWD within a host
-  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] pick_rwd;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] pick_rwd_g;
   logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] last_rwd_q;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        pick_rwd[pipe][host] = rwd_candidate[pipe][host]
-                               && (!req_candidate[pipe][host] || !last_rwd_q[pipe][host]);
+        pick_rwd_g[pipe][host] = rwd_candidate_g[pipe][host]
+                               && (!req_candidate_g[pipe][host] || !last_rwd_q[pipe][host]);
       end
     end
   end
@@ -212,13 +212,13 @@ module slv_qos
     for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
       logic kind_enable;
 
-      assign kind_enable = grant_valid[pipe] && grant_host[pipe][host];
+      assign kind_enable = grant_valid_g[pipe] && grant_host_g[pipe][host];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           last_rwd_q[pipe][host] <= 1'b0;
         end else if (kind_enable) begin
-          last_rwd_q[pipe][host] <= pick_rwd[pipe][host];
+          last_rwd_q[pipe][host] <= pick_rwd_g[pipe][host];
         end
       end
     end
@@ -228,10 +228,10 @@ module slv_qos
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        qos_hport_req_pop[host][pipe] = grant_valid[pipe] && grant_host[pipe][host]
-                                        && !pick_rwd[pipe][host];
-        qos_hport_rwd_pop[host][pipe] = grant_valid[pipe] && grant_host[pipe][host]
-                                        && pick_rwd[pipe][host];
+        qos_hport_req_pop[host][pipe] = grant_valid_g[pipe] && grant_host_g[pipe][host]
+                                        && !pick_rwd_g[pipe][host];
+        qos_hport_rwd_pop[host][pipe] = grant_valid_g[pipe] && grant_host_g[pipe][host]
+                                        && pick_rwd_g[pipe][host];
       end
     end
   end
@@ -243,12 +243,13 @@ module slv_qos
     always_comb begin
       bucket_spent[host] = '0;
       for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        bucket_spent[host] = bucket_spent[host] + 2'(grant_valid[pipe] && grant_host[pipe][host]);
+        bucket_spent[host] = bucket_spent[host] +
+            2'(grant_valid_g[pipe] && grant_host_g[pipe][host]);
       end
     end
 
-    assign preferred_granted = grant_valid[preferred_pipe_q[host]]
-                               && grant_host[preferred_pipe_q[host]][host];
+    assign preferred_granted = grant_valid_g[preferred_pipe_q[host]]
+                               && grant_host_g[preferred_pipe_q[host]][host];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -261,45 +262,46 @@ module slv_qos
 
   // Register the grants
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_out
-    host_req_t granted_head;
-    pipe_req_t grant_next;
-    pipe_req_t grant_q;
-    logic grant_valid_q;
+    host_req_t granted_head_g;
+    pipe_req_t grant_g;
+    pipe_req_t grant_d1;
+    logic grant_valid_d1;
 
     always_comb begin
-      granted_head = '0;
+      granted_head_g = '0;
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (grant_host[pipe][host]) begin
-          granted_head |= pick_rwd[pipe][host] ? hport_qos_rwd[host][pipe] : hport_qos_req[host][pipe];
+        if (grant_host_g[pipe][host]) begin
+          granted_head_g |= pick_rwd_g[pipe][host] ? hport_qos_rwd[host][pipe] :
+              hport_qos_req[host][pipe];
         end
       end
     end
 
     always_comb begin
-      grant_next.host = HOST_W'(grant_idx[pipe]);
-      grant_next.rwd = |(grant_host[pipe] & pick_rwd[pipe]);
-      grant_next.tag = granted_head.tag;
-      grant_next.op = granted_head.op;
-      grant_next.hpa_line = granted_head.hpa_line;
-      grant_next.rwd_buf = granted_head.rwd_buf;
+      grant_g.host = HOST_W'(grant_idx_g[pipe]);
+      grant_g.rwd = |(grant_host_g[pipe] & pick_rwd_g[pipe]);
+      grant_g.tag = granted_head_g.tag;
+      grant_g.op = granted_head_g.op;
+      grant_g.hpa_line = granted_head_g.hpa_line;
+      grant_g.rwd_buf = granted_head_g.rwd_buf;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        grant_valid_q <= 1'b0;
+        grant_valid_d1 <= 1'b0;
       end else begin
-        grant_valid_q <= grant_valid[pipe];
+        grant_valid_d1 <= grant_valid_g[pipe];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (grant_valid[pipe]) begin
-        grant_q <= grant_next;
+      if (grant_valid_g[pipe]) begin
+        grant_d1 <= grant_g;
       end
     end
 
-    assign qos_dec_valid[pipe] = grant_valid_q;
-    assign qos_dec_req[pipe]   = grant_q;
+    assign qos_dec_valid[pipe] = grant_valid_d1;
+    assign qos_dec_req[pipe]   = grant_d1;
   end
 
   // Load class

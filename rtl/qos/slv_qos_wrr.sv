@@ -17,7 +17,9 @@ module slv_qos_wrr #(
     output logic                  wrr_grant_valid
 );
 
-  logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] credit_q;
+  localparam int unsigned CREDIT_W = WEIGHT_W + 1;
+
+  logic [NUM_HOSTS-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_HOSTS-1:0] has_credit;
   logic [NUM_HOSTS-1:0] credited_request;
   logic [NUM_HOSTS-1:0] round_request;
@@ -49,16 +51,25 @@ module slv_qos_wrr #(
   );
 
   // Spend or refill the credits
-  // A weight of zero counts as one.
+  // A refill adds the weight to what is left, up to two weights. A host that was briefly without
+  // a head when the round ended thus keeps the grants it missed. A weight of zero counts as one.
   assign credit_enable = wrr_advance && wrr_grant_valid;
 
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    logic [WEIGHT_W-1:0] credit_start;
-    logic [WEIGHT_W-1:0] credit_next;
+    logic [CREDIT_W-1:0] weight_one;
+    logic [CREDIT_W-1:0] credit_cap;
+    logic [  CREDIT_W:0] credit_sum;
+    logic [CREDIT_W-1:0] credit_refill;
+    logic [CREDIT_W-1:0] credit_start;
+    logic [CREDIT_W-1:0] credit_next;
 
-    assign credit_start = new_round ?
-        ((wrr_weight[host] == '0) ? WEIGHT_W'(1) : wrr_weight[host]) : credit_q[host];
-    assign credit_next = credit_start - WEIGHT_W'(wrr_grant[host]);
+    assign weight_one = (wrr_weight[host] == '0) ? CREDIT_W'(1) : CREDIT_W'(wrr_weight[host]);
+    assign credit_cap = {weight_one[CREDIT_W-2:0], 1'b0};
+    assign credit_sum = (CREDIT_W + 1)'(credit_q[host]) + (CREDIT_W + 1)'(weight_one);
+    assign credit_refill = (credit_sum > (CREDIT_W + 1)'(credit_cap)) ? credit_cap :
+        CREDIT_W'(credit_sum);
+    assign credit_start = new_round ? credit_refill : credit_q[host];
+    assign credit_next = credit_start - CREDIT_W'(wrr_grant[host]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

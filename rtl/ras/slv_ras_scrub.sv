@@ -51,6 +51,8 @@ module slv_ras_scrub
   logic [15:0] timer_q;
   logic timer_due;
   logic running;
+  logic restart_q;
+  logic restart;
   logic cache_valid_q;
   logic [BLOCK_FIELD_W-1:0] cache_block_q;
   block_state_e cache_state_q;
@@ -72,6 +74,7 @@ module slv_ras_scrub
   logic do_map;
 
   assign running = csr_ras_scrub_enable && (csr_ras_scrub_interval != '0);
+  assign restart = restart_q || !csr_ras_scrub_enable;
   assign timer_due = ({1'b0, timer_q} + 17'd1 >= {1'b0, csr_ras_scrub_interval});
 
   // Locate the position
@@ -90,7 +93,7 @@ module slv_ras_scrub
     do_lookup = 1'b0;
     do_skip   = 1'b0;
     do_map    = 1'b0;
-    if ((state_q == SCRUB_CHECK) && running && !position_outside) begin
+    if ((state_q == SCRUB_CHECK) && running && !restart_q && !position_outside) begin
       if (!block_in_table) begin
         do_skip = 1'b1;
       end else if (!cache_valid_q || (cache_block_q != position_block)) begin
@@ -103,6 +106,18 @@ module slv_ras_scrub
     end
   end
 
+  // Note a clear of ENABLE until the walk is back at its first line
+  // A lookup or read in flight must still complete, and ENABLE may be set again before it does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+    end else if (state_q == SCRUB_OFF) begin
+      restart_q <= 1'b0;
+    end else if (!csr_ras_scrub_enable) begin
+      restart_q <= 1'b1;
+    end
+  end
+
   // Sequence the walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,7 +126,7 @@ module slv_ras_scrub
       unique case (state_q)
         SCRUB_OFF: if (running) state_q <= SCRUB_CHECK;
         SCRUB_CHECK: begin
-          if (!csr_ras_scrub_enable) begin
+          if (restart) begin
             state_q <= SCRUB_OFF;
           end else if (do_lookup) begin
             state_q <= SCRUB_LOOKUP;
@@ -119,10 +134,10 @@ module slv_ras_scrub
             state_q <= SCRUB_MAP;
           end
         end
-        SCRUB_LOOKUP: if (dcm_ras_lookup_valid) state_q <= SCRUB_CHECK;
+        SCRUB_LOOKUP: if (dcm_ras_lookup_valid) state_q <= restart ? SCRUB_OFF : SCRUB_CHECK;
         SCRUB_MAP: state_q <= SCRUB_ISSUE;
         SCRUB_ISSUE: if (scrub_take) state_q <= SCRUB_WAIT;
-        SCRUB_WAIT: if (scrub_done) state_q <= SCRUB_CHECK;
+        SCRUB_WAIT: if (scrub_done) state_q <= restart ? SCRUB_OFF : SCRUB_CHECK;
         default: state_q <= SCRUB_OFF;
       endcase
     end
@@ -132,7 +147,8 @@ module slv_ras_scrub
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       position_q <= '0;
-    end else if ((state_q == SCRUB_OFF) || ((state_q == SCRUB_CHECK) && position_outside)) begin
+    end else if ((state_q == SCRUB_OFF) || restart ||
+                 ((state_q == SCRUB_CHECK) && position_outside)) begin
       position_q <= csr_ras_scrub_start;
     end else if (do_skip) begin
       position_q <= skip_position;

@@ -20,3 +20,4 @@ dv/chk/slv_record_queue_chk.sv
 dv/chk/slv_csr_chk.sv
 dv/chk/slv_csr_binds.sv
 dv/unit/csr/slv_csr_smoke_tb.sv
+dv/unit/csr/slv_csr_reduced_tb.sv

@@ -1,15 +1,29 @@
-// Register block smoke test
+// Register block unit testbench
 
-module slv_csr_smoke_tb;
+module slv_csr_smoke_tb
   import slv_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS     = 8,
+    parameter int unsigned NUM_MPORTS    = 4,
+    parameter int unsigned NUM_PIPES     = 2,
+    parameter int unsigned TRK_ENTRIES   = 256,
+    parameter int unsigned DBUF_SLOTS    = 256,
+    parameter int unsigned RWD_RESERVE   = 8,
+    parameter int unsigned EVICT_RESERVE = 2
+);
 
-  localparam int unsigned NUM_HOSTS = 8;
-  localparam int unsigned NUM_MPORTS = 4;
-  localparam int unsigned NUM_PIPES = 2;
-  localparam int unsigned TRK_ENTRIES = 256;
-  localparam int unsigned DBUF_SLOTS = 256;
   localparam int unsigned BT_BLOCKS = 2048;
   localparam int unsigned BLOCK_SHIFT = 28;
+  localparam bit FULL_SIZE = (NUM_HOSTS == 8) && (NUM_MPORTS == 4) && (TRK_ENTRIES == 256) &&
+      (DBUF_SLOTS == 256);
+
+  // Pool limits of the minimums, from the register reference and the build parameters
+  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE;
+  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE;
+  localparam int COUNT_MAX = 255;
+  localparam int KINDS = 6;
+  localparam logic [3:0] EVT_QOS_REFUSED_CODE = 4'd6;
+  localparam int IRQ_QOS_REFUSED_BIT = 4;
 
   // Offsets as published in the register header
   localparam int REG_ID = 'h000;
@@ -46,51 +60,58 @@ module slv_csr_smoke_tb;
     return 'h400 + 'h80 * host + 'h20 * index + 4 * word;
   endfunction
 
-  logic                                                clk;
-  logic                                                rst_n;
-  logic                                                apb_csr_psel;
-  logic                                                apb_csr_penable;
-  logic                                                apb_csr_pwrite;
-  logic          [APB_ADDR_W-1:0]                      apb_csr_paddr;
-  logic          [APB_DATA_W-1:0]                      apb_csr_pwdata;
-  logic          [APB_DATA_W-1:0]                      csr_apb_prdata;
-  logic                                                csr_apb_pready;
-  logic                                                csr_apb_pslverr;
-  range_t        [ NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] csr_dec_range;
-  logic          [ NUM_HOSTS-1:0]                      dcm_csr_host_coherent;
-  qos_host_cfg_t [ NUM_HOSTS-1:0]                      csr_qos_host_cfg;
-  logic          [           2:0][        COUNT_W-1:0] csr_qos_load_threshold;
-  logic                                                csr_dcm_cmd_valid;
-  dcm_cmd_t                                            csr_dcm_cmd;
-  logic                                                dcm_csr_cmd_ready;
-  logic                                                dcm_csr_event_valid;
-  event_t                                              dcm_csr_event;
-  logic                                                dcm_csr_busy;
-  logic                                                dcm_init_done;
-  logic          [ NUM_HOSTS-1:0]                      csr_hport_reset_req;
-  logic          [ NUM_HOSTS-1:0]                      hport_reset_active;
-  logic          [ NUM_HOSTS-1:0]                      hport_csr_event_valid;
-  event_t        [ NUM_HOSTS-1:0]                      hport_csr_event;
-  logic                                                csr_ras_scrub_enable;
-  logic          [DPA_LINE_W-1:0]                      csr_ras_scrub_start;
-  logic          [DPA_LINE_W-1:0]                      csr_ras_scrub_end;
-  logic          [          15:0]                      csr_ras_scrub_interval;
-  logic          [DPA_LINE_W-1:0]                      ras_csr_scrub_position;
-  logic                                                ras_csr_error_valid;
-  error_record_t                                       ras_csr_error;
-  logic                                                csr_ras_error_pop;
-  logic          [   COUNT_W-1:0]                      ras_csr_error_count;
-  logic          [          15:0]                      ras_csr_error_overflow;
-  logic                                                csr_irq;
+  function automatic int port_error_reg(input int host, input int word);
+    return 'h300 + 'h8 * host + 4 * word;
+  endfunction
+
+  logic                                                 clk;
+  logic                                                 rst_n;
+  logic                                                 apb_csr_psel;
+  logic                                                 apb_csr_penable;
+  logic                                                 apb_csr_pwrite;
+  logic          [APB_ADDR_W-1:0]                       apb_csr_paddr;
+  logic          [APB_DATA_W-1:0]                       apb_csr_pwdata;
+  logic          [APB_DATA_W-1:0]                       csr_apb_prdata;
+  logic                                                 csr_apb_pready;
+  logic                                                 csr_apb_pslverr;
+  range_t        [ NUM_HOSTS-1:0][ RANGES_PER_HOST-1:0] csr_dec_range;
+  logic          [ NUM_HOSTS-1:0]                       dcm_csr_host_coherent;
+  qos_host_cfg_t [ NUM_HOSTS-1:0]                       csr_qos_host_cfg;
+  logic          [           2:0][         COUNT_W-1:0] csr_qos_load_threshold;
+  logic                                                 csr_dcm_cmd_valid;
+  dcm_cmd_t                                             csr_dcm_cmd;
+  logic                                                 dcm_csr_cmd_ready;
+  logic                                                 dcm_csr_event_valid;
+  event_t                                               dcm_csr_event;
+  logic                                                 dcm_csr_busy;
+  logic                                                 init_done;
+  logic          [ NUM_HOSTS-1:0]                       csr_hport_reset_req;
+  logic          [ NUM_HOSTS-1:0]                       hport_reset_active;
+  logic          [ NUM_HOSTS-1:0]                       hport_csr_event_valid;
+  event_t        [ NUM_HOSTS-1:0]                       hport_csr_event;
+  logic          [ NUM_HOSTS-1:0][PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
+  logic                                                 csr_ras_scrub_enable;
+  logic          [DPA_LINE_W-1:0]                       csr_ras_scrub_start;
+  logic          [DPA_LINE_W-1:0]                       csr_ras_scrub_end;
+  logic          [          15:0]                       csr_ras_scrub_interval;
+  logic          [DPA_LINE_W-1:0]                       ras_csr_scrub_position;
+  logic                                                 ras_csr_error_valid;
+  error_record_t                                        ras_csr_error;
+  logic                                                 csr_ras_error_pop;
+  logic          [   COUNT_W-1:0]                       ras_csr_error_count;
+  logic          [          15:0]                       ras_csr_error_overflow;
+  logic                                                 csr_irq;
 
   slv_csr #(
-      .NUM_HOSTS  (NUM_HOSTS),
-      .NUM_MPORTS (NUM_MPORTS),
-      .NUM_PIPES  (NUM_PIPES),
-      .TRK_ENTRIES(TRK_ENTRIES),
-      .DBUF_SLOTS (DBUF_SLOTS),
-      .BT_BLOCKS  (BT_BLOCKS),
-      .BLOCK_SHIFT(BLOCK_SHIFT)
+      .NUM_HOSTS    (NUM_HOSTS),
+      .NUM_MPORTS   (NUM_MPORTS),
+      .NUM_PIPES    (NUM_PIPES),
+      .TRK_ENTRIES  (TRK_ENTRIES),
+      .DBUF_SLOTS   (DBUF_SLOTS),
+      .RWD_RESERVE  (RWD_RESERVE),
+      .EVICT_RESERVE(EVICT_RESERVE),
+      .BT_BLOCKS    (BT_BLOCKS),
+      .BLOCK_SHIFT  (BLOCK_SHIFT)
   ) u_dut (
       .*
   );
@@ -195,31 +216,326 @@ module slv_csr_smoke_tb;
     expect_read(REG_EVENT, {1'b1, code, 3'(host), 24'(info)}, "event");
   endtask
 
-  initial begin
+  // Reference counts of the protocol error counters
+  int model_count[NUM_HOSTS][KINDS];
+  int pulse_percent[NUM_HOSTS][KINDS];
+  bit random_pulses;
+
+  function automatic bit bus_clears(input int host, input int kind);
+    int byte_index;
+    if (!(apb_csr_psel && apb_csr_penable && apb_csr_pwrite)) return 1'b0;
+    if (int'(apb_csr_paddr) != port_error_reg(host, kind / 4)) return 1'b0;
+    byte_index = kind % 4;
+    return (apb_csr_pwdata[8*byte_index+:8] != 8'd0);
+  endfunction
+
+  // Count every pulse and clear the way the register reference describes
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        for (int kind = 0; kind < KINDS; kind++) begin
+          if (bus_clears(host, kind)) begin
+            model_count[host][kind] = int'(hport_csr_error_pulse[host][kind]);
+          end else if (hport_csr_error_pulse[host][kind] && (model_count[host][kind] < COUNT_MAX))
+          begin
+            model_count[host][kind]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Drive random pulses while enabled
+  always @(negedge clk) begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (random_pulses) begin
+          hport_csr_error_pulse[host][kind] = ($urandom_range(99) < pulse_percent[host][kind]);
+        end
+      end
+    end
+  end
+
+  function automatic logic [31:0] expected_port_word(input int host, input int word);
+    logic [31:0] value;
+    value = '0;
+    for (int kind = 4 * word; kind < KINDS && kind < 4 * word + 4; kind++) begin
+      value[8*(kind%4)+:8] = 8'(model_count[host][kind]);
+    end
+    return value;
+  endfunction
+
+  task automatic expect_port_counts(input string when);
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int word = 0; word < 2; word++) begin
+        expect_read(port_error_reg(host, word), expected_port_word(host, word), $sformatf(
+                    "%s: host %0d PORT_ERR_COUNT%0d", when, host, word));
+      end
+    end
+  endtask
+
+  // Pulse one counter in the given cycles after the next negedge
+  task automatic pulse_pattern(input int host, input int kind, input bit [31:0] pattern,
+                               input int cycles);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      hport_csr_error_pulse[host][kind] = pattern[cycle];
+    end
+    @(negedge clk);
+    hport_csr_error_pulse[host][kind] = 1'b0;
+  endtask
+
+  // Write a counter register with an event of the given kind in the access cycle
+  task automatic clear_with_pulse(input int host, input int word, input logic [31:0] data,
+                                  input int kind);
+    fork
+      apb_write(port_error_reg(host, word), data);
+      begin
+        do @(posedge clk); while (!(apb_csr_psel && !apb_csr_penable));
+        @(negedge clk);
+        hport_csr_error_pulse[host][kind] = 1'b1;
+        @(negedge clk);
+        hport_csr_error_pulse[host][kind] = 1'b0;
+      end
+    join
+    if (last_error) fail("counter clear returned pslverr");
+  endtask
+
+  task automatic run_port_errors();
     logic [31:0] data;
-    rst_n = 1'b0;
+    int host;
+    int last;
+
+    $display("Checking the error counters after reset");
+    expect_port_counts("reset");
+    for (int absent = NUM_HOSTS; absent < MAX_HOSTS; absent++) begin
+      expect_unmapped(port_error_reg(absent, 0));
+      expect_unmapped(port_error_reg(absent, 1));
+    end
+    expect_unmapped('h0340);
+    expect_unmapped('h0302);
+
+    $display("Counting pulses in consecutive cycles");
+    last = NUM_HOSTS - 1;
+    fork
+      pulse_pattern(0, PORT_ERR_REQ_DUP, 32'h0000_001F, 5);
+      pulse_pattern(0, PORT_ERR_RWD_OVERRUN, 32'h0000_0155, 9);
+      pulse_pattern(last, PORT_ERR_BIRSP_BAD, 32'hFFFF_FFFF, 32);
+      pulse_pattern(last, PORT_ERR_BIRSP_OVERRUN, 32'h0000_0007, 3);
+      pulse_pattern(last, PORT_ERR_RWD_DUP, 32'h0000_0003, 2);
+    join
+    repeat (2) @(negedge clk);
+    if (model_count[0][PORT_ERR_REQ_DUP] != 5 || model_count[last][PORT_ERR_BIRSP_BAD] != 32)
+      fail("reference count of the consecutive pulses");
+    expect_port_counts("consecutive pulses");
+
+    $display("Saturating one counter");
+    for (int round = 0; round < 8; round++) pulse_pattern(last, PORT_ERR_BIRSP_BAD, '1, 32);
+    pulse_pattern(last, PORT_ERR_REQ_OVERRUN, '1, 32);
+    if (model_count[last][PORT_ERR_BIRSP_BAD] != COUNT_MAX)
+      fail("reference count did not saturate");
+    expect_port_counts("saturation");
+    expect_read(port_error_reg(last, 1), {16'd0, 8'd255, 8'd3}, "saturated BIRSP count");
+
+    $display("Clearing single counters");
+    apb_write(port_error_reg(last, 1), 32'h0000_0000);
+    expect_port_counts("write of zero bytes");
+    apb_write(port_error_reg(last, 1), 32'hFFFF_0100);
+    expect_read(port_error_reg(last, 1), {16'd0, 8'd0, 8'd3}, "BIRSP_BAD cleared");
+    apb_write(port_error_reg(0, 0), 32'h8000_0000);
+    expect_port_counts("clear of one byte");
+
+    $display("Clearing in the cycle of an event");
+    clear_with_pulse(last, 1, 32'h0000_0001, PORT_ERR_BIRSP_OVERRUN);
+    expect_read(port_error_reg(last, 1), {16'd0, 8'd0, 8'd1}, "clear with an event");
+    clear_with_pulse(0, 0, 32'h0000_0080, PORT_ERR_RWD_DUP);
+    expect_port_counts("clear of one counter with an event on another");
+    if (model_count[0][PORT_ERR_REQ_DUP] != 0 || model_count[0][PORT_ERR_RWD_DUP] != 1)
+      fail("reference count of the clear with an event");
+
+    $display("Counting random pulses among random clears");
+    for (host = 0; host < NUM_HOSTS; host++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        pulse_percent[host][kind] = (host == 1) ? 95 : $urandom_range(40);
+      end
+    end
+    random_pulses = 1'b1;
+    for (int write = 0; write < 60; write++) begin
+      repeat ($urandom_range(40)) @(negedge clk);
+      data = $urandom();
+      for (int index = 0; index < 4; index++) begin
+        if ($urandom_range(1)) data[8*index+:8] = 8'd0;
+      end
+      apb_write(port_error_reg($urandom_range(NUM_HOSTS - 1), $urandom_range(1)), data);
+      if (last_error) fail("counter write returned pslverr");
+    end
+    repeat (300) @(negedge clk);
+    random_pulses = 1'b0;
+    hport_csr_error_pulse = '0;
+    repeat (2) @(negedge clk);
+    expect_port_counts("random pulses");
+
+    $display("Keeping the counts through a port reset");
+    apb_write(REG_PORT_RESET, 32'(((1 << NUM_HOSTS) - 1)));
+    hport_reset_active = '1;
+    repeat (20) @(negedge clk);
+    hport_reset_active = '0;
+    apb_write(REG_PORT_RESET, 32'd0);
+    expect_port_counts("port reset");
+  endtask
+
+  // Accepted minimums, as the register reference defines them
+  int min_entries[NUM_HOSTS];
+  int min_slots  [NUM_HOSTS];
+
+  function automatic int others_sum(input int host, input bit slots);
+    int sum;
+    sum = 0;
+    for (int other = 0; other < NUM_HOSTS; other++) begin
+      if (other != host) sum += slots ? min_slots[other] : min_entries[other];
+    end
+    return sum;
+  endfunction
+
+  // Check the outcome of one QOS_MIN write against the reference
+  task automatic check_min_write(input int host, input int entries, input int slots);
+    bit entries_over;
+    bit slots_over;
+    logic [31:0] status;
+    entries_over = (others_sum(host, 1'b0) + entries > MIN_ENTRIES_LIMIT);
+    slots_over   = (others_sum(host, 1'b1) + slots > MIN_SLOTS_LIMIT);
+    if (entries_over || slots_over) begin
+      expect_event_raw(
+          EVT_QOS_REFUSED_CODE, host,
+          (int'(slots_over) << 17) | (int'(entries_over) << 16) | (slots << 8) | entries);
+      apb_read(REG_IRQ_STATUS, status);
+      if (!status[IRQ_QOS_REFUSED_BIT]) fail("IRQ_STATUS.QOS_REFUSED not set by a refusal");
+      apb_write(REG_IRQ_STATUS, 32'h1F);
+    end else begin
+      min_entries[host] = entries;
+      min_slots[host]   = slots;
+      expect_read(REG_EVENT, 32'd0, "no event for an accepted minimum");
+      apb_read(REG_IRQ_STATUS, status);
+      if (status[IRQ_QOS_REFUSED_BIT]) fail("IRQ_STATUS.QOS_REFUSED set by an accepted write");
+    end
+    for (int other = 0; other < NUM_HOSTS; other++) begin
+      expect_read(qos_reg(other, 3), 32'((min_slots[other] << 8) | min_entries[other]), $sformatf(
+                  "QOS_MIN of host %0d", other));
+      if (csr_qos_host_cfg[other].min_entries != 8'(min_entries[other]) ||
+          csr_qos_host_cfg[other].min_slots != 8'(min_slots[other]))
+        fail($sformatf("minimums of host %0d at the grant stage", other));
+    end
+  endtask
+
+  task automatic write_min(input int host, input int entries, input int slots);
+    apb_write(qos_reg(host, 3), 32'((slots << 8) | entries));
+    if (last_error) fail("QOS_MIN write returned pslverr");
+    check_min_write(host, entries, slots);
+  endtask
+
+  // Two writes with no idle cycle between them
+  task automatic apb_write_pair(input int first_address, input logic [31:0] first_data,
+                                input int second_address, input logic [31:0] second_data);
+    @(negedge clk);
+    apb_csr_psel = 1'b1;
+    apb_csr_penable = 1'b0;
+    apb_csr_pwrite = 1'b1;
+    apb_csr_paddr = APB_ADDR_W'(first_address);
+    apb_csr_pwdata = first_data;
+    @(negedge clk);
+    apb_csr_penable = 1'b1;
+    @(negedge clk);
+    apb_csr_penable = 1'b0;
+    apb_csr_paddr   = APB_ADDR_W'(second_address);
+    apb_csr_pwdata  = second_data;
+    @(negedge clk);
+    apb_csr_penable = 1'b1;
+    @(negedge clk);
     apb_csr_psel = 1'b0;
     apb_csr_penable = 1'b0;
-    apb_csr_pwrite = 1'b0;
-    apb_csr_paddr = '0;
-    apb_csr_pwdata = '0;
-    dcm_csr_host_coherent = '0;
-    dcm_csr_cmd_ready = 1'b0;
-    dcm_csr_event_valid = 1'b0;
-    dcm_csr_event = '0;
-    dcm_csr_busy = 1'b0;
-    dcm_init_done = 1'b1;
-    hport_reset_active = '0;
-    hport_csr_event_valid = '0;
-    hport_csr_event = '0;
-    ras_csr_scrub_position = '0;
-    ras_csr_error_valid = 1'b0;
-    ras_csr_error = '0;
-    ras_csr_error_count = '0;
-    ras_csr_error_overflow = '0;
-    repeat (3) @(posedge clk);
-    rst_n = 1'b1;
+  endtask
 
+  task automatic expect_event_raw(input logic [3:0] code, input int host, input int info);
+    expect_read(REG_EVENT, {1'b1, code, 3'(host), 24'(info)}, "event");
+  endtask
+
+  task automatic run_qos_min();
+    int entries;
+    int slots;
+    int last;
+    int moved;
+
+    $display("Minimum limits: %0d entries and %0d slots per pipeline", MIN_ENTRIES_LIMIT,
+             MIN_SLOTS_LIMIT);
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      min_entries[host] = 0;
+      min_slots[host]   = 0;
+    end
+    last = NUM_HOSTS - 1;
+    apb_write(REG_IRQ_ENABLE, 32'h10);
+
+    $display("Filling the pools with minimums up to the limits");
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      entries = MIN_ENTRIES_LIMIT / NUM_HOSTS;
+      slots   = MIN_SLOTS_LIMIT / NUM_HOSTS;
+      if (host == last) begin
+        entries = MIN_ENTRIES_LIMIT - (NUM_HOSTS - 1) * entries;
+        slots   = MIN_SLOTS_LIMIT - (NUM_HOSTS - 1) * slots;
+      end
+      write_min(host, entries, slots);
+    end
+    if (others_sum(-1, 1'b0) != MIN_ENTRIES_LIMIT || others_sum(-1, 1'b1) != MIN_SLOTS_LIMIT)
+      fail("minimums were not accepted up to the limits");
+    if (csr_irq) fail("interrupt raised without a refusal");
+
+    $display("Refusing minimums past a limit");
+    fork
+      write_min(0, min_entries[0] + 1, min_slots[0]);
+      begin
+        while (!csr_irq) @(negedge clk);
+      end
+    join
+    write_min(last, min_entries[last], min_slots[last] + 1);
+    write_min(1, min_entries[1] + 1, min_slots[1] + 1);
+    write_min(0, 255, 0);
+    write_min(0, 0, 255);
+    write_min(last, 255, 255);
+    if (others_sum(-1, 1'b0) != MIN_ENTRIES_LIMIT) fail("a refused write changed the minimums");
+
+    $display("Moving minimums between hosts");
+    moved = min_entries[0];
+    write_min(0, 0, min_slots[0]);
+    write_min(last, min_entries[last] + moved, min_slots[last]);
+    write_min(last, min_entries[last], min_slots[last]);
+
+    $display("Writing other QoS registers next to full pools");
+    apb_write(qos_reg(0, 0), 32'h0000_FFFF);
+    apb_write(qos_reg(0, 2), 32'h0000_FFFF);
+    expect_read(REG_EVENT, 32'd0, "no event for weight and burst writes");
+    expect_read(qos_reg(0, 0), 32'h0000_00FF, "weight");
+    expect_read(qos_reg(0, 2), 32'h0000_FFFF, "burst");
+
+    // The second write of each pair must see the first one's minimum
+    $display("Accepting a minimum that a write just before made room for");
+    moved = min_entries[last];
+    apb_write_pair(qos_reg(last, 3), 32'(min_slots[last] << 8), qos_reg(0, 3),
+                   32'((min_slots[0] << 8) | (min_entries[0] + moved)));
+    min_entries[last] = 0;
+    check_min_write(0, min_entries[0] + moved, min_slots[0]);
+
+    $display("Refusing a minimum that a write just before took the room of");
+    write_min(0, min_entries[0] - 5, min_slots[0]);
+    apb_write_pair(qos_reg(last, 3), 32'((min_slots[last] << 8) | (min_entries[last] + 5)), qos_reg(
+                   0, 3), 32'((min_slots[0] << 8) | (min_entries[0] + 1)));
+    min_entries[last] += 5;
+    check_min_write(0, min_entries[0] + 1, min_slots[0]);
+
+    $display("Clearing every minimum");
+    for (int host = 0; host < NUM_HOSTS; host++) write_min(host, 0, 0);
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic run_smoke();
     $display("Checking identification and reset values");
     expect_read(REG_ID, 32'h534C_5601, "ID");
     expect_read(REG_PARAM_PORTS, {8'd4, 8'd2, 8'd4, 8'd8}, "PARAM_PORTS");
@@ -355,6 +671,71 @@ module slv_csr_smoke_tb;
       end
     join
     ras_csr_error_valid = 1'b0;
+
+    $display("Raising the error interrupt only while the error queue holds a record");
+    apb_write(REG_IRQ_ENABLE, 32'h2);
+    apb_write(REG_IRQ_STATUS, 32'h2);
+    expect_irq_error(1'b0, "error queue empty after a clear");
+    @(negedge clk);
+    ras_csr_error_valid = 1'b1;
+    repeat (2) @(negedge clk);
+    ras_csr_error_valid = 1'b0;
+    expect_irq_error(1'b1, "error queue held a record");
+    apb_write(REG_IRQ_STATUS, 32'h2);
+    expect_irq_error(1'b0, "error queue emptied and cleared");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Compare IRQ_STATUS.ERROR and the irq output, which follows the status one cycle later
+  task automatic expect_irq_error(input logic expected, input string when);
+    logic [31:0] status;
+    apb_read(REG_IRQ_STATUS, status);
+    if (status[1] !== expected) fail($sformatf("%s: IRQ_STATUS.ERROR %0b", when, status[1]));
+    repeat (2) @(posedge clk);
+    if (csr_irq !== expected) fail($sformatf("%s: irq %0b", when, csr_irq));
+  endtask
+
+  initial begin
+    string test;
+    rst_n = 1'b0;
+    apb_csr_psel = 1'b0;
+    apb_csr_penable = 1'b0;
+    apb_csr_pwrite = 1'b0;
+    apb_csr_paddr = '0;
+    apb_csr_pwdata = '0;
+    dcm_csr_host_coherent = '0;
+    dcm_csr_cmd_ready = 1'b0;
+    dcm_csr_event_valid = 1'b0;
+    dcm_csr_event = '0;
+    dcm_csr_busy = 1'b0;
+    init_done = 1'b1;
+    hport_reset_active = '0;
+    hport_csr_event_valid = '0;
+    hport_csr_event = '0;
+    hport_csr_error_pulse = '0;
+    random_pulses = 1'b0;
+    ras_csr_scrub_position = '0;
+    ras_csr_error_valid = 1'b0;
+    ras_csr_error = '0;
+    ras_csr_error_count = '0;
+    ras_csr_error_overflow = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int kind = 0; kind < KINDS; kind++) model_count[host][kind] = 0;
+    end
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    $display("Running %s with %0d hosts", test, NUM_HOSTS);
+    case (test)
+      "smoke": begin
+        if (FULL_SIZE) run_smoke();
+        else fail("the smoke test expects the full-size parameters");
+      end
+      "port_errors": run_port_errors();
+      "qos_min": run_qos_min();
+      default: fail({"unknown test ", test});
+    endcase
 
     if (errors == 0) $display("PASS slv_csr_smoke_tb");
     else $display("FAIL slv_csr_smoke_tb: %0d errors", errors);

@@ -33,22 +33,22 @@ module slv_qos_tb
   always #5 clk = ~clk;
 
   // Grant stage ports
-  logic          [NUM_HOSTS-1:0][NUM_PIPES-1:0]               hport_qos_req_valid;
-  host_req_t     [NUM_HOSTS-1:0][NUM_PIPES-1:0]               hport_qos_req;
-  logic          [NUM_HOSTS-1:0][NUM_PIPES-1:0]               qos_hport_req_pop;
-  logic          [NUM_HOSTS-1:0][NUM_PIPES-1:0]               hport_qos_rwd_valid;
-  host_req_t     [NUM_HOSTS-1:0][NUM_PIPES-1:0]               hport_qos_rwd;
-  logic          [NUM_HOSTS-1:0][NUM_PIPES-1:0]               qos_hport_rwd_pop;
-  logic          [NUM_PIPES-1:0]                              qos_dec_valid;
-  pipe_req_t     [NUM_PIPES-1:0]                              qos_dec_req;
-  logic                                                       dcm_qos_hold;
-  logic          [NUM_PIPES-1:0][NUM_HOSTS-1:0][         3:0] trk_qos_entry_free_count;
-  logic          [NUM_PIPES-1:0][NUM_HOSTS-1:0][         3:0] dbuf_qos_slot_free_count;
-  qos_host_cfg_t [NUM_HOSTS-1:0]                              csr_qos_host_cfg;
-  logic          [          2:0][  COUNT_W-1:0]               csr_qos_load_threshold;
-  logic          [NUM_PIPES-1:0][  COUNT_W-1:0]               trk_qos_occupancy;
-  logic          [NUM_MPORTS-1:0][ COUNT_W-1:0]               mport_qos_queue_count;
-  logic          [LOAD_CLASS_W-1:0]                           qos_hport_load_class;
+  logic          [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      hport_qos_req_valid;
+  host_req_t     [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      hport_qos_req;
+  logic          [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      qos_hport_req_pop;
+  logic          [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      hport_qos_rwd_valid;
+  host_req_t     [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      hport_qos_rwd;
+  logic          [   NUM_HOSTS-1:0][NUM_PIPES-1:0]      qos_hport_rwd_pop;
+  logic          [   NUM_PIPES-1:0]                     qos_dec_valid;
+  pipe_req_t     [   NUM_PIPES-1:0]                     qos_dec_req;
+  logic                                                 dcm_qos_hold;
+  logic          [   NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] trk_qos_entry_free_count;
+  logic          [   NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] dbuf_qos_slot_free_count;
+  qos_host_cfg_t [   NUM_HOSTS-1:0]                     csr_qos_host_cfg;
+  logic          [             2:0][  COUNT_W-1:0]      csr_qos_load_threshold;
+  logic          [   NUM_PIPES-1:0][  COUNT_W-1:0]      trk_qos_occupancy;
+  logic          [  NUM_MPORTS-1:0][  COUNT_W-1:0]      mport_qos_queue_count;
+  logic          [LOAD_CLASS_W-1:0]                     qos_hport_load_class;
 
   slv_qos #(
       .NUM_HOSTS    (NUM_HOSTS),
@@ -92,6 +92,20 @@ module slv_qos_tb
   bit free_enable;
   bit fairness_check;
 
+  // Host links with credits, for the supply test
+  int unsigned send_delay;
+  int unsigned req_return_delay;
+  int unsigned rwd_return_delay;
+  bit link_supply;
+  int unsigned write_percent;
+  int link_credits[NUM_HOSTS][2];
+  bit link_next_rwd[NUM_HOSTS];
+  int queued[NUM_HOSTS][NUM_PIPES][2];
+  longint arrival_due[NUM_HOSTS][$];
+  int unsigned arrival_slot[NUM_HOSTS][$];
+  longint return_due[NUM_HOSTS][$];
+  bit return_rwd[NUM_HOSTS][$];
+
   // Reference model state
   int used[POOLS][NUM_PIPES][NUM_HOSTS];
   int recent_free[LAG][POOLS][NUM_PIPES][NUM_HOSTS];
@@ -110,6 +124,8 @@ module slv_qos_tb
   bit [NUM_HOSTS-1:0] grant_history[NUM_PIPES][WINDOW];
   int unsigned window_grants[NUM_PIPES][NUM_HOSTS];
   longint windows_checked;
+  longint share_start;
+  bit share_by_host;
 
   longint cycle;
   longint last_grant_cycle;
@@ -220,7 +236,7 @@ module slv_qos_tb
     if (rwd) head.op = chance(50) ? OP_WRNC : OP_WRBACK;
     else head.op = (draw(3) == 0) ? OP_RDNC : (draw(2) == 0) ? OP_RDS : OP_RDE;
     head.hpa_line = {$urandom(), $urandom()};
-    head.rwd_buf = RWD_BUF_W'(draw(4));
+    head.rwd_buf  = RWD_BUF_W'(draw(4));
     return head;
   endfunction
 
@@ -246,7 +262,7 @@ module slv_qos_tb
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int host = 0; host < NUM_HOSTS; host++) begin
         recent_free[0][ENTRIES_POOL][pipe][host] = int'(trk_qos_entry_free_count[pipe][host]);
-        recent_free[0][SLOTS_POOL][pipe][host] = int'(dbuf_qos_slot_free_count[pipe][host]);
+        recent_free[0][SLOTS_POOL][pipe][host]   = int'(dbuf_qos_slot_free_count[pipe][host]);
         for (int pool = 0; pool < POOLS; pool++) begin
           used[pool][pipe][host] -= recent_free[0][pool][pipe][host];
           if (used[pool][pipe][host] < 0) fail("model returned more than it charged");
@@ -257,11 +273,12 @@ module slv_qos_tb
     // Compare the registered grant of the last cycle
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (qos_dec_valid[pipe] !== expect_valid[pipe]) begin
-        fail($sformatf("pipe %0d grant valid %b, expected %b", pipe, qos_dec_valid[pipe],
-                       expect_valid[pipe]));
+        fail($sformatf(
+             "pipe %0d grant valid %b, expected %b", pipe, qos_dec_valid[pipe], expect_valid[pipe]
+             ));
       end else if (expect_valid[pipe] && (qos_dec_req[pipe] !== expect_req[pipe])) begin
-        fail($sformatf("pipe %0d grant %h, expected %h", pipe, qos_dec_req[pipe],
-                       expect_req[pipe]));
+        fail($sformatf("pipe %0d grant %h, expected %h", pipe, qos_dec_req[pipe], expect_req[pipe]
+             ));
       end
     end
 
@@ -272,10 +289,9 @@ module slv_qos_tb
       pops[pipe] = 0;
       expect_valid[pipe] = 1'b0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
-        eligible_late[pipe][host] = host_eligible(pipe, host, 1'b1);
+        eligible_late[pipe][host]  = host_eligible(pipe, host, 1'b1);
         eligible_exact[pipe][host] = host_eligible(pipe, host, 1'b0);
-        any_late |= eligible_late[pipe][host] &&
-            ((rate[host] == 0) || (token_level[host] >= 512));
+        any_late |= eligible_late[pipe][host] && ((rate[host] == 0) || (token_level[host] >= 512));
         granted[pipe][host] = qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe];
         granted_rwd[pipe][host] = qos_hport_rwd_pop[host][pipe];
         if (qos_hport_req_pop[host][pipe] && !hport_qos_req_valid[host][pipe]) begin
@@ -300,7 +316,8 @@ module slv_qos_tb
               hport_qos_req[host][pipe].rwd_buf;
         end
       end
-      if (pops[pipe] > 1) fail($sformatf("pipe %0d made %0d grants in one cycle", pipe, pops[pipe]));
+      if (pops[pipe] > 1)
+        fail($sformatf("pipe %0d made %0d grants in one cycle", pipe, pops[pipe]));
       if (dcm_qos_hold && (pops[pipe] != 0)) fail($sformatf("pipe %0d granted during hold", pipe));
     end
 
@@ -310,22 +327,39 @@ module slv_qos_tb
         bit both_kinds;
         if (!granted[pipe][host]) continue;
         if (!kind_eligible(pipe, host, granted_rwd[pipe][host], 1'b0)) begin
-          fail($sformatf("host %0d pipe %0d %s granted with entries %0d/%0d slots %0d/%0d",
-                         host, pipe, granted_rwd[pipe][host] ? "RWD" : "REQ",
-                         shared_left(ENTRIES_POOL, pipe, 1'b0), used[ENTRIES_POOL][pipe][host],
-                         shared_left(SLOTS_POOL, pipe, 1'b0), used[SLOTS_POOL][pipe][host]));
+          fail($sformatf(
+               "host %0d pipe %0d %s granted with entries %0d/%0d slots %0d/%0d",
+               host,
+               pipe,
+               granted_rwd[pipe][host] ? "RWD" : "REQ",
+               shared_left(
+                   ENTRIES_POOL, pipe, 1'b0
+               ),
+               used[ENTRIES_POOL][pipe][host],
+               shared_left(
+                   SLOTS_POOL, pipe, 1'b0
+               ),
+               used[SLOTS_POOL][pipe][host]
+               ));
         end
         if (granted_rwd[pipe][host] && !kind_eligible(pipe, host, 1'b0, 1'b0)) reserve_grants++;
-        if (below_minimum(ENTRIES_POOL, pipe, host, 1'b0) &&
-            (shared_left(ENTRIES_POOL, pipe, 1'b0) + int'(RWD_RESERVE) <= 0)) begin
+        if (below_minimum(
+                ENTRIES_POOL, pipe, host, 1'b0
+            ) && (shared_left(
+                ENTRIES_POOL, pipe, 1'b0
+            ) + int'(RWD_RESERVE) <= 0)) begin
           minimum_grants++;
         end
         // Alternate kinds when both heads were eligible beyond doubt
         both_kinds = head_eligible(pipe, host, 1'b0, 1'b1) && head_eligible(pipe, host, 1'b1, 1'b1);
         if (both_kinds && (last_kind[pipe][host] >= 0) &&
             (int'(granted_rwd[pipe][host]) == last_kind[pipe][host])) begin
-          fail($sformatf("host %0d pipe %0d granted %s twice with both kinds waiting", host, pipe,
-                         granted_rwd[pipe][host] ? "RWD" : "REQ"));
+          fail($sformatf(
+               "host %0d pipe %0d granted %s twice with both kinds waiting",
+               host,
+               pipe,
+               granted_rwd[pipe][host] ? "RWD" : "REQ"
+               ));
         end
         last_kind[pipe][host] = granted_rwd[pipe][host];
       end
@@ -335,15 +369,16 @@ module slv_qos_tb
     for (int host = 0; host < NUM_HOSTS; host++) begin
       if (rate[host] == 0) continue;
       if (token_level[host] < longint'(spent[host]) * 256) begin
-        fail($sformatf("host %0d granted %0d lines with %0d/256 tokens", host, spent[host],
-                       token_level[host]));
+        fail($sformatf(
+             "host %0d granted %0d lines with %0d/256 tokens", host, spent[host], token_level[host]
+             ));
       end
       if (spent[host] == 2) double_grants++;
       if ((NUM_PIPES > 1) && (spent[host] == 1) && !granted[preferred_pipe[host]][host] &&
           eligible_late[0][host] && eligible_late[NUM_PIPES-1][host] &&
           (token_level[host] < 512)) begin
-        fail($sformatf("host %0d granted its other pipeline with one token while eligible in both",
-                       host));
+        fail($sformatf(
+             "host %0d granted its other pipeline with one token while eligible in both", host));
       end
     end
 
@@ -356,8 +391,8 @@ module slv_qos_tb
         last_grant_cycle = cycle;
         for (int pool = 0; pool < POOLS; pool++) begin
           used[pool][pipe][host]++;
-          free_due[pool][pipe][host].push_back(
-              cycle + free_latency_min + draw(free_latency_max - free_latency_min + 1));
+          free_due[pool][pipe][host].push_back(cycle + free_latency_min + draw(
+                                               free_latency_max - free_latency_min + 1));
         end
       end
     end
@@ -365,14 +400,18 @@ module slv_qos_tb
       int entry_total;
       int slot_total;
       entry_total = 0;
-      slot_total = 0;
+      slot_total  = 0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         entry_total += used[ENTRIES_POOL][pipe][host];
         slot_total += used[SLOTS_POOL][pipe][host];
       end
       if (entry_total > int'(ENTRY_POOL - EVICT_RESERVE)) begin
-        fail($sformatf("pipe %0d has %0d entries charged, limit %0d", pipe, entry_total,
-                       ENTRY_POOL - EVICT_RESERVE));
+        fail($sformatf(
+             "pipe %0d has %0d entries charged, limit %0d",
+             pipe,
+             entry_total,
+             ENTRY_POOL - EVICT_RESERVE
+             ));
       end
       if (slot_total > int'(SLOT_POOL)) begin
         fail($sformatf("pipe %0d has %0d slots charged, pool %0d", pipe, slot_total, SLOT_POOL));
@@ -396,8 +435,12 @@ module slv_qos_tb
         longint mark;
         mark = granted_total[host] * 256 - longint'(rate[host]) * (cycle + 1);
         if (mark - token_floor[host] > cap) begin
-          fail($sformatf("host %0d exceeded rate %0d/256 and burst %0d over a window", host,
-                         rate[host], burst[host]));
+          fail($sformatf(
+               "host %0d exceeded rate %0d/256 and burst %0d over a window",
+               host,
+               rate[host],
+               burst[host]
+               ));
         end
         if (mark < token_floor[host]) token_floor[host] = mark;
       end
@@ -407,17 +450,20 @@ module slv_qos_tb
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int host = 0; host < NUM_HOSTS; host++) begin
         bit owed;
-        owed = !dcm_qos_hold && eligible_late[pipe][host] &&
-            below_minimum(ENTRIES_POOL, pipe, host, 1'b1) &&
-            below_minimum(SLOTS_POOL, pipe, host, 1'b1) &&
+        owed = !dcm_qos_hold && eligible_late[pipe][host] && below_minimum(
+            ENTRIES_POOL, pipe, host, 1'b1) && below_minimum(SLOTS_POOL, pipe, host, 1'b1) &&
             ((rate[host] == 0) || (token_level[host] >= 512));
         if (granted[pipe][host] || !owed) begin
           waiting[pipe][host] = 0;
         end else begin
           waiting[pipe][host]++;
           if (waiting[pipe][host] > 2 * weight_sum() + 16) begin
-            fail($sformatf("host %0d below its minimum waited %0d cycles in pipe %0d", host,
-                           waiting[pipe][host], pipe));
+            fail($sformatf(
+                 "host %0d below its minimum waited %0d cycles in pipe %0d",
+                 host,
+                 waiting[pipe][host],
+                 pipe
+                 ));
             waiting[pipe][host] = 0;
           end
         end
@@ -438,7 +484,11 @@ module slv_qos_tb
   // Each saturating host must get 90% of its weighted part of the window's grants
   task automatic check_share();
     int unsigned slot;
+    longint host_grants[NUM_HOSTS];
+    longint all_grants;
     slot = int'(cycle % WINDOW);
+    all_grants = 0;
+    for (int host = 0; host < NUM_HOSTS; host++) host_grants[host] = 0;
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       bit [NUM_HOSTS-1:0] now;
       longint total;
@@ -446,9 +496,11 @@ module slv_qos_tb
         now[host] = qos_hport_req_pop[host][pipe] || qos_hport_rwd_pop[host][pipe];
         window_grants[pipe][host] += now[host];
         window_grants[pipe][host] -= grant_history[pipe][slot][host];
+        host_grants[host] += window_grants[pipe][host];
+        all_grants += window_grants[pipe][host];
       end
       grant_history[pipe][slot] = now;
-      if (cycle < WINDOW) continue;
+      if ((cycle < share_start + WINDOW) || share_by_host) continue;
       total = 0;
       for (int host = 0; host < NUM_HOSTS; host++) total += window_grants[pipe][host];
       windows_checked++;
@@ -456,9 +508,36 @@ module slv_qos_tb
         longint share_scaled;
         share_scaled = total * weight_of(host) * SHARE_PERCENT;
         if (longint'(window_grants[pipe][host]) * weight_sum() * 100 < share_scaled) begin
-          fail($sformatf("pipe %0d host %0d weight %0d got %0d of %0d grants in the window", pipe,
-                         host, weight_of(host), window_grants[pipe][host], total));
+          fail($sformatf(
+               "pipe %0d host %0d weight %0d got %0d of %0d grants in the window",
+               pipe,
+               host,
+               weight_of(
+                   host
+               ),
+               window_grants[pipe][host],
+               total
+               ));
         end
+      end
+    end
+
+    // Check each host over both pipelines
+    if ((cycle < share_start + WINDOW) || !share_by_host) return;
+    windows_checked++;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (host_grants[host] * weight_sum() * 100 < all_grants * weight_of(
+              host
+          ) * SHARE_PERCENT) begin
+        fail($sformatf(
+             "host %0d weight %0d got %0d of %0d grants in the window",
+             host,
+             weight_of(
+                 host
+             ),
+             host_grants[host],
+             all_grants
+             ));
       end
     end
   endtask
@@ -475,6 +554,9 @@ module slv_qos_tb
     end else begin
       cycle++;
 
+      // Move messages over the host links
+      if (link_supply) drive_links();
+
       // Replace popped heads and offer new ones
       for (int host = 0; host < NUM_HOSTS; host++) begin
         for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -482,13 +564,24 @@ module slv_qos_tb
           bit rwd_valid;
           req_valid = hport_qos_req_valid[host][pipe] && !qos_hport_req_pop[host][pipe];
           rwd_valid = hport_qos_rwd_valid[host][pipe] && !qos_hport_rwd_pop[host][pipe];
-          if (!req_valid && chance(req_rate[host])) begin
-            req_valid = 1'b1;
-            hport_qos_req[host][pipe] <= random_head(1'b0);
-          end
-          if (!rwd_valid && chance(rwd_rate[host])) begin
-            rwd_valid = 1'b1;
-            hport_qos_rwd[host][pipe] <= random_head(1'b1);
+          if (link_supply) begin
+            if (!req_valid && (queued[host][pipe][0] > 0)) begin
+              req_valid = 1'b1;
+              hport_qos_req[host][pipe] <= random_head(1'b0);
+            end
+            if (!rwd_valid && (queued[host][pipe][1] > 0)) begin
+              rwd_valid = 1'b1;
+              hport_qos_rwd[host][pipe] <= random_head(1'b1);
+            end
+          end else begin
+            if (!req_valid && chance(req_rate[host])) begin
+              req_valid = 1'b1;
+              hport_qos_req[host][pipe] <= random_head(1'b0);
+            end
+            if (!rwd_valid && chance(rwd_rate[host])) begin
+              rwd_valid = 1'b1;
+              hport_qos_rwd[host][pipe] <= random_head(1'b1);
+            end
           end
           hport_qos_req_valid[host][pipe] <= req_valid;
           hport_qos_rwd_valid[host][pipe] <= rwd_valid;
@@ -521,6 +614,47 @@ module slv_qos_tb
           trk_qos_entry_free_count[pipe][host] <= 4'(count[ENTRIES_POOL]);
           dbuf_qos_slot_free_count[pipe][host] <= 4'(count[SLOTS_POOL]);
         end
+      end
+    end
+  endtask
+
+  // Pop the queues, return credits and send new messages
+  // Each host sends at most one message a cycle, in the order it drew them, to a random
+  // pipeline. A message that finds no credit of its channel waits, and so do those behind it.
+  task automatic drive_links();
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (qos_hport_req_pop[host][pipe]) begin
+          queued[host][pipe][0]--;
+          return_due[host].push_back(cycle + req_return_delay);
+          return_rwd[host].push_back(1'b0);
+        end
+        if (qos_hport_rwd_pop[host][pipe]) begin
+          queued[host][pipe][1]--;
+          return_due[host].push_back(cycle + rwd_return_delay);
+          return_rwd[host].push_back(1'b1);
+        end
+      end
+
+      for (int index = return_due[host].size() - 1; index >= 0; index--) begin
+        if (return_due[host][index] <= cycle) begin
+          link_credits[host][return_rwd[host][index]]++;
+          return_due[host].delete(index);
+          return_rwd[host].delete(index);
+        end
+      end
+
+      if (link_credits[host][link_next_rwd[host]] > 0) begin
+        link_credits[host][link_next_rwd[host]]--;
+        arrival_due[host].push_back(cycle + send_delay);
+        arrival_slot[host].push_back(2 * draw(NUM_PIPES) + link_next_rwd[host]);
+        link_next_rwd[host] = chance(write_percent);
+      end
+
+      while ((arrival_due[host].size() > 0) && (arrival_due[host][0] <= cycle)) begin
+        queued[host][arrival_slot[host][0]/2][arrival_slot[host][0]%2]++;
+        void'(arrival_due[host].pop_front());
+        void'(arrival_slot[host].pop_front());
       end
     end
   endtask
@@ -590,7 +724,7 @@ module slv_qos_tb
     end
     random_minimums((ENTRY_POOL >= 64) ? 6 : 1);
     apply_settings();
-    hold_rate = 2;
+    hold_rate   = 2;
     free_enable = 1'b1;
     wait_cycles(4);
     for (int phase = 0; phase < int'(run_cycles / 5000) + 1; phase++) begin
@@ -622,8 +756,45 @@ module slv_qos_tb
     for (int phase = 0; phase < int'(run_cycles / 5000) + 1; phase++) begin
       free_latency_min = 1;
       free_latency_max = (phase % 2 == 0) ? 20 : ENTRY_POOL * 2;
-      $display("[%0d] fairness: phase %0d, lifetimes up to %0d cycles, %0d windows checked",
-               cycle, phase, free_latency_max, windows_checked);
+      $display("[%0d] fairness: phase %0d, lifetimes up to %0d cycles, %0d windows checked", cycle,
+               phase, free_latency_max, windows_checked);
+      wait_cycles(5000);
+    end
+  endtask
+
+  // Every host saturates its link credits, and shares count both pipelines
+  task automatic run_supply();
+    int unsigned lifetime;
+    int unsigned weights  [8];
+    weights = '{1, 2, 3, 4, 1, 3, 2, 4};
+    if (!$value$plusargs("lifetime=%d", lifetime)) lifetime = 60;
+    if (!$value$plusargs("send_delay=%d", send_delay)) send_delay = 3;
+    if (!$value$plusargs("req_return=%d", req_return_delay)) req_return_delay = 3;
+    if (!$value$plusargs("rwd_return=%d", rwd_return_delay)) rwd_return_delay = 12;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      weight[host] = weights[host%8];
+      rate[host] = 0;
+      burst[host] = 0;
+      minimum[ENTRIES_POOL][host] = 0;
+      minimum[SLOTS_POOL][host] = 0;
+      link_credits[host][0] = REQ_CREDITS;
+      link_credits[host][1] = RWD_CREDITS;
+      link_next_rwd[host] = 1'b0;
+    end
+    apply_settings();
+    write_percent = 33;
+    hold_rate = 0;
+    free_enable = 1'b1;
+    free_latency_min = lifetime / 2;
+    free_latency_max = lifetime;
+    link_supply = 1'b1;
+    wait_cycles(2000);
+    share_start = cycle;
+    share_by_host = 1'b1;
+    fairness_check = 1'b1;
+    for (int phase = 0; phase < int'(run_cycles / 5000) + 1; phase++) begin
+      $display("[%0d] supply: phase %0d, lifetimes %0d to %0d cycles, %0d windows checked", cycle,
+               phase, free_latency_min, free_latency_max, windows_checked);
       wait_cycles(5000);
     end
   endtask
@@ -657,8 +828,14 @@ module slv_qos_tb
     wait_quiet(50, 20000);
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (charged(ENTRIES_POOL, pipe) != share_limit) begin
-        fail($sformatf("pool: pipe %0d stopped at %0d entries, expected %0d", pipe,
-                       charged(ENTRIES_POOL, pipe), share_limit));
+        fail($sformatf(
+             "pool: pipe %0d stopped at %0d entries, expected %0d",
+             pipe,
+             charged(
+                 ENTRIES_POOL, pipe
+             ),
+             share_limit
+             ));
       end
     end
 
@@ -668,8 +845,12 @@ module slv_qos_tb
     wait_quiet(50, 2000);
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (used[ENTRIES_POOL][pipe][0] != int'(host_min)) begin
-        fail($sformatf("pool: host 0 holds %0d entries in pipe %0d, minimum %0d",
-                       used[ENTRIES_POOL][pipe][0], pipe, host_min));
+        fail($sformatf(
+             "pool: host 0 holds %0d entries in pipe %0d, minimum %0d",
+             used[ENTRIES_POOL][pipe][0],
+             pipe,
+             host_min
+             ));
       end
     end
 
@@ -679,18 +860,27 @@ module slv_qos_tb
     wait_cycles(RWD_RESERVE * 2 + 10);
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (charged(ENTRIES_POOL, pipe) != ENTRY_POOL - EVICT_RESERVE) begin
-        fail($sformatf("pool: pipe %0d reached %0d entries with the reserve, expected %0d", pipe,
-                       charged(ENTRIES_POOL, pipe), ENTRY_POOL - EVICT_RESERVE));
+        fail($sformatf(
+             "pool: pipe %0d reached %0d entries with the reserve, expected %0d",
+             pipe,
+             charged(
+                 ENTRIES_POOL, pipe
+             ),
+             ENTRY_POOL - EVICT_RESERVE
+             ));
       end
     end
     if (rwd_grants - grants_before != RWD_RESERVE * NUM_PIPES) begin
-      fail($sformatf("pool: %0d write-backs granted from the reserve, expected %0d",
-                     rwd_grants - grants_before, RWD_RESERVE * NUM_PIPES));
+      fail($sformatf(
+           "pool: %0d write-backs granted from the reserve, expected %0d",
+           rwd_grants - grants_before,
+           RWD_RESERVE * NUM_PIPES
+           ));
     end
     wait_cycles(50);
 
     $display("[%0d] pool: entries return and grants resume", cycle);
-    free_enable = 1'b1;
+    free_enable   = 1'b1;
     grants_before = grants_by_pipe[0];
     wait_cycles(200);
     if (grants_by_pipe[0] == grants_before) fail("pool: no grant after the entries returned");
@@ -713,19 +903,24 @@ module slv_qos_tb
     hold_rate = 0;
     free_enable = 1'b0;
     fairness_check = 1'b0;
+    link_supply = 1'b0;
+    write_percent = 0;
     free_latency_min = 1;
     free_latency_max = 10;
     windows_checked = 0;
+    share_start = 0;
+    share_by_host = 1'b0;
     rwd_grants = 0;
     reserve_grants = 0;
     minimum_grants = 0;
     double_grants = 0;
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      expect_valid[pipe] = 1'b0;
+      expect_valid[pipe]   = 1'b0;
       grants_by_pipe[pipe] = 0;
       for (int slot = 0; slot < WINDOW; slot++) grant_history[pipe][slot] = '0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         window_grants[pipe][host] = 0;
+        queued[host][pipe] = '{0, 0};
         last_kind[pipe][host] = -1;
         waiting[pipe][host] = 0;
         for (int pool = 0; pool < POOLS; pool++) begin
@@ -759,6 +954,7 @@ module slv_qos_tb
       "random": run_random();
       "fairness": run_fairness();
       "pool": run_pool();
+      "supply": run_supply();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -767,6 +963,7 @@ module slv_qos_tb
     $display("[%0d] %0d grants on a minimum alone, %0d double grants, %0d share windows", cycle,
              minimum_grants, double_grants, windows_checked);
     if (grants_by_pipe[0] == 0) fail("no grant was made");
+    if (fairness_check && (windows_checked == 0)) fail("no share window was checked");
     if (errors == 0) $display("PASS: %s", test_name);
     else $display("FAIL: %s with %0d errors", test_name, errors);
     $finish;

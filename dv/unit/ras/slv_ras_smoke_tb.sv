@@ -8,6 +8,7 @@ module slv_ras_smoke_tb;
   localparam int unsigned NUM_MPORTS = 4;
   localparam int unsigned BLOCK_SHIFT = 16;
   localparam int unsigned BLOCK_LINES = 1 << (BLOCK_SHIFT - LINE_SHIFT);
+  localparam int unsigned TABLE_BLOCKS = 2048;
 
   logic                            clk;
   logic                            rst_n;
@@ -102,6 +103,7 @@ module slv_ras_smoke_tb;
   int bad_port;
   block_entry_t table_model[int];
   int lookups = 0;
+  int lookup_blocks[$];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -152,6 +154,7 @@ module slv_ras_smoke_tb;
     dcm_ras_lookup_valid <= 1'b0;
     if (ras_dcm_lookup_valid) begin
       lookups++;
+      lookup_blocks.push_back(int'(ras_dcm_lookup_block));
       repeat (3) @(posedge clk);
       dcm_ras_lookup_valid <= 1'b1;
       dcm_ras_lookup_entry <= table_model.exists(
@@ -385,6 +388,83 @@ module slv_ras_smoke_tb;
         expect_record(expected);
       end
     end
+
+    // Walk from the last four lines of the table into the four lines past it
+    $display("Scrubbing across the end of the block table");
+    table_model[TABLE_BLOCKS-1] = '{
+        state: BLOCK_ASSIGNED,
+        coherent: 1'b0,
+        owners: 8'h04,
+        ways: WAYS_1,
+        granule: 3'd0,
+        unsanitized: 1'b0
+    };
+    table_model[0] = '{
+        state: BLOCK_ASSIGNED,
+        coherent: 1'b0,
+        owners: 8'h04,
+        ways: WAYS_1,
+        granule: 3'd0,
+        unsanitized: 1'b0
+    };
+    bad_port = -1;
+    bad_line = -1;
+    scrub_reads.delete();
+    lookup_blocks.delete();
+    csr_ras_scrub_start = DPA_LINE_W'(TABLE_BLOCKS * BLOCK_LINES - 4);
+    csr_ras_scrub_end = DPA_LINE_W'(TABLE_BLOCKS * BLOCK_LINES + 3);
+    csr_ras_scrub_interval = 16'd2;
+    @(negedge clk);
+    csr_ras_scrub_enable = 1'b1;
+    begin
+      int timeout;
+      int passes;
+      timeout = 0;
+      passes  = 0;
+      while (timeout < 20000 && passes < 3) begin
+        @(negedge clk);
+        timeout++;
+        passes = 3;
+        for (int offset = BLOCK_LINES - 4; offset < BLOCK_LINES; offset++) begin
+          channel_addr_t target;
+          longint key;
+          target = map_line(
+              DPA_LINE_W'((TABLE_BLOCKS - 1) * BLOCK_LINES + offset),
+              WAYS_1,
+              3'd0,
+              BLOCK_SHIFT,
+              NUM_MPORTS
+          );
+          key = port_key(int'(target.mport), longint'(target.mem_line));
+          if (!scrub_reads.exists(key)) passes = 0;
+          else if (scrub_reads[key] < passes) passes = scrub_reads[key];
+        end
+      end
+      if (passes < 3) fail("scrub did not pass the last table lines three times");
+    end
+    csr_ras_scrub_enable = 1'b0;
+    repeat (40) @(negedge clk);
+    for (int offset = BLOCK_LINES - 4; offset < BLOCK_LINES; offset++) begin
+      channel_addr_t target;
+      target = map_line(
+          DPA_LINE_W'((TABLE_BLOCKS - 1) * BLOCK_LINES + offset),
+          WAYS_1,
+          3'd0,
+          BLOCK_SHIFT,
+          NUM_MPORTS
+      );
+      scrub_reads.delete(port_key(int'(target.mport), longint'(target.mem_line)));
+    end
+    if (scrub_reads.size() != 0)
+      fail($sformatf("%0d scrub reads of lines past the block table", scrub_reads.size()));
+    foreach (lookup_blocks[index]) begin
+      if (lookup_blocks[index] != TABLE_BLOCKS - 1) begin
+        fail($sformatf(
+             "lookup of block %0d while scrubbing the end of the table", lookup_blocks[index]));
+      end
+    end
+    if (lookup_blocks.size() == 0) fail("scrub did not look up the last block");
+    if (ras_csr_error_valid) fail("scrub past the table logged a record");
 
     if (errors == 0) $display("PASS slv_ras_smoke_tb");
     else $display("FAIL slv_ras_smoke_tb: %0d errors", errors);

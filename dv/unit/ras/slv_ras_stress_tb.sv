@@ -1,12 +1,13 @@
 // RAS stress test
 
-module slv_ras_stress_tb;
+module slv_ras_stress_tb #(
+    parameter int unsigned BLOCK_SHIFT = 16
+);
   import slv_pkg::*;
 
   localparam int unsigned NUM_HOSTS = 8;
   localparam int unsigned NUM_PIPES = 2;
   localparam int unsigned NUM_MPORTS = 4;
-  localparam int unsigned BLOCK_SHIFT = 16;
   localparam int unsigned BLOCK_LINES = 1 << (BLOCK_SHIFT - LINE_SHIFT);
   localparam int unsigned SANITIZE_LIMIT = 32;
   localparam int unsigned GRANT_WAIT_MAX = 7;
@@ -91,6 +92,7 @@ module slv_ras_stress_tb;
 
   int errors = 0;
   int cycle = 0;
+  int watchdog_cycles = WATCHDOG_CYCLES;
 
   // Memory port settings
   typedef enum {
@@ -104,6 +106,7 @@ module slv_ras_stress_tb;
   int latency_max = 10;
   int hold_permille = 0;
   int hold_max = 0;
+  int stall_permille = 0;
 
   // Memory port state
   typedef struct {
@@ -136,6 +139,19 @@ module slv_ras_stress_tb;
   int scrub_first_line;
   string scrub_case;
 
+  // Full block observation
+  bit full_block = 1'b0;
+  bit line_written[];
+  longint full_block_index;
+  longint full_ways;
+  longint full_granule;
+  longint full_writes;
+  longint full_responses;
+  int full_last_response;
+  int full_done_count;
+  int full_done_cycle;
+  int full_shown;
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -151,7 +167,7 @@ module slv_ras_stress_tb;
   // Count cycles and stop a hung run
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $display("FAIL slv_ras_stress_tb: watchdog at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
@@ -161,7 +177,9 @@ module slv_ras_stress_tb;
   always @(negedge clk) begin
     for (int port = 0; port < NUM_MPORTS; port++) begin
       if (!rst_n) mport_ras_ready[port] = 1'b0;
-      else if (ready_mode == READY_OPEN) mport_ras_ready[port] = 1'b1;
+      else if (ready_mode == READY_OPEN)
+        mport_ras_ready[port] = (stall_permille == 0) ||
+            ($urandom_range(0, 999) >= stall_permille);
       else mport_ras_ready[port] = ras_mport_valid[port] && (grant_wait[port] >= grant_target[port]);
     end
   end
@@ -169,6 +187,13 @@ module slv_ras_stress_tb;
   // Accept requests and return completions in order
   always @(posedge clk) begin
     // Check that the sanitize ends only after its last write completed
+    if (rst_n && ras_dcm_sanitize_done && full_block) begin
+      if (full_done_count == 0) full_done_cycle = cycle;
+      full_done_count++;
+      if (full_writes != longint'(BLOCK_LINES)) begin
+        fail($sformatf("sanitize done after %0d of %0d writes", full_writes, BLOCK_LINES));
+      end
+    end
     if (rst_n && ras_dcm_sanitize_done) begin
       for (int port = 0; port < NUM_MPORTS; port++) begin
         if (writes_outstanding[port] != 0) begin
@@ -183,7 +208,11 @@ module slv_ras_stress_tb;
       accept = rst_n && ras_mport_valid[port] && mport_ras_ready[port];
 
       // Retire the completion the design samples at this edge
-      if (mport_ras_done_valid[port] && done_is_write[port]) writes_outstanding[port]--;
+      if (mport_ras_done_valid[port] && done_is_write[port]) begin
+        writes_outstanding[port]--;
+        full_responses++;
+        full_last_response = cycle;
+      end
 
       // Time the grant
       if (accept || !ras_mport_valid[port]) begin
@@ -206,8 +235,9 @@ module slv_ras_stress_tb;
         item.mem_line = longint'(ras_mport_req[port].mem_line);
         item.due = cycle + int'($urandom_range(latency_min, latency_max));
         pending[port].push_back(item);
+        if (full_block) observe_full_request(port, item.write, item.mem_line);
         if (item.write) begin
-          written[port_key(port, item.mem_line)]++;
+          if (!full_block) written[port_key(port, item.mem_line)]++;
           writes_outstanding[port]++;
           if (writes_outstanding[port] > writes_outstanding_max[port])
             writes_outstanding_max[port] = writes_outstanding[port];
@@ -215,7 +245,7 @@ module slv_ras_stress_tb;
             fail($sformatf("port %0d has %0d sanitize writes outstanding, limit %0d", port,
                            writes_outstanding[port], SANITIZE_LIMIT));
           end
-        end else begin
+        end else if (!full_block) begin
           observe_scrub_read(port, item.mem_line, offer_cycle[port]);
         end
       end
@@ -280,6 +310,109 @@ module slv_ras_stress_tb;
     end
     scrub_covered[line] = 1;
     if (scrub_covered.size() == int'(scrub_high - scrub_low + 1)) scrub_sweep_done = 1'b1;
+  endfunction
+
+  // Map a line of a block to its channel and channel line by the channel interleave rules
+  function automatic void interleave_map(input longint block, input longint offset,
+                                         input longint ways, input longint granule,
+                                         output int channel, output longint channel_line);
+    longint block_bytes;
+    longint group;
+    longint member;
+    longint granule_bytes;
+    longint set_byte;
+    longint set_granule;
+    longint channel_byte;
+    block_bytes = longint'(1) << BLOCK_SHIFT;
+    group = block / longint'(NUM_MPORTS);
+    member = block % longint'(NUM_MPORTS);
+    granule_bytes = longint'(256) << granule;
+    set_byte = (member % ways) * block_bytes + (offset << LINE_SHIFT);
+    set_granule = set_byte / granule_bytes;
+    channel = int'((member - member % ways) + set_granule % ways);
+    channel_byte = group * block_bytes + (set_granule / ways) * granule_bytes +
+        set_byte % granule_bytes;
+    channel_line = channel_byte >> LINE_SHIFT;
+  endfunction
+
+  // Find the line of a block that a channel line holds, or -1 for a line of no such block
+  function automatic longint interleave_unmap(input longint block, input longint channel,
+                                              input longint channel_line, input longint ways,
+                                              input longint granule);
+    longint block_bytes;
+    longint group;
+    longint member;
+    longint granule_bytes;
+    longint channel_byte;
+    longint group_byte;
+    longint set_granule;
+    longint set_byte;
+    block_bytes = longint'(1) << BLOCK_SHIFT;
+    group = block / longint'(NUM_MPORTS);
+    member = block % longint'(NUM_MPORTS);
+    granule_bytes = longint'(256) << granule;
+    channel_byte = channel_line << LINE_SHIFT;
+    if (channel_byte / block_bytes != group) return -1;
+    if ((channel - channel % ways) != (member - member % ways)) return -1;
+    group_byte = channel_byte % block_bytes;
+    set_granule = (group_byte / granule_bytes) * ways + channel % ways;
+    set_byte = set_granule * granule_bytes + group_byte % granule_bytes;
+    if (set_byte / block_bytes != member % ways) return -1;
+    return (set_byte % block_bytes) >> LINE_SHIFT;
+  endfunction
+
+  // Report a full block fault, printing only the first few
+  function automatic void full_fail(input string message);
+    full_shown++;
+    if (full_shown <= 16) fail(message);
+    else errors++;
+  endfunction
+
+  // Check one request of a full block sanitize against the interleave rules
+  function automatic void observe_full_request(input int port, input bit write,
+                                               input longint mem_line);
+    longint offset;
+    int channel;
+    longint channel_line;
+    if (!write) begin
+      full_fail($sformatf("read of port %0d line %0h during sanitize", port, mem_line));
+      return;
+    end
+    if (full_done_count != 0) begin
+      full_fail($sformatf("write of port %0d line %0h after done", port, mem_line));
+    end
+    full_writes++;
+    offset = interleave_unmap(full_block_index, longint'(port), mem_line, full_ways,
+                              full_granule);
+    if (offset < 0) begin
+      full_fail($sformatf("write of port %0d line %0h outside block %0d", port, mem_line,
+                          full_block_index));
+      return;
+    end
+
+    // Map the line back to catch a fault of the reference mapping itself
+    interleave_map(full_block_index, offset, full_ways, full_granule, channel, channel_line);
+    if ((channel != port) || (channel_line != mem_line)) begin
+      full_fail($sformatf("port %0d line %0h gives block line %0d, which maps to port %0d line %0h",
+                          port, mem_line, offset, channel, channel_line));
+      return;
+    end
+    if (line_written[offset]) begin
+      full_fail($sformatf("block line %0d (port %0d line %0h) written twice", offset, port,
+                          mem_line));
+    end
+    line_written[offset] = 1'b1;
+  endfunction
+
+  // Read the host uptime as a wall clock
+  function automatic real wall_seconds();
+    int file;
+    real seconds;
+    file = $fopen("/proc/uptime", "r");
+    if (file == 0) return -1.0;
+    if ($fscanf(file, "%f", seconds) != 1) seconds = -1.0;
+    $fclose(file);
+    return seconds;
   endfunction
 
   // Record every channel line of the assigned blocks
@@ -394,6 +527,100 @@ module slv_ras_stress_tb;
              block, ways, granule, cycle - start, bound);
   endtask
 
+  // Sanitize one block and check every write from the port side
+  task automatic sanitize_full(input int block, input ways_e ways, input int granule,
+                               input int bound);
+    int start;
+    int missing;
+    int first_missing;
+    longint progress;
+    real wall_start;
+    real wall_end;
+
+    // Clear the line map and counters
+    line_written = new[BLOCK_LINES];
+    full_block_index = longint'(block);
+    full_ways = (ways == WAYS_4) ? 4 : (ways == WAYS_2) ? 2 : 1;
+    full_granule = longint'(granule);
+    full_writes = 0;
+    full_responses = 0;
+    full_last_response = -1;
+    full_done_count = 0;
+    full_done_cycle = -1;
+    full_shown = 0;
+
+    $display("%0t: sanitizing block %0d, %0d lines of %0d B, %0d-way, granule %0d B", $time,
+             block, BLOCK_LINES, 1 << LINE_SHIFT, full_ways, 256 << granule);
+    $display("  ready low %0d per mille, completion latency %0d to %0d, bound %0d cycles",
+             stall_permille, latency_min, latency_max, bound);
+
+    // Hand the block over
+    wall_start = wall_seconds();
+    @(negedge clk);
+    dcm_ras_sanitize_valid = 1'b1;
+    dcm_ras_sanitize_block = BLOCK_IDX_W'(block);
+    dcm_ras_sanitize_ways = ways;
+    dcm_ras_sanitize_granule = GRANULE_W'(granule);
+    while (!ras_dcm_sanitize_ready) @(negedge clk);
+    @(negedge clk);
+    dcm_ras_sanitize_valid = 1'b0;
+    start = cycle;
+
+    // Wait for done and show progress every 2^20 writes
+    progress = longint'(1) << 20;
+    while ((full_done_count == 0) && (cycle - start <= bound)) begin
+      @(negedge clk);
+      if (full_writes >= progress) begin
+        $display("%0t: %0d lines written after %0d cycles", $time, full_writes, cycle - start);
+        progress += longint'(1) << 20;
+      end
+    end
+    wall_end = wall_seconds();
+    if (full_done_count == 0) begin
+      fail($sformatf("sanitize of block %0d not done within %0d cycles: %0d writes, %0d responses",
+                     block, bound, full_writes, full_responses));
+      finish();
+    end
+
+    // Watch for traffic after done
+    repeat (256) @(negedge clk);
+    if (full_done_count != 1) fail($sformatf("done held for %0d cycles", full_done_count));
+
+    // Look for lines never written
+    missing = 0;
+    first_missing = -1;
+    foreach (line_written[offset]) begin
+      if (!line_written[offset]) begin
+        if (missing == 0) first_missing = offset;
+        missing++;
+      end
+    end
+    if (missing != 0) begin
+      fail($sformatf("%0d block lines never written, the first is line %0d", missing,
+                     first_missing));
+    end
+    if (full_writes != longint'(BLOCK_LINES) || full_responses != longint'(BLOCK_LINES)) begin
+      fail($sformatf("%0d writes and %0d responses for %0d lines", full_writes, full_responses,
+                     BLOCK_LINES));
+    end
+    if (full_last_response >= full_done_cycle) begin
+      fail($sformatf("done at cycle %0d, last write response at cycle %0d", full_done_cycle,
+                     full_last_response));
+    end
+
+    $display("%0t: sanitized block %0d: %0d lines written once each, %0d cycles", $time, block,
+             BLOCK_LINES - missing, full_done_cycle - start);
+    $display("  last response at cycle %0d, done at cycle %0d, %0.3f lines a cycle",
+             full_last_response - start, full_done_cycle - start,
+             real'(full_writes) / real'(full_done_cycle - start));
+    if ((wall_start < 0.0) || (wall_end < 0.0)) begin
+      $display("  wall time not available");
+    end else begin
+      $display("  wall time %0.1f s, %0.0f cycles a second", wall_end - wall_start,
+               real'(full_done_cycle - start) / (wall_end - wall_start));
+    end
+  endtask
+
   function automatic int lane_lines(input ways_e ways);
     return BLOCK_LINES >> ((ways == WAYS_4) ? 2 : (ways == WAYS_2) ? 1 : 0);
   endfunction
@@ -481,6 +708,69 @@ module slv_ras_stress_tb;
     endcase
   endtask
 
+  // Sanitize one block streaming, then again with random backpressure if asked
+  task automatic run_full_block();
+    int ways_number;
+    int granule;
+    int block;
+    int stall;
+    ways_e ways;
+    int lanes;
+    int stream_bound;
+    int stall_bound;
+    ways_number = 4;
+    granule = 0;
+    block = 6;
+    stall = 0;
+    void'($value$plusargs("ways=%d", ways_number));
+    void'($value$plusargs("granule=%d", granule));
+    void'($value$plusargs("block=%d", block));
+    void'($value$plusargs("stall=%d", stall));
+    case (ways_number)
+      1: ways = WAYS_1;
+      2: ways = WAYS_2;
+      4: ways = WAYS_4;
+      default: begin
+        fail($sformatf("no interleave of %0d ways", ways_number));
+        return;
+      end
+    endcase
+    if ((granule < 0) || (granule > GRANULE_MAX)) begin
+      fail($sformatf("no granule code %0d", granule));
+      return;
+    end
+    full_block = 1'b1;
+    lanes = lane_lines(ways);
+    stream_bound = lanes + 64;
+    stall_bound = (stall == 0) ? 0 : 2 * lanes + 8192;
+
+    // Stop a hung run soon after the slowest sanitize should have ended
+    watchdog_cycles = cycle + stream_bound + stall_bound + 4096;
+    $display("Full block sanitize, block size %0d B, watchdog at cycle %0d",
+             longint'(1) << BLOCK_SHIFT, watchdog_cycles);
+
+    // Accept every write at once and complete it soon after
+    ready_mode = READY_OPEN;
+    stall_permille = 0;
+    latency_min = 4;
+    latency_max = 4;
+    hold_permille = 0;
+    sanitize_full(block, ways, granule, stream_bound);
+    report_outstanding();
+
+    // Drop ready at random and hold completions back now and then
+    if (stall != 0) begin
+      stall_permille = stall;
+      latency_min = 1;
+      latency_max = 40;
+      hold_permille = 1;
+      hold_max = 64;
+      for (int port = 0; port < NUM_MPORTS; port++) writes_outstanding_max[port] = 0;
+      sanitize_full(block, ways, granule, stall_bound);
+      report_outstanding();
+    end
+  endtask
+
   task automatic report_outstanding();
     for (int port = 0; port < NUM_MPORTS; port++) begin
       $display("port %0d: at most %0d sanitize writes outstanding", port,
@@ -535,17 +825,19 @@ module slv_ras_stress_tb;
     end
 
     // Assign blocks 1 to 3 at four ways and blocks 4 and 5 at two ways
-    for (int block = 1; block <= 5; block++) begin
-      table_model[block] = '{
-          state: BLOCK_ASSIGNED,
-          coherent: 1'b0,
-          owners: 8'h01,
-          ways: (block < 4) ? WAYS_4 : WAYS_2,
-          granule: (block < 4) ? 3'd1 : 3'd0,
-          unsanitized: 1'b0
-      };
+    if (!$test$plusargs("full_block")) begin
+      for (int block = 1; block <= 5; block++) begin
+        table_model[block] = '{
+            state: BLOCK_ASSIGNED,
+            coherent: 1'b0,
+            owners: 8'h01,
+            ways: (block < 4) ? WAYS_4 : WAYS_2,
+            granule: (block < 4) ? 3'd1 : 3'd0,
+            unsanitized: 1'b0
+        };
+      end
+      map_assigned_blocks();
     end
-    map_assigned_blocks();
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -602,6 +894,8 @@ module slv_ras_stress_tb;
       for (int port = 0; port < NUM_MPORTS; port++) begin
         if (writes_outstanding_max[port] == 0) fail($sformatf("port %0d saw no sanitize", port));
       end
+    end else if ($test$plusargs("full_block")) begin
+      run_full_block();
     end else if ($value$plusargs("scrub_case=%s", scrub_case)) begin
       ready_mode = READY_GRANT;
       grant_wait_max = 3;
