@@ -172,7 +172,7 @@ module slv_trk_formal
   logic                                  drs_take_any;
 
   assign alloc_fire = dec_trk_valid;
-  assign alloc_entry = u_trk.alloc_index;
+  assign alloc_entry = u_trk.alloc_index_a;
   assign request_ok = (dec_trk_req.status == STATUS_OK);
   assign request_wrback = (dec_trk_req.op == OP_WRBACK);
   assign request_write = (dec_trk_req.op == OP_WRNC) || request_wrback;
@@ -181,7 +181,7 @@ module slv_trk_formal
       ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
 
   // Retire a coherent read after a DRS take, named by the retire strobe
-  assign retired = u_trk.retire_set;
+  assign retired = u_trk.retire_set_e;
   assign private_read_done = read_done & ~shadow_coherent_read_q;
   assign drs_take_any = (hport_trk_drs_take != '0);
   assign issue_fire = (trk_mport_valid & mport_trk_ready) != '0;

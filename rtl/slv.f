@@ -29,6 +29,10 @@ rtl/trk/slv_trk_lookup.sv
 rtl/trk/slv_trk_retire.sv
 rtl/trk/slv_trk_move.sv
 rtl/trk/slv_trk_account.sv
+rtl/trk/slv_trk_alloc.sv
+rtl/trk/slv_trk_event.sv
+rtl/trk/slv_trk_table.sv
+rtl/trk/slv_trk_payload.sv
 rtl/trk/slv_trk.sv
 rtl/sf/slv_sf_lookup.sv
 rtl/sf/slv_sf_decide.sv
@@ -39,6 +43,8 @@ rtl/sf/slv_sf_walk.sv
 rtl/sf/slv_sf.sv
 rtl/dbuf/slv_dbuf_bank.sv
 rtl/dbuf/slv_dbuf.sv
+rtl/mport/slv_mport_write.sv
+rtl/mport/slv_mport_read.sv
 rtl/mport/slv_mport.sv
 rtl/ras/slv_ras_port.sv
 rtl/ras/slv_ras_sanitize.sv

@@ -24,14 +24,14 @@ module slv_dbuf_chk
     input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot,
 
     // Requesters and banks
-    input logic        [     PORTS-1:0]            port_wr_valid,
-    input dbuf_write_t [     PORTS-1:0]            port_wr,
-    input logic        [     PORTS-1:0]            port_wr_ready,
-    input logic        [     PORTS-1:0]            port_rd_valid,
-    input dbuf_read_t  [     PORTS-1:0]            port_rd,
-    input logic        [     PORTS-1:0]            port_rd_ready,
-    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_wr_grant,
-    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_rd_grant,
+    input logic        [     PORTS-1:0]            port_wr_valid_b0,
+    input dbuf_write_t [     PORTS-1:0]            port_wr_b0,
+    input logic        [     PORTS-1:0]            port_wr_ready_b0,
+    input logic        [     PORTS-1:0]            port_rd_valid_b0,
+    input dbuf_read_t  [     PORTS-1:0]            port_rd_b0,
+    input logic        [     PORTS-1:0]            port_rd_ready_b0,
+    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_wr_grant_b0,
+    input logic        [DBUF_BANKS-1:0][PORTS-1:0] bank_rd_grant_b0,
 
     // Slot state
     input logic [DBUF_SLOTS-1:0]            slot_allocated,
@@ -107,55 +107,60 @@ module slv_dbuf_chk
   // Check every requester
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     wr_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready[port] |-> port_wr_valid[port])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_wr_ready_b0[port] |-> port_wr_valid_b0[port])
     else $error("requester %0d write ready without valid", port);
 
     rd_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) port_rd_ready[port] |-> port_rd_valid[port])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_rd_ready_b0[port] |-> port_rd_valid_b0[port])
     else $error("requester %0d read ready without valid", port);
 
     wr_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready[port] |-> writable(
-        port_wr[port].slot
+    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready_b0[port] |-> writable(
+        port_wr_b0[port].slot
     ))
-    else $error("requester %0d writes free slot %0d", port, port_wr[port].slot);
+    else $error("requester %0d writes free slot %0d", port, port_wr_b0[port].slot);
 
     // Refuse a second write of a beat, because it could meet a read of that beat in the RAM
     wr_beat_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_wr_ready[port] |-> !slot_written[phys_of(
-        port_wr[port].slot
-    )][port_wr[port].beat])
+        port_wr_ready_b0[port] |-> !slot_written[phys_of(
+        port_wr_b0[port].slot
+    )][port_wr_b0[port].beat])
     else
       $error(
-          "requester %0d rewrites slot %0d beat %0d", port, port_wr[port].slot, port_wr[port].beat
+          "requester %0d rewrites slot %0d beat %0d",
+          port,
+          port_wr_b0[port].slot,
+          port_wr_b0[port].beat
       );
 
     rd_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_rd_ready[port] |-> slot_allocated[phys_of(
-        port_rd[port].slot
+        port_rd_ready_b0[port] |-> slot_allocated[phys_of(
+        port_rd_b0[port].slot
     )] && slot_written[phys_of(
-        port_rd[port].slot
-    )][port_rd[port].beat])
+        port_rd_b0[port].slot
+    )][port_rd_b0[port].beat])
     else
       $error(
           "requester %0d read of unwritten slot %0d beat %0d",
           port,
-          port_rd[port].slot,
-          port_rd[port].beat
+          port_rd_b0[port].slot,
+          port_rd_b0[port].beat
       );
   end
 
   // Check one write and one read per bank
   for (genvar bank = 0; bank < DBUF_BANKS; bank++) begin : g_bank
     one_write :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_wr_grant[bank]))
-    else $error("bank %0d grants writes %b", bank, bank_wr_grant[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_wr_grant_b0[bank]))
+    else $error("bank %0d grants writes %b", bank, bank_wr_grant_b0[bank]);
 
     one_read :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_rd_grant[bank]))
-    else $error("bank %0d grants reads %b", bank, bank_rd_grant[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_rd_grant_b0[bank]))
+    else $error("bank %0d grants reads %b", bank, bank_rd_grant_b0[bank]);
   end
 
   // Check DRS takes

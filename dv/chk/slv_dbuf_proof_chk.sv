@@ -71,9 +71,8 @@ module slv_dbuf_proof_chk
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
       if (port_rd_ready[port] && port_rd[port].release_slot) begin
-        release_count[pipe_of(phys_of(port_rd[port].slot))][slot_host_q[phys_of(
-            port_rd[port].slot
-        )]] += 4'd1;
+        release_count[pipe_of(phys_of(port_rd[port].slot))][
+            slot_host_q[phys_of(port_rd[port].slot)]] += 4'd1;
       end
     end
   end
@@ -113,10 +112,10 @@ bind slv_dbuf slv_dbuf_proof_chk #(
     .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
     .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
     .trk_dbuf_alloc          (trk_dbuf_alloc),
-    .port_rd                 (port_rd),
+    .port_rd                 (port_rd_b0),
     .trk_dbuf_release_valid  (trk_dbuf_release_valid),
     .trk_dbuf_release_slot   (trk_dbuf_release_slot),
-    .port_rd_ready           (port_rd_ready),
+    .port_rd_ready           (port_rd_ready_b0),
     .slot_allocated          (slot_allocated),
     .dbuf_qos_slot_free_count(dbuf_qos_slot_free_count)
 );

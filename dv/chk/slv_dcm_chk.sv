@@ -8,24 +8,26 @@ module slv_dcm_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                             dcm_qos_hold,
-    input logic        [NUM_PIPES-1:0]      dec_dcm_bt_ren,
-    input logic                             table_read,
-    input logic                             table_write,
-    input logic                             dcm_dec_generation,
-    input logic        [NUM_PIPES-1:0][1:0] dec_dcm_gen_busy,
-    input logic        [NUM_PIPES-1:0][1:0] trk_dcm_gen_busy,
-    input logic                             csr_dcm_cmd_valid,
-    input logic                             dcm_csr_cmd_ready,
-    input logic                             dcm_csr_event_valid,
-    input event_code_e                      dcm_csr_event_code,
-    input logic                             dcm_csr_busy,
-    input logic                             dcm_ras_sanitize_valid,
-    input logic                             ras_dcm_sanitize_ready,
-    input logic                             ras_dcm_sanitize_done,
-    input logic                             dcm_sf_flush_valid,
-    input logic                             sf_dcm_flush_done,
-    input logic                             dcm_init_done
+    input logic                               dcm_qos_hold,
+    input logic        [  NUM_PIPES-1:0]      dec_dcm_bt_ren,
+    input logic                               table_read_t1,
+    input logic                               table_write_t1,
+    input logic                               dcm_dec_generation,
+    input logic        [  NUM_PIPES-1:0][1:0] dec_dcm_gen_busy,
+    input logic        [  NUM_PIPES-1:0][1:0] trk_dcm_gen_busy,
+    input logic                               csr_dcm_cmd_valid,
+    input logic        [BLOCK_IDX_W-1:0]      csr_dcm_cmd_block,
+    input logic                               dcm_csr_cmd_ready,
+    input logic                               dcm_csr_event_valid,
+    input event_code_e                        dcm_csr_event_code,
+    input logic        [BLOCK_IDX_W-1:0]      dcm_csr_event_block,
+    input logic                               dcm_csr_busy,
+    input logic                               dcm_ras_sanitize_valid,
+    input logic                               ras_dcm_sanitize_ready,
+    input logic                               ras_dcm_sanitize_done,
+    input logic                               dcm_sf_flush_valid,
+    input logic                               sf_dcm_flush_done,
+    input logic                               dcm_init_done
 );
 
   default clocking @(posedge clk);
@@ -37,6 +39,7 @@ module slv_dcm_chk
   /* verilator lint_on SYNCASYNCNET */
 
   logic command_open_q;
+  logic [BLOCK_IDX_W-1:0] command_block_q;
   logic sanitize_open_q;
   logic accept;
   logic new_generation_busy;
@@ -51,6 +54,14 @@ module slv_dcm_chk
       command_open_q <= 1'b1;
     end else if (dcm_csr_event_valid) begin
       command_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_block_q <= '0;
+    end else if (accept) begin
+      command_block_q <= csr_dcm_cmd_block;
     end
   end
 
@@ -74,21 +85,27 @@ module slv_dcm_chk
 
   // Check table borrowing
   access_after_hold :
-  assert property ((table_read || table_write) |-> $past(dcm_qos_hold))
+  assert property ((table_read_t1 || table_write_t1) |-> $past(dcm_qos_hold))
   else $error("block table accessed without a hold in the cycle before");
 
   access_without_decode :
-  assert property ((table_read || table_write) |-> (dec_dcm_bt_ren == '0))
+  assert property ((table_read_t1 || table_write_t1) |-> (dec_dcm_bt_ren == '0))
   else $error("block table accessed in the same cycle as a decode read");
 
   one_access :
-  assert property (!(table_read && table_write))
+  assert property (!(table_read_t1 && table_write_t1))
   else $error("read and write of the block table in one cycle");
 
   // Check the command sequence
+  // The result event is registered, so it is valid in the first idle cycle. The next command
+  // can be taken in that cycle but not earlier.
   one_command :
-  assert property (accept |-> !command_open_q)
+  assert property (accept && command_open_q |-> dcm_csr_event_valid)
   else $error("command accepted while another is in progress");
+
+  event_names_command :
+  assert property (dcm_csr_event_valid |-> (dcm_csr_event_block == command_block_q))
+  else $error("command result names another block than the command in progress");
 
   event_closes_command :
   assert property (dcm_csr_event_valid |-> command_open_q)

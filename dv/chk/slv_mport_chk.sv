@@ -27,16 +27,17 @@ module slv_mport_chk
     input logic         mport_ras_ready,
 
     // Write pool, fetch and commit
-    input logic [   WRITE_PLACES-1:0]              write_pool_valid_q,
-    input logic [   WRITE_PLACES-1:0][PLACE_W-1:0] write_pool_q,
-    input logic [   WRITE_PLACES-1:0]              write_pool_load,
-    input logic                                    fetch_valid_q,
-    input logic [   WRITE_PLACES-1:0]              fetch_place_q,
-    input logic                                    fetch_done,
-    input logic                                    commit_queue_valid,
-    input logic [   WRITE_PLACES-1:0]              ras_pick,
-    input logic                                    write_commit,
-    input logic                                    commit_ras,
+    input logic [   WRITE_PLACES-1:0]              write_pool_valid_p,
+    input logic [   WRITE_PLACES-1:0][PLACE_W-1:0] write_pool_p,
+    input logic [   WRITE_PLACES-1:0]              write_pool_load_s,
+    input logic [        PLACE_W-1:0]              wr_issue_s,
+    input logic                                    fetch_valid_f,
+    input logic [   WRITE_PLACES-1:0]              fetch_place_f,
+    input logic                                    fetch_done_f,
+    input logic                                    commit_queue_valid_c,
+    input logic [   WRITE_PLACES-1:0]              ras_pick_p,
+    input logic                                    write_commit_c,
+    input logic                                    commit_ras_c,
     input logic [(1<<SLOT_IDX_W)-1:0]              dbuf_mport_slot_ready,
 
     // AXI4 master
@@ -56,7 +57,7 @@ module slv_mport_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Data buffer reads in flight
-    input logic fetch_inflight_q,
+    input logic fetch_inflight_b,
     input logic dbuf_mport_rdata_valid
 );
 
@@ -77,7 +78,9 @@ module slv_mport_chk
   logic [31:0] load_count_q;
   logic [WRITE_PLACES-1:0][31:0] place_stamp_q;
   logic [WRITE_PLACES-1:0] place_data_seen_q;
-  logic [WRITE_PLACES-1:0] place_fresh_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the slot of a loaded write is looked up.
+  pool_place_t incoming_place;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WRITE_PLACES-1:0] place_waiting;
   logic [WRITE_PLACES-1:0] place_ras;
   logic [WRITE_PLACES-1:0] fetch_started;
@@ -88,6 +91,7 @@ module slv_mport_chk
   logic fetch_started_q;
   logic [31:0] oldest_waiting;
   logic [31:0] oldest_waiting_q;
+  logic passes_write_without_data;
   logic [31:0] ras_stamp;
   logic ras_passed_over;
   logic pool_has_free;
@@ -171,25 +175,25 @@ module slv_mport_chk
 
   // Check the buffer returns every fetched beat
   rdata_follows_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) dbuf_mport_rdata_valid == fetch_inflight_q)
+  assert property (@(posedge clk) disable iff (!rst_n) dbuf_mport_rdata_valid == fetch_inflight_b)
   else $error("port %0d buffer read data out of step with fetches", PORT);
 
-  assign pool_place = write_pool_q;
+  assign pool_place = write_pool_p;
+  assign incoming_place = wr_issue_s;
 
-  // Stamp each place with its load order and note slots whose data was present
+  // Stamp each place with its load order and note whether its slot held the line a cycle ago
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_count_q      <= '0;
       place_stamp_q     <= '0;
       place_data_seen_q <= '0;
-      place_fresh_q     <= '0;
     end else begin
-      if (|write_pool_load) load_count_q <= load_count_q + 1;
+      if (|write_pool_load_s) load_count_q <= load_count_q + 1;
       for (int place = 0; place < WRITE_PLACES; place++) begin
-        if (write_pool_load[place]) place_stamp_q[place] <= load_count_q;
-        place_data_seen_q[place] <= dbuf_mport_slot_ready[pool_place[place].slot];
+        if (write_pool_load_s[place]) place_stamp_q[place] <= load_count_q;
+        place_data_seen_q[place] <= dbuf_mport_slot_ready[write_pool_load_s[place] ?
+            incoming_place.slot : pool_place[place].slot];
       end
-      place_fresh_q <= write_pool_load;
     end
   end
 
@@ -208,7 +212,7 @@ module slv_mport_chk
       (32'(ras_wait_q) == RAS_WAIT_LIMIT);
 
   // Find the place that starts its fetch and the places it passes over
-  assign fetch_start = !fetch_valid_q || fetch_done;
+  assign fetch_start = !fetch_valid_f || fetch_done_f;
 
   always_comb begin
     fetch_stamp   = '0;
@@ -216,37 +220,36 @@ module slv_mport_chk
     pool_has_free = 1'b0;
     pipe_places   = 0;
     for (int place = 0; place < WRITE_PLACES; place++) begin
-      if (fetch_place_q[place]) begin
+      if (fetch_place_f[place]) begin
         fetch_stamp = place_stamp_q[place];
         fetch_slot  = pool_place[place].slot;
       end
-      place_ras[place] = write_pool_valid_q[place] && pool_place[place].ras;
-      place_waiting[place] = write_pool_valid_q[place] && !pool_place[place].ras &&
-          !place_fresh_q[place] && place_data_seen_q[place] &&
-          !(fetch_valid_q && fetch_place_q[place]);
+      place_ras[place] = write_pool_valid_p[place] && pool_place[place].ras;
+      place_waiting[place] = write_pool_valid_p[place] && !pool_place[place].ras &&
+          place_data_seen_q[place] && !(fetch_valid_f && fetch_place_f[place]);
       fetch_started[place] = fetch_start && place_waiting[place];
-      if (write_pool_valid_q[place] && !pool_place[place].ras) pipe_places++;
-      if (!write_pool_valid_q[place]) pool_has_free = 1'b1;
+      if (write_pool_valid_p[place] && !pool_place[place].ras) pipe_places++;
+      if (!write_pool_valid_p[place]) pool_has_free = 1'b1;
     end
   end
 
-  // Track committed lines and buffered host beats
+  // Track committed lines and the read beats of host lines not yet committed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetched_beats_q   <= '0;
       committed_lines_q <= '0;
       last_commit_ras_q <= 1'b1;
     end else begin
-      fetched_beats_q <= fetched_beats_q + 3'(fetch_inflight_q) -
-          ((write_commit && !commit_ras) ? 3'd2 : 3'd0);
-      committed_lines_q <= committed_lines_q + 3'(write_commit) -
+      fetched_beats_q <= fetched_beats_q + 3'(fetch_inflight_b) -
+          ((write_commit_c && !commit_ras_c) ? 3'd2 : 3'd0);
+      committed_lines_q <= committed_lines_q + 3'(write_commit_c) -
           3'(mport_mem_w_valid && mem_mport_w_ready && mport_mem_w.last);
-      if (write_commit) last_commit_ras_q <= commit_ras;
+      if (write_commit_c) last_commit_ras_q <= commit_ras_c;
     end
   end
 
-  assign fetched_beats  = fetched_beats_q + 3'(fetch_inflight_q);
-  assign host_commit_ok = commit_queue_valid && (fetched_beats >= 3'd2) && !ras_write_urgent;
+  assign fetched_beats  = fetched_beats_q + 3'(fetch_inflight_b);
+  assign host_commit_ok = commit_queue_valid_c && (fetched_beats >= 3'd2) && !ras_write_urgent;
 
   // Note the oldest place that could start its fetch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,6 +269,13 @@ module slv_mport_chk
         oldest_waiting = place_stamp_q[place];
       end
     end
+    passes_write_without_data = 1'b0;
+    for (int place = 0; place < WRITE_PLACES; place++) begin
+      if ((|fetch_started) && write_pool_valid_p[place] && !pool_place[place].ras &&
+          !place_data_seen_q[place] && (place_stamp_q[place] < oldest_waiting)) begin
+        passes_write_without_data = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -273,10 +283,10 @@ module slv_mport_chk
     ras_stamp = '0;
     ras_passed_over = 1'b0;
     for (int place = 0; place < WRITE_PLACES; place++) begin
-      if (ras_pick[place]) ras_stamp = place_stamp_q[place];
+      if (ras_pick_p[place]) ras_stamp = place_stamp_q[place];
     end
     for (int place = 0; place < WRITE_PLACES; place++) begin
-      if (write_commit && commit_ras && place_ras[place] && !ras_pick[place] &&
+      if (write_commit_c && commit_ras_c && place_ras[place] && !ras_pick_p[place] &&
           (place_stamp_q[place] < ras_stamp)) begin
         ras_passed_over = 1'b1;
       end
@@ -286,13 +296,13 @@ module slv_mport_chk
   // Check that a host write is fetched with its data, oldest first, and never held by a
   // write without data
   fetch_after_data :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_q |-> $onehot(
-      fetch_place_q & write_pool_valid_q
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid_f |-> $onehot(
+      fetch_place_f & write_pool_valid_p
   ) && dbuf_mport_slot_ready[fetch_slot])
   else $error("port %0d fetches slot %0d without its line", PORT, fetch_slot);
 
   ready_write_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n) |fetch_started |=> fetch_valid_q)
+  assert property (@(posedge clk) disable iff (!rst_n) |fetch_started |=> fetch_valid_f)
   else $error("port %0d left a write whose data is present without a fetch", PORT);
 
   fetch_oldest_ready :
@@ -302,7 +312,7 @@ module slv_mport_chk
   // Check that a host line commits with both beats read and that W never waits for data
   commit_with_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_commit && !commit_ras |-> fetched_beats >= 3'd2)
+      write_commit_c && !commit_ras_c |-> fetched_beats >= 3'd2)
   else $error("port %0d committed a host line before both beats were read", PORT);
 
   w_follows_commit :
@@ -316,9 +326,11 @@ module slv_mport_chk
   // Check that sanitize and host lines alternate, and that sanitize lines keep their order
   commit_classes_alternate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_commit && host_commit_ok && (|place_ras) |-> commit_ras != last_commit_ras_q)
+      write_commit_c && host_commit_ok && (|place_ras) |-> commit_ras_c != last_commit_ras_q)
   else
-    $error("port %0d gave %0s lines two commits in a row", PORT, commit_ras ? "sanitize" : "host");
+    $error(
+        "port %0d gave %0s lines two commits in a row", PORT, commit_ras_c ? "sanitize" : "host"
+    );
 
   sanitize_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) !ras_passed_over)
@@ -336,8 +348,12 @@ module slv_mport_chk
 
   urgent_sanitize_commits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ras_write_urgent && write_commit |-> commit_ras)
+      ras_write_urgent && write_commit_c |-> commit_ras_c)
   else $error("port %0d committed a host line while a sanitize write was urgent", PORT);
+
+  // Record a host write that goes ahead of an older one without data
+  write_reordered :
+  cover property (@(posedge clk) disable iff (!rst_n) passes_write_without_data);
 
   // Check the input queues
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_queue

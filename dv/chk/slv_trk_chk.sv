@@ -85,7 +85,16 @@ module slv_trk_chk
     input logic                                 lookup_wrback_go,
     input logic [  LOCAL_W-1:0]                 lookup_wrback_pick,
     input logic                                 lookup_read_go,
-    input logic [  LOCAL_W-1:0]                 lookup_read_pick
+    input logic [  LOCAL_W-1:0]                 lookup_read_pick,
+    input logic                                 lookup_wrback_loading,
+    input logic                                 lookup_wrback_fire,
+    input logic                                 lookup_read_waiting,
+    input logic                                 lookup_read_loading,
+    input logic                                 lookup_read_fire,
+    input logic                                 lookup_fresh_take,
+    input logic                                 lookup_fresh_wrback,
+    input logic                                 lookup_ram_want,
+    input logic                                 lookup_ram_grant
 );
 
   default clocking @(posedge clk);
@@ -408,6 +417,23 @@ module slv_trk_chk
   assert property (trk_sf_lookup_valid && lookup_read |-> !(lookup_wrback_waiting &&
                                                             sf_trk_wrback_ready))
   else $error("read lookup presented ahead of a WrBack that the filter could take");
+
+  // Refill a lookup register only as it empties, and never from a pick and the bypass at once
+  lookup_wrback_refill :
+  assert property ((lookup_wrback_loading || (lookup_fresh_take && lookup_fresh_wrback)) |->
+                   (!lookup_wrback_waiting || lookup_wrback_fire) &&
+                   !(lookup_wrback_loading && lookup_fresh_take && lookup_fresh_wrback))
+  else $error("WrBack lookup register loaded over a lookup that did not transfer");
+
+  lookup_read_refill :
+  assert property ((lookup_read_loading || (lookup_fresh_take && !lookup_fresh_wrback)) |->
+                   (!lookup_read_waiting || lookup_read_fire) &&
+                   !(lookup_read_loading && lookup_fresh_take && !lookup_fresh_wrback))
+  else $error("read lookup register loaded over a lookup that did not transfer");
+
+  lookup_ram_first :
+  assert property (lookup_ram_want |-> lookup_ram_grant)
+  else $error("lookup pick lost the payload RAM to another read");
 
   lookup_after_retry :
   assert property (lookup_fire |-> !retry_wait_q[lookup_entry])

@@ -12,19 +12,19 @@ module slv_trk_proof_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                     dec_trk_valid,
+    input logic                             dec_trk_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the host and tag name an entry here.
-    input trk_req_t                                 dec_trk_req,
-    input mem_done_t     [NUM_MPORTS-1:0]           mport_trk_rd_done,
-    input ndr_ready_t    [ NUM_HOSTS-1:0]           trk_hport_ndr,
+    input trk_req_t                         dec_trk_req,
+    input mem_done_t  [NUM_MPORTS-1:0]      mport_trk_rd_done,
+    input ndr_ready_t [ NUM_HOSTS-1:0]      trk_hport_ndr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [NUM_MPORTS-1:0]           mport_trk_rd_done_valid,
-    input logic          [ NUM_HOSTS-1:0]           hport_trk_ndr_take,
-    input logic          [ NUM_HOSTS-1:0][     3:0] trk_qos_entry_free_count,
-    input logic          [   COUNT_W-1:0]           trk_qos_occupancy,
-    input logic          [   ENTRIES-1:0]           entry_valid,
-    input logic          [   LOCAL_W-1:0]           alloc_index,
+    input logic       [NUM_MPORTS-1:0]      mport_trk_rd_done_valid,
+    input logic       [ NUM_HOSTS-1:0]      hport_trk_ndr_take,
+    input logic       [ NUM_HOSTS-1:0][3:0] trk_qos_entry_free_count,
+    input logic       [   COUNT_W-1:0]      trk_qos_occupancy,
+    input logic       [   ENTRIES-1:0]      entry_valid,
+    input logic       [   LOCAL_W-1:0]      alloc_index,
 
     // Entries the filter path opens and closes inside the tracker
     input logic [ENTRIES-1:0] evict_alloc_set,
@@ -133,7 +133,10 @@ module slv_trk_proof_chk
   else
     $error(
         "%0d entries charged, %0d valid, %0d of them evictions, and %0d frees reported",
-        charged_q, valid_count, evict_count, reported_frees
+        charged_q,
+        valid_count,
+        evict_count,
+        reported_frees
     );
 
   occupancy_matches :
@@ -159,8 +162,8 @@ bind slv_trk slv_trk_proof_chk #(
     .trk_qos_entry_free_count(trk_qos_entry_free_count),
     .trk_qos_occupancy       (trk_qos_occupancy),
     .entry_valid             (entry_valid),
-    .alloc_index             (alloc_index),
-    .evict_alloc_set         (evict_alloc_set),
-    .evict_retire            (evict_retire),
-    .retire_set              (retire_set)
+    .alloc_index             (alloc_index_a),
+    .evict_alloc_set         (evict_alloc_set_v),
+    .evict_retire            (evict_retire_e),
+    .retire_set              (retire_set_e)
 );

@@ -125,34 +125,34 @@ module slv_dbuf
   endfunction
 
   // Requesters, host ports before memory ports
-  logic          [       PORTS-1:0]                                       port_wr_valid;
-  dbuf_write_t   [       PORTS-1:0]                                       port_wr;
-  logic          [       PORTS-1:0]                                       port_wr_ready;
-  logic          [       PORTS-1:0]                                       port_rd_valid;
-  dbuf_read_t    [       PORTS-1:0]                                       port_rd;
-  logic          [       PORTS-1:0]                                       port_rd_ready;
-  dbuf_rdata_t   [       PORTS-1:0]                                       port_rdata;
-  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_wr_phys;
-  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_rd_phys;
-  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_wr_bank;
-  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_rd_bank;
-  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_wr_row;
-  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_rd_row;
-  logic          [       PORTS-1:0][        BEAT_W-1:0]                   port_wr_data;
-  logic          [       PORTS-1:0]                                       port_rd_written;
-  logic          [       PORTS-1:0]                                       port_rd_eligible;
+  logic          [       PORTS-1:0]                                       port_wr_valid_b0;
+  dbuf_write_t   [       PORTS-1:0]                                       port_wr_b0;
+  logic          [       PORTS-1:0]                                       port_wr_ready_b0;
+  logic          [       PORTS-1:0]                                       port_rd_valid_b0;
+  dbuf_read_t    [       PORTS-1:0]                                       port_rd_b0;
+  logic          [       PORTS-1:0]                                       port_rd_ready_b0;
+  dbuf_rdata_t   [       PORTS-1:0]                                       port_rdata_b1;
+  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_wr_phys_b0;
+  logic          [       PORTS-1:0][        PHYS_W-1:0]                   port_rd_phys_b0;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_wr_bank_b0;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   port_rd_bank_b0;
+  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_wr_row_b0;
+  logic          [       PORTS-1:0][         ROW_W-1:0]                   port_rd_row_b0;
+  logic          [       PORTS-1:0][        BEAT_W-1:0]                   port_wr_data_b0;
+  logic          [       PORTS-1:0]                                       port_rd_written_b0;
+  logic          [       PORTS-1:0]                                       port_rd_eligible_b0;
 
   // Banks
-  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req;
-  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant;
-  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_req;
-  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_grant;
-  logic          [  DBUF_BANKS-1:0][        BEAT_W-1:0]                   bank_rdata;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req_b0;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant_b0;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_req_b0;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_grant_b0;
+  logic          [  DBUF_BANKS-1:0][        BEAT_W-1:0]                   bank_rdata_b1;
 
   // Read return
-  logic          [       PORTS-1:0]                                       rdata_valid_q;
-  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   rdata_bank_q;
-  logic          [       PORTS-1:0]                                       rdata_poison_q;
+  logic          [       PORTS-1:0]                                       rdata_valid_b1;
+  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   rdata_bank_b1;
+  logic          [       PORTS-1:0]                                       rdata_poison_b1;
 
   // Slot state
   slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_q;
@@ -167,63 +167,63 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_clear;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_start;
   logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_next;
-  logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_q;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_c;
   logic          [  DBUF_SLOTS-1:0]                                       slot_allocated;
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_written;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_pending;
 
   // DRS candidates and offers
-  logic          [   NUM_HOSTS-1:0][    DBUF_SLOTS-1:0]                   drs_grant;
-  logic          [   NUM_HOSTS-1:0][        PHYS_W-1:0]                   drs_phys;
-  logic          [   NUM_HOSTS-1:0]                                       drs_pick_valid;
-  logic          [   NUM_HOSTS-1:0]                                       drs_offer_load;
-  logic          [   NUM_HOSTS-1:0]                                       drs_offer_valid_q;
-  drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_q;
+  logic          [   NUM_HOSTS-1:0][    DBUF_SLOTS-1:0]                   drs_grant_c;
+  logic          [   NUM_HOSTS-1:0][        PHYS_W-1:0]                   drs_phys_c;
+  logic          [   NUM_HOSTS-1:0]                                       drs_pick_valid_c;
+  logic          [   NUM_HOSTS-1:0]                                       drs_offer_load_c;
+  logic          [   NUM_HOSTS-1:0]                                       drs_offer_valid_o;
+  drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_o;
 
   // Error records
   logic                                                                   error_pick_valid;
   logic          [      PHYS_W-1:0]                                       error_pick_phys;
-  logic                                                                   error_valid_q;
-  error_record_t                                                          error_q;
+  logic                                                                   error_valid_o;
+  error_record_t                                                          error_o;
 
   // Free accounting
-  logic          [FREE_SOURCES-1:0]                                       free_valid;
-  logic          [FREE_SOURCES-1:0][        PHYS_W-1:0]                   free_phys;
-  logic          [FREE_SOURCES-1:0]                                       free_valid_q;
-  logic          [FREE_SOURCES-1:0]                                       free_pipe_q;
-  logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_q;
-  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count;
-  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_q;
+  logic          [FREE_SOURCES-1:0]                                       free_valid_f0;
+  logic          [FREE_SOURCES-1:0][        PHYS_W-1:0]                   free_phys_f0;
+  logic          [FREE_SOURCES-1:0]                                       free_valid_f1;
+  logic          [FREE_SOURCES-1:0]                                       free_pipe_f1;
+  logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_f1;
+  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_f1;
+  logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_f2;
   logic          [   NUM_HOSTS-1:0]                                       busy_next;
   logic          [   NUM_HOSTS-1:0]                                       busy_q;
 
   // Merge requesters
-  assign port_wr_valid          = {mport_dbuf_wr_valid, hport_dbuf_wr_valid};
-  assign port_wr                = {mport_dbuf_wr, hport_dbuf_wr};
-  assign port_rd_valid          = {mport_dbuf_rd_valid, hport_dbuf_rd_valid};
-  assign port_rd                = {mport_dbuf_rd, hport_dbuf_rd};
+  assign port_wr_valid_b0       = {mport_dbuf_wr_valid, hport_dbuf_wr_valid};
+  assign port_wr_b0             = {mport_dbuf_wr, hport_dbuf_wr};
+  assign port_rd_valid_b0       = {mport_dbuf_rd_valid, hport_dbuf_rd_valid};
+  assign port_rd_b0             = {mport_dbuf_rd, hport_dbuf_rd};
 
-  assign dbuf_hport_wr_ready    = port_wr_ready[NUM_HOSTS-1:0];
-  assign dbuf_mport_wr_ready    = port_wr_ready[PORTS-1:NUM_HOSTS];
-  assign dbuf_hport_rd_ready    = port_rd_ready[NUM_HOSTS-1:0];
-  assign dbuf_mport_rd_ready    = port_rd_ready[PORTS-1:NUM_HOSTS];
-  assign dbuf_hport_rdata_valid = rdata_valid_q[NUM_HOSTS-1:0];
-  assign dbuf_mport_rdata_valid = rdata_valid_q[PORTS-1:NUM_HOSTS];
-  assign dbuf_hport_rdata       = port_rdata[NUM_HOSTS-1:0];
-  assign dbuf_mport_rdata       = port_rdata[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_wr_ready    = port_wr_ready_b0[NUM_HOSTS-1:0];
+  assign dbuf_mport_wr_ready    = port_wr_ready_b0[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rd_ready    = port_rd_ready_b0[NUM_HOSTS-1:0];
+  assign dbuf_mport_rd_ready    = port_rd_ready_b0[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rdata_valid = rdata_valid_b1[NUM_HOSTS-1:0];
+  assign dbuf_mport_rdata_valid = rdata_valid_b1[PORTS-1:NUM_HOSTS];
+  assign dbuf_hport_rdata       = port_rdata_b1[NUM_HOSTS-1:0];
+  assign dbuf_mport_rdata       = port_rdata_b1[PORTS-1:NUM_HOSTS];
 
   // Decode bank and row of each request
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_wr_phys[port]     = phys_of(port_wr[port].slot);
-      port_wr_bank[port]     = bank_of(port_wr_phys[port], port_wr[port].beat);
-      port_wr_row[port]      = row_of(port_wr_phys[port], port_wr[port].beat);
-      port_wr_data[port]     = port_wr[port].data;
-      port_rd_phys[port]     = phys_of(port_rd[port].slot);
-      port_rd_bank[port]     = bank_of(port_rd_phys[port], port_rd[port].beat);
-      port_rd_row[port]      = row_of(port_rd_phys[port], port_rd[port].beat);
-      port_rd_written[port]  = slot_written[port_rd_phys[port]][port_rd[port].beat];
-      port_rd_eligible[port] = port_rd_valid[port] && port_rd_written[port];
+      port_wr_phys_b0[port]     = phys_of(port_wr_b0[port].slot);
+      port_wr_bank_b0[port]     = bank_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_row_b0[port]      = row_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_data_b0[port]     = port_wr_b0[port].data;
+      port_rd_phys_b0[port]     = phys_of(port_rd_b0[port].slot);
+      port_rd_bank_b0[port]     = bank_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_rd_row_b0[port]      = row_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_rd_written_b0[port]  = slot_written[port_rd_phys_b0[port]][port_rd_b0[port].beat];
+      port_rd_eligible_b0[port] = port_rd_valid_b0[port] && port_rd_written_b0[port];
     end
   end
 
@@ -231,9 +231,10 @@ module slv_dbuf
   always_comb begin
     for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        bank_wr_req[bank][port] = port_wr_valid[port] && (port_wr_bank[port] == BANK_IDX_W'(bank));
-        bank_rd_req[bank][port] = port_rd_eligible[port] &&
-            (port_rd_bank[port] == BANK_IDX_W'(bank));
+        bank_wr_req_b0[bank][port] = port_wr_valid_b0[port] &&
+            (port_wr_bank_b0[port] == BANK_IDX_W'(bank));
+        bank_rd_req_b0[bank][port] = port_rd_eligible_b0[port] &&
+            (port_rd_bank_b0[port] == BANK_IDX_W'(bank));
       end
     end
   end
@@ -245,45 +246,45 @@ module slv_dbuf
     ) u_bank (
         .clk          (clk),
         .rst_n        (rst_n),
-        .bank_wr_req  (bank_wr_req[bank]),
-        .bank_wr_row  (port_wr_row),
-        .bank_wr_data (port_wr_data),
-        .bank_wr_grant(bank_wr_grant[bank]),
-        .bank_rd_req  (bank_rd_req[bank]),
-        .bank_rd_row  (port_rd_row),
-        .bank_rd_grant(bank_rd_grant[bank]),
-        .bank_rdata   (bank_rdata[bank])
+        .bank_wr_req  (bank_wr_req_b0[bank]),
+        .bank_wr_row  (port_wr_row_b0),
+        .bank_wr_data (port_wr_data_b0),
+        .bank_wr_grant(bank_wr_grant_b0[bank]),
+        .bank_rd_req  (bank_rd_req_b0[bank]),
+        .bank_rd_row  (port_rd_row_b0),
+        .bank_rd_grant(bank_rd_grant_b0[bank]),
+        .bank_rdata   (bank_rdata_b1[bank])
     );
   end
 
   // Collect grants
   always_comb begin
-    port_wr_ready = '0;
-    port_rd_ready = '0;
+    port_wr_ready_b0 = '0;
+    port_rd_ready_b0 = '0;
     for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
-      port_wr_ready |= bank_wr_grant[bank];
-      port_rd_ready |= bank_rd_grant[bank];
+      port_wr_ready_b0 |= bank_wr_grant_b0[bank];
+      port_rd_ready_b0 |= bank_rd_grant_b0[bank];
     end
   end
 
   // Return read data the cycle after the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdata_valid_q <= '0;
+      rdata_valid_b1 <= '0;
     end else begin
-      rdata_valid_q <= port_rd_ready;
+      rdata_valid_b1 <= port_rd_ready_b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdata_bank_q   <= '0;
-      rdata_poison_q <= '0;
+      rdata_bank_b1   <= '0;
+      rdata_poison_b1 <= '0;
     end else begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (port_rd_ready[port]) begin
-          rdata_bank_q[port]   <= port_rd_bank[port];
-          rdata_poison_q[port] <= slot_q[port_rd_phys[port]].poison;
+        if (port_rd_ready_b0[port]) begin
+          rdata_bank_b1[port]   <= port_rd_bank_b0[port];
+          rdata_poison_b1[port] <= slot_q[port_rd_phys_b0[port]].poison;
         end
       end
     end
@@ -291,8 +292,8 @@ module slv_dbuf
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_rdata[port].poison = rdata_poison_q[port];
-      port_rdata[port].data   = bank_rdata[rdata_bank_q[port]];
+      port_rdata_b1[port].poison = rdata_poison_b1[port];
+      port_rdata_b1[port].data   = bank_rdata_b1[rdata_bank_b1[port]];
     end
   end
 
@@ -310,17 +311,17 @@ module slv_dbuf
       slot_write_poison[phys] = 1'b0;
       slot_take_hit[phys] = 1'b0;
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (port_wr_ready[port] && (port_wr_phys[port] == PHYS_W'(phys))) begin
-          slot_write_hit[phys][port_wr[port].beat] = 1'b1;
-          slot_write_poison[phys] |= port_wr[port].poison;
+        if (port_wr_ready_b0[port] && (port_wr_phys_b0[port] == PHYS_W'(phys))) begin
+          slot_write_hit[phys][port_wr_b0[port].beat] = 1'b1;
+          slot_write_poison[phys] |= port_wr_b0[port].poison;
         end
-        if (port_rd_ready[port] && port_rd[port].release_slot &&
-            (port_rd_phys[port] == PHYS_W'(phys))) begin
+        if (port_rd_ready_b0[port] && port_rd_b0[port].release_slot &&
+            (port_rd_phys_b0[port] == PHYS_W'(phys))) begin
           slot_release_hit[phys] = 1'b1;
         end
       end
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        slot_take_hit[phys] |= drs_offer_load[host] && drs_grant[host][phys];
+        slot_take_hit[phys] |= drs_offer_load_c[host] && drs_grant_c[host][phys];
       end
     end
   end
@@ -380,9 +381,9 @@ module slv_dbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_candidate_q <= '0;
+      slot_candidate_c <= '0;
     end else begin
-      slot_candidate_q <= slot_candidate_next;
+      slot_candidate_c <= slot_candidate_next;
     end
   end
 
@@ -431,11 +432,11 @@ module slv_dbuf
 
   // Pick one DRS candidate per host from the registered candidate vector
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drs
-    logic [DBUF_SLOTS-1:0] host_candidates;
+    logic [DBUF_SLOTS-1:0] host_candidates_c;
 
     always_comb begin
       for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
-        host_candidates[phys] = slot_candidate_q[phys] && (slot_q[phys].host == HOST_W'(host));
+        host_candidates_c[phys] = slot_candidate_c[phys] && (slot_q[phys].host == HOST_W'(host));
       end
     end
 
@@ -444,37 +445,37 @@ module slv_dbuf
     ) u_drs_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (host_candidates),
-        .arb_advance    (drs_offer_load[host]),
-        .arb_grant      (drs_grant[host]),
-        .arb_grant_idx  (drs_phys[host]),
-        .arb_grant_valid(drs_pick_valid[host])
+        .arb_req        (host_candidates_c),
+        .arb_advance    (drs_offer_load_c[host]),
+        .arb_grant      (drs_grant_c[host]),
+        .arb_grant_idx  (drs_phys_c[host]),
+        .arb_grant_valid(drs_pick_valid_c[host])
     );
 
     // Register the pick as the host's offer, marking the slot taken, so the pick reaches no
     // host port logic in its own cycle. An offer lasts until the port takes it.
-    assign drs_offer_load[host] = drs_pick_valid[host] && !drs_offer_valid_q[host];
+    assign drs_offer_load_c[host] = drs_pick_valid_c[host] && !drs_offer_valid_o[host];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        drs_offer_valid_q[host] <= 1'b0;
-      end else if (drs_offer_load[host] || hport_dbuf_drs_take[host]) begin
-        drs_offer_valid_q[host] <= drs_offer_load[host];
+        drs_offer_valid_o[host] <= 1'b0;
+      end else if (drs_offer_load_c[host] || hport_dbuf_drs_take[host]) begin
+        drs_offer_valid_o[host] <= drs_offer_load_c[host];
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        drs_offer_q[host] <= '0;
-      end else if (drs_offer_load[host]) begin
-        drs_offer_q[host].slot   <= global_of(drs_phys[host]);
-        drs_offer_q[host].tag    <= slot_q[drs_phys[host]].tag;
-        drs_offer_q[host].poison <= slot_q[drs_phys[host]].poison;
+        drs_offer_o[host] <= '0;
+      end else if (drs_offer_load_c[host]) begin
+        drs_offer_o[host].slot   <= global_of(drs_phys_c[host]);
+        drs_offer_o[host].tag    <= slot_q[drs_phys_c[host]].tag;
+        drs_offer_o[host].poison <= slot_q[drs_phys_c[host]].poison;
       end
     end
 
-    assign dbuf_hport_drs_valid[host] = drs_offer_valid_q[host];
-    assign dbuf_hport_drs[host] = drs_offer_q[host];
+    assign dbuf_hport_drs_valid[host] = drs_offer_valid_o[host];
+    assign dbuf_hport_drs[host] = drs_offer_o[host];
   end
 
   // Report each poisoned read line once, lowest slot first
@@ -489,69 +490,69 @@ module slv_dbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_valid_q <= 1'b0;
+      error_valid_o <= 1'b0;
     end else begin
-      error_valid_q <= error_pick_valid;
+      error_valid_o <= error_pick_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q <= '0;
+      error_o <= '0;
     end else if (error_pick_valid) begin
-      error_q.code     <= ERR_POISON_READ;
-      error_q.host     <= slot_q[error_pick_phys].host;
-      error_q.tag      <= slot_q[error_pick_phys].tag;
-      error_q.mport    <= '0;
-      error_q.mem_line <= '0;
+      error_o.code     <= ERR_POISON_READ;
+      error_o.host     <= slot_q[error_pick_phys].host;
+      error_o.tag      <= slot_q[error_pick_phys].tag;
+      error_o.mport    <= '0;
+      error_o.mem_line <= '0;
     end
   end
 
-  assign dbuf_ras_error_valid = error_valid_q;
-  assign dbuf_ras_error       = error_q;
+  assign dbuf_ras_error_valid = error_valid_o;
+  assign dbuf_ras_error       = error_o;
 
   // Collect tracker releases and releasing reads
   always_comb begin
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      free_valid[pipe] = trk_dbuf_release_valid[pipe];
-      free_phys[pipe]  = phys_of(trk_dbuf_release_slot[pipe]);
+      free_valid_f0[pipe] = trk_dbuf_release_valid[pipe];
+      free_phys_f0[pipe]  = phys_of(trk_dbuf_release_slot[pipe]);
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
-      free_valid[NUM_PIPES+port] = port_rd_ready[port] && port_rd[port].release_slot;
-      free_phys[NUM_PIPES+port]  = port_rd_phys[port];
+      free_valid_f0[NUM_PIPES+port] = port_rd_ready_b0[port] && port_rd_b0[port].release_slot;
+      free_phys_f0[NUM_PIPES+port]  = port_rd_phys_b0[port];
     end
   end
 
   // Register each free with its owner, then count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_q <= '0;
+      free_valid_f1 <= '0;
     end else begin
-      free_valid_q <= free_valid;
+      free_valid_f1 <= free_valid_f0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_pipe_q <= '0;
-      free_host_q <= '0;
+      free_pipe_f1 <= '0;
+      free_host_f1 <= '0;
     end else begin
       for (int unsigned source = 0; source < FREE_SOURCES; source++) begin
-        if (free_valid[source]) begin
-          free_pipe_q[source] <= pipe_of(free_phys[source]);
-          free_host_q[source] <= slot_q[free_phys[source]].host;
+        if (free_valid_f0[source]) begin
+          free_pipe_f1[source] <= pipe_of(free_phys_f0[source]);
+          free_host_f1[source] <= slot_q[free_phys_f0[source]].host;
         end
       end
     end
   end
 
   always_comb begin
-    free_count = '0;
+    free_count_f1 = '0;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
         for (int unsigned source = 0; source < FREE_SOURCES; source++) begin
-          free_count[pipe][host] += FREE_COUNT_W'(free_valid_q[source] &&
-              (free_pipe_q[source] == 1'(pipe)) && (free_host_q[source] == HOST_W'(host)));
+          free_count_f1[pipe][host] += FREE_COUNT_W'(free_valid_f1[source] &&
+              (free_pipe_f1[source] == 1'(pipe)) && (free_host_f1[source] == HOST_W'(host)));
         end
       end
     end
@@ -559,13 +560,13 @@ module slv_dbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count_q <= '0;
+      free_count_f2 <= '0;
     end else begin
-      free_count_q <= free_count;
+      free_count_f2 <= free_count_f1;
     end
   end
 
-  assign dbuf_qos_slot_free_count = free_count_q;
+  assign dbuf_qos_slot_free_count = free_count_f2;
 
   // Hold busy for a cycle after the last free, which errs on the safe side for port reset
   always_comb begin

@@ -25,15 +25,15 @@ module slv_dbuf_bank
 
   localparam int unsigned REQ_IDX_W = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1;
 
-  logic                 wr_grant_valid;
-  logic                 rd_grant_valid;
+  logic                 wr_grant_valid_b0;
+  logic                 rd_grant_valid_b0;
   /* verilator lint_off UNUSEDSIGNAL */  // The winners are selected one-hot.
-  logic [REQ_IDX_W-1:0] wr_grant_idx;
-  logic [REQ_IDX_W-1:0] rd_grant_idx;
+  logic [REQ_IDX_W-1:0] wr_grant_idx_b0;
+  logic [REQ_IDX_W-1:0] rd_grant_idx_b0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [    ROW_W-1:0] ram_waddr;
-  logic [   BEAT_W-1:0] ram_wdata;
-  logic [    ROW_W-1:0] ram_raddr;
+  logic [    ROW_W-1:0] ram_waddr_b0;
+  logic [   BEAT_W-1:0] ram_wdata_b0;
+  logic [    ROW_W-1:0] ram_raddr_b0;
 
   // Arbitrate writes
   slv_rr_arb #(
@@ -44,8 +44,8 @@ module slv_dbuf_bank
       .arb_req        (bank_wr_req),
       .arb_advance    (1'b1),
       .arb_grant      (bank_wr_grant),
-      .arb_grant_idx  (wr_grant_idx),
-      .arb_grant_valid(wr_grant_valid)
+      .arb_grant_idx  (wr_grant_idx_b0),
+      .arb_grant_valid(wr_grant_valid_b0)
   );
 
   // Arbitrate reads
@@ -57,19 +57,19 @@ module slv_dbuf_bank
       .arb_req        (bank_rd_req),
       .arb_advance    (1'b1),
       .arb_grant      (bank_rd_grant),
-      .arb_grant_idx  (rd_grant_idx),
-      .arb_grant_valid(rd_grant_valid)
+      .arb_grant_idx  (rd_grant_idx_b0),
+      .arb_grant_valid(rd_grant_valid_b0)
   );
 
   // Select the winners with one-hot and-or muxes
   always_comb begin
-    ram_waddr = '0;
-    ram_wdata = '0;
-    ram_raddr = '0;
+    ram_waddr_b0 = '0;
+    ram_wdata_b0 = '0;
+    ram_raddr_b0 = '0;
     for (int unsigned requester = 0; requester < REQUESTERS; requester++) begin
-      ram_waddr |= bank_wr_row[requester] & {ROW_W{bank_wr_grant[requester]}};
-      ram_wdata |= bank_wr_data[requester] & {BEAT_W{bank_wr_grant[requester]}};
-      ram_raddr |= bank_rd_row[requester] & {ROW_W{bank_rd_grant[requester]}};
+      ram_waddr_b0 |= bank_wr_row[requester] & {ROW_W{bank_wr_grant[requester]}};
+      ram_wdata_b0 |= bank_wr_data[requester] & {BEAT_W{bank_wr_grant[requester]}};
+      ram_raddr_b0 |= bank_rd_row[requester] & {ROW_W{bank_rd_grant[requester]}};
     end
   end
 
@@ -79,12 +79,12 @@ module slv_dbuf_bank
       .WIDTH(BEAT_W)
   ) u_ram (
       .clk      (clk),
-      .ram_ren  (rd_grant_valid),
-      .ram_raddr(ram_raddr),
+      .ram_ren  (rd_grant_valid_b0),
+      .ram_raddr(ram_raddr_b0),
       .ram_rdata(bank_rdata),
-      .ram_wen  (wr_grant_valid),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata)
+      .ram_wen  (wr_grant_valid_b0),
+      .ram_waddr(ram_waddr_b0),
+      .ram_wdata(ram_wdata_b0)
   );
 
 endmodule

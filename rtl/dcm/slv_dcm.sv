@@ -113,9 +113,9 @@ module slv_dcm
 
   dcm_state_e state_q;
   dcm_state_e state_d;
-  logic hold_q;
+  logic hold_t0;
   logic hold_d;
-  logic borrowed_q;
+  logic borrowed_t1;
   logic init_done_q;
   logic [BT_ADDR_W-1:0] init_index_q;
   logic generation_q;
@@ -131,27 +131,27 @@ module slv_dcm
 
   logic [GROUP_W-1:0] group_index_q;
   logic [BT_ADDR_W-1:0] group_addr;
-  logic group_read_return_q;
-  logic [GROUP_W-1:0] group_return_index_q;
+  logic group_read_t2;
+  logic [GROUP_W-1:0] group_index_t2;
   logic group_free_q;
   logic [NUM_MPORTS-1:0] group_unsanitized_q;
 
   logic lookup_pending_q;
   logic [BLOCK_IDX_W-1:0] lookup_block_q;
-  logic lookup_access;
-  logic lookup_read_q;
-  logic lookup_outside_q;
-  logic lookup_valid_q;
-  block_entry_t lookup_entry_q;
+  logic lookup_access_t1;
+  logic lookup_read_t2;
+  logic lookup_outside_t2;
+  logic lookup_valid_t3;
+  block_entry_t lookup_entry_t3;
 
   logic table_state;
-  logic cmd_access;
-  logic table_read;
-  logic table_write;
-  logic [BT_ADDR_W-1:0] table_addr;
-  block_entry_t table_entry;
-  logic [NUM_PIPES-1:0][BT_WIDTH-1:0] ram_rdata;
-  block_entry_t read_entry;
+  logic cmd_access_t1;
+  logic table_read_t1;
+  logic table_write_t1;
+  logic [BT_ADDR_W-1:0] table_addr_t1;
+  block_entry_t table_entry_t1;
+  logic [NUM_PIPES-1:0][BT_WIDTH-1:0] ram_rdata_t2;
+  block_entry_t read_entry_t2;
 
   logic old_generation_busy;
   logic generation_flip;
@@ -198,14 +198,14 @@ module slv_dcm
   end
 
   // Sequence commands
-  assign table_state = uses_table(state_q);
-  assign cmd_access  = borrowed_q && table_state;
+  assign table_state   = uses_table(state_q);
+  assign cmd_access_t1 = borrowed_t1 && table_state;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       DCM_INIT: begin
-        if (cmd_access && (init_index_q == LAST_BLOCK)) state_d = DCM_IDLE;
+        if (cmd_access_t1 && (init_index_q == LAST_BLOCK)) state_d = DCM_IDLE;
       end
       DCM_IDLE: begin
         if (csr_dcm_cmd_valid) state_d = DCM_DECODE;
@@ -220,7 +220,7 @@ module slv_dcm
         end
       end
       DCM_READ: begin
-        if (cmd_access) state_d = DCM_READ_WAIT;
+        if (cmd_access_t1) state_d = DCM_READ_WAIT;
       end
       DCM_READ_WAIT: state_d = DCM_EVALUATE;
       DCM_EVALUATE: begin
@@ -239,7 +239,7 @@ module slv_dcm
         end
       end
       DCM_WRITE_REVOKING: begin
-        if (cmd_access) state_d = DCM_DRAIN_REVOKING;
+        if (cmd_access_t1) state_d = DCM_DRAIN_REVOKING;
       end
       DCM_DRAIN_REVOKING: begin
         if (quiet_count_q == QUIET_W'(QUIET_CYCLES)) begin
@@ -250,7 +250,7 @@ module slv_dcm
         if (sf_dcm_flush_done) state_d = DCM_WRITE_SANITIZING;
       end
       DCM_WRITE_SANITIZING: begin
-        if (cmd_access) state_d = DCM_DRAIN_SANITIZING;
+        if (cmd_access_t1) state_d = DCM_DRAIN_SANITIZING;
       end
       DCM_DRAIN_SANITIZING: begin
         if (quiet_count_q == QUIET_W'(QUIET_CYCLES)) state_d = DCM_SANITIZE_REQ;
@@ -262,15 +262,15 @@ module slv_dcm
         if (ras_dcm_sanitize_done) state_d = DCM_WRITE_FINAL;
       end
       DCM_WRITE_FINAL: begin
-        if (cmd_access) state_d = DCM_DONE;
+        if (cmd_access_t1) state_d = DCM_DONE;
       end
       DCM_GROUP_READ: begin
-        if (cmd_access && (group_index_q == LAST_IN_GROUP)) state_d = DCM_GROUP_WAIT;
+        if (cmd_access_t1 && (group_index_q == LAST_IN_GROUP)) state_d = DCM_GROUP_WAIT;
       end
       DCM_GROUP_WAIT: state_d = DCM_GROUP_EVALUATE;
       DCM_GROUP_EVALUATE: state_d = group_free_q ? DCM_GROUP_WRITE : DCM_DONE;
       DCM_GROUP_WRITE: begin
-        if (cmd_access && (group_index_q == LAST_IN_GROUP)) state_d = DCM_DONE;
+        if (cmd_access_t1 && (group_index_q == LAST_IN_GROUP)) state_d = DCM_DONE;
       end
       DCM_DONE: state_d = DCM_IDLE;
       default: state_d = DCM_IDLE;
@@ -286,28 +286,28 @@ module slv_dcm
   end
 
   // Hold the grants one cycle ahead of every table access
-  assign lookup_access = borrowed_q && !table_state && lookup_pending_q;
+  assign lookup_access_t1 = borrowed_t1 && !table_state && lookup_pending_q;
   assign hold_d = uses_table(
       state_d
-  ) || ras_dcm_lookup_valid || (lookup_pending_q && !lookup_access);
+  ) || ras_dcm_lookup_valid || (lookup_pending_q && !lookup_access_t1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b1;
-      borrowed_q <= 1'b0;
+      hold_t0 <= 1'b1;
+      borrowed_t1 <= 1'b0;
     end else begin
-      hold_q <= hold_d;
-      borrowed_q <= hold_q;
+      hold_t0 <= hold_d;
+      borrowed_t1 <= hold_t0;
     end
   end
 
-  assign dcm_qos_hold = hold_q;
+  assign dcm_qos_hold = hold_t0;
 
   // Clear the table after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_index_q <= '0;
-    end else if (cmd_access && (state_q == DCM_INIT)) begin
+    end else if (cmd_access_t1 && (state_q == DCM_INIT)) begin
       init_index_q <= init_index_q + 1'b1;
     end
   end
@@ -356,13 +356,13 @@ module slv_dcm
   end
 
   // Capture the block entry read
-  assign read_entry = block_entry_t'(ram_rdata[0][BLOCK_ENTRY_W-1:0]);
+  assign read_entry_t2 = block_entry_t'(ram_rdata_t2[0][BLOCK_ENTRY_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_q <= OUTSIDE_ENTRY;
     end else if (state_q == DCM_READ_WAIT) begin
-      entry_q <= read_entry;
+      entry_q <= read_entry_t2;
     end
   end
 
@@ -372,7 +372,8 @@ module slv_dcm
       group_index_q <= '0;
     end else if (state_q == DCM_DECODE) begin
       group_index_q <= '0;
-    end else if (cmd_access && ((state_q == DCM_GROUP_READ) || (state_q == DCM_GROUP_WRITE))) begin
+    end else if (cmd_access_t1 &&
+                 ((state_q == DCM_GROUP_READ) || (state_q == DCM_GROUP_WRITE))) begin
       group_index_q <= (group_index_q == LAST_IN_GROUP) ? '0 : group_index_q + 1'b1;
     end
   end
@@ -385,11 +386,11 @@ module slv_dcm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_read_return_q  <= 1'b0;
-      group_return_index_q <= '0;
+      group_read_t2  <= 1'b0;
+      group_index_t2 <= '0;
     end else begin
-      group_read_return_q  <= cmd_access && (state_q == DCM_GROUP_READ);
-      group_return_index_q <= group_index_q;
+      group_read_t2  <= cmd_access_t1 && (state_q == DCM_GROUP_READ);
+      group_index_t2 <= group_index_q;
     end
   end
 
@@ -398,7 +399,7 @@ module slv_dcm
       group_free_q <= 1'b1;
     end else if (state_q == DCM_DECODE) begin
       group_free_q <= 1'b1;
-    end else if (group_read_return_q && (read_entry.state != BLOCK_FREE)) begin
+    end else if (group_read_t2 && (read_entry_t2.state != BLOCK_FREE)) begin
       group_free_q <= 1'b0;
     end
   end
@@ -406,13 +407,13 @@ module slv_dcm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_unsanitized_q <= '0;
-    end else if (group_read_return_q) begin
-      group_unsanitized_q[group_return_index_q] <= read_entry.unsanitized;
+    end else if (group_read_t2) begin
+      group_unsanitized_q[group_index_t2] <= read_entry_t2.unsanitized;
     end
   end
 
   // Flip the generation when a revocation step is written
-  assign generation_flip = cmd_access &&
+  assign generation_flip = cmd_access_t1 &&
       ((state_q == DCM_WRITE_REVOKING) || (state_q == DCM_WRITE_SANITIZING));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -438,47 +439,47 @@ module slv_dcm
 
   // Choose the table access
   always_comb begin
-    table_read  = 1'b0;
-    table_write = 1'b0;
-    table_addr  = cmd_addr;
-    table_entry = entry_q;
-    if (cmd_access) begin
+    table_read_t1  = 1'b0;
+    table_write_t1 = 1'b0;
+    table_addr_t1  = cmd_addr;
+    table_entry_t1 = entry_q;
+    if (cmd_access_t1) begin
       unique case (state_q)
         DCM_INIT: begin
-          table_write = 1'b1;
-          table_addr  = init_index_q;
-          table_entry = INIT_ENTRY;
+          table_write_t1 = 1'b1;
+          table_addr_t1  = init_index_q;
+          table_entry_t1 = INIT_ENTRY;
         end
-        DCM_READ: table_read = 1'b1;
+        DCM_READ: table_read_t1 = 1'b1;
         DCM_WRITE_REVOKING: begin
-          table_write = 1'b1;
-          table_entry.state = BLOCK_REVOKING;
+          table_write_t1 = 1'b1;
+          table_entry_t1.state = BLOCK_REVOKING;
         end
         DCM_WRITE_SANITIZING: begin
-          table_write = 1'b1;
-          table_entry.state = BLOCK_SANITIZING;
+          table_write_t1 = 1'b1;
+          table_entry_t1.state = BLOCK_SANITIZING;
         end
         DCM_WRITE_FINAL: begin
-          table_write = 1'b1;
-          table_entry.unsanitized = 1'b0;
+          table_write_t1 = 1'b1;
+          table_entry_t1.unsanitized = 1'b0;
           if (cmd_q.opcode == CMD_RELEASE) begin
-            table_entry.state = BLOCK_FREE;
-            table_entry.coherent = 1'b0;
-            table_entry.owners = '0;
+            table_entry_t1.state = BLOCK_FREE;
+            table_entry_t1.coherent = 1'b0;
+            table_entry_t1.owners = '0;
           end else begin
-            table_entry.state = BLOCK_ASSIGNED;
-            table_entry.coherent = cmd_q.coherent;
-            table_entry.owners = cmd_owners;
+            table_entry_t1.state = BLOCK_ASSIGNED;
+            table_entry_t1.coherent = cmd_q.coherent;
+            table_entry_t1.owners = cmd_owners;
           end
         end
         DCM_GROUP_READ: begin
-          table_read = 1'b1;
-          table_addr = group_addr;
+          table_read_t1 = 1'b1;
+          table_addr_t1 = group_addr;
         end
         DCM_GROUP_WRITE: begin
-          table_write = 1'b1;
-          table_addr = group_addr;
-          table_entry = '{
+          table_write_t1 = 1'b1;
+          table_addr_t1 = group_addr;
+          table_entry_t1 = '{
               state: BLOCK_FREE,
               coherent: 1'b0,
               owners: '0,
@@ -489,40 +490,41 @@ module slv_dcm
         end
         default:  ;
       endcase
-    end else if (lookup_access) begin
-      table_read = 1'b1;
-      table_addr = BT_ADDR_W'(lookup_block_q);
+    end else if (lookup_access_t1) begin
+      table_read_t1 = 1'b1;
+      table_addr_t1 = BT_ADDR_W'(lookup_block_q);
     end
   end
 
   // Block tables, one per pipeline, written together
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_table
-    logic ram_ce;
-    logic ram_we;
-    logic [BT_ADDR_W-1:0] ram_addr;
+    logic ram_ce_t1;
+    logic ram_we_t1;
+    logic [BT_ADDR_W-1:0] ram_addr_t1;
 
     if (pipe == 0) begin : g_reader
-      assign ram_ce = table_read || table_write || dec_dcm_bt_ren[pipe];
+      assign ram_ce_t1 = table_read_t1 || table_write_t1 || dec_dcm_bt_ren[pipe];
     end else begin : g_copy
-      assign ram_ce = table_write || dec_dcm_bt_ren[pipe];
+      assign ram_ce_t1 = table_write_t1 || dec_dcm_bt_ren[pipe];
     end
 
-    assign ram_we   = table_write;
-    assign ram_addr = (table_read || table_write) ? table_addr : BT_ADDR_W'(dec_dcm_bt_addr[pipe]);
+    assign ram_we_t1 = table_write_t1;
+    assign ram_addr_t1 = (table_read_t1 || table_write_t1) ? table_addr_t1 :
+        BT_ADDR_W'(dec_dcm_bt_addr[pipe]);
 
     slv_ram_1p #(
         .WORDS(BT_BLOCKS),
         .WIDTH(BT_WIDTH)
     ) u_table (
         .clk      (clk),
-        .ram_ce   (ram_ce),
-        .ram_we   (ram_we),
-        .ram_addr (ram_addr),
-        .ram_wdata(BT_WIDTH'(table_entry)),
-        .ram_rdata(ram_rdata[pipe])
+        .ram_ce   (ram_ce_t1),
+        .ram_we   (ram_we_t1),
+        .ram_addr (ram_addr_t1),
+        .ram_wdata(BT_WIDTH'(table_entry_t1)),
+        .ram_rdata(ram_rdata_t2[pipe])
     );
 
-    assign dcm_dec_bt_entry[pipe] = block_entry_t'(ram_rdata[pipe][BLOCK_ENTRY_W-1:0]);
+    assign dcm_dec_bt_entry[pipe] = block_entry_t'(ram_rdata_t2[pipe][BLOCK_ENTRY_W-1:0]);
   end
 
   // Serve scrub lookups between command accesses
@@ -533,48 +535,48 @@ module slv_dcm
     end else if (ras_dcm_lookup_valid) begin
       lookup_pending_q <= 1'b1;
       lookup_block_q   <= ras_dcm_lookup_block;
-    end else if (lookup_access) begin
+    end else if (lookup_access_t1) begin
       lookup_pending_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_read_q <= 1'b0;
-      lookup_outside_q <= 1'b0;
+      lookup_read_t2 <= 1'b0;
+      lookup_outside_t2 <= 1'b0;
     end else begin
-      lookup_read_q <= lookup_access;
-      lookup_outside_q <= ({1'b0, lookup_block_q} >= (BLOCK_IDX_W + 1)'(BT_BLOCKS));
+      lookup_read_t2 <= lookup_access_t1;
+      lookup_outside_t2 <= ({1'b0, lookup_block_q} >= (BLOCK_IDX_W + 1)'(BT_BLOCKS));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
+      lookup_valid_t3 <= 1'b0;
     end else begin
-      lookup_valid_q <= lookup_read_q;
+      lookup_valid_t3 <= lookup_read_t2;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_entry_q <= OUTSIDE_ENTRY;
-    end else if (lookup_read_q) begin
-      lookup_entry_q <= lookup_outside_q ? OUTSIDE_ENTRY : read_entry;
+      lookup_entry_t3 <= OUTSIDE_ENTRY;
+    end else if (lookup_read_t2) begin
+      lookup_entry_t3 <= lookup_outside_t2 ? OUTSIDE_ENTRY : read_entry_t2;
     end
   end
 
-  assign dcm_ras_lookup_valid = lookup_valid_q;
-  assign dcm_ras_lookup_entry = lookup_entry_q;
+  assign dcm_ras_lookup_valid = lookup_valid_t3;
+  assign dcm_ras_lookup_entry = lookup_entry_t3;
 
   // Count coherent blocks per host
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
     logic gain;
     logic loss;
 
-    assign gain = cmd_access && (state_q == DCM_WRITE_FINAL) && (cmd_q.opcode != CMD_RELEASE) &&
+    assign gain = cmd_access_t1 && (state_q == DCM_WRITE_FINAL) && (cmd_q.opcode != CMD_RELEASE) &&
         cmd_q.coherent && cmd_owners[host];
-    assign loss = cmd_access && (state_q == DCM_WRITE_SANITIZING) && entry_q.coherent &&
+    assign loss = cmd_access_t1 && (state_q == DCM_WRITE_SANITIZING) && entry_q.coherent &&
         entry_q.owners[host];
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -47,156 +47,158 @@ module slv_decode
   } d2_req_t;
 
   // D1: select the ranges of the host
-  range_t [RANGES_PER_HOST-1:0] host_range;
-  logic [HPA_BLOCK_W-1:0] hpa_block;
-  logic [BLOCK_LINES_SHIFT-1:0] block_offset;
+  range_t [RANGES_PER_HOST-1:0] host_range_d1;
+  logic [HPA_BLOCK_W-1:0] hpa_block_d1;
+  logic [BLOCK_LINES_SHIFT-1:0] block_offset_d1;
 
-  assign host_range = csr_dec_range[HOST_IDX_W'(qos_dec_req.host)];
-  assign hpa_block = HPA_BLOCK_W'(qos_dec_req.hpa_line >> BLOCK_LINES_SHIFT);
-  assign block_offset = qos_dec_req.hpa_line[BLOCK_LINES_SHIFT-1:0];
+  assign host_range_d1 = csr_dec_range[HOST_IDX_W'(qos_dec_req.host)];
+  assign hpa_block_d1 = HPA_BLOCK_W'(qos_dec_req.hpa_line >> BLOCK_LINES_SHIFT);
+  assign block_offset_d1 = qos_dec_req.hpa_line[BLOCK_LINES_SHIFT-1:0];
 
   // D1: match every range in parallel
   // Only the low bits of the offset reach the device block, because a range never spans more
   // blocks than the device has.
-  logic [RANGES_PER_HOST-1:0] range_hit;
-  logic [RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] range_dpa_block;
+  logic [RANGES_PER_HOST-1:0] range_hit_d1;
+  logic [RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] range_dpa_block_d1;
 
   always_comb begin
     for (int unsigned range = 0; range < RANGES_PER_HOST; range++) begin
-      range_hit[range] = host_range[range].enable && (hpa_block >= host_range[range].hpa_base)
-                         && (hpa_block <= host_range[range].hpa_limit);
-      range_dpa_block[range] = host_range[range].dpa_base + hpa_block[BLOCK_IDX_W-1:0]
-                               - host_range[range].hpa_base[BLOCK_IDX_W-1:0];
+      range_hit_d1[range] = host_range_d1[range].enable &&
+          (hpa_block_d1 >= host_range_d1[range].hpa_base) &&
+          (hpa_block_d1 <= host_range_d1[range].hpa_limit);
+      range_dpa_block_d1[range] = host_range_d1[range].dpa_base + hpa_block_d1[BLOCK_IDX_W-1:0] -
+          host_range_d1[range].hpa_base[BLOCK_IDX_W-1:0];
     end
   end
 
   // D1: take the lowest hit
   // Ranges of one host never overlap, so the priority only makes a misprogrammed table
   // deterministic.
-  logic [BLOCK_IDX_W-1:0] d1_dpa_block;
-  logic d1_range_hit;
+  logic [BLOCK_IDX_W-1:0] dpa_block_d1;
+  logic hit_d1;
 
   always_comb begin
-    d1_dpa_block = '0;
+    dpa_block_d1 = '0;
     for (int range = RANGES_PER_HOST - 1; range >= 0; range--) begin
-      if (range_hit[range]) begin
-        d1_dpa_block = range_dpa_block[range];
+      if (range_hit_d1[range]) begin
+        dpa_block_d1 = range_dpa_block_d1[range];
       end
     end
   end
 
-  assign d1_range_hit = |range_hit;
+  assign hit_d1 = |range_hit_d1;
 
   // D1: read the block table
   assign dec_dcm_bt_ren = qos_dec_valid;
-  assign dec_dcm_bt_addr = d1_dpa_block;
+  assign dec_dcm_bt_addr = dpa_block_d1;
 
   // D1 to D2 register
-  d2_req_t d2_next;
-  d2_req_t d2_q;
-  logic d2_valid_q;
+  d2_req_t req_d1;
+  d2_req_t req_d2;
+  logic valid_d2;
 
   always_comb begin
-    d2_next.host = qos_dec_req.host;
-    d2_next.rwd = qos_dec_req.rwd;
-    d2_next.tag = qos_dec_req.tag;
-    d2_next.op = qos_dec_req.op;
-    d2_next.rwd_buf = qos_dec_req.rwd_buf;
-    d2_next.range_hit = d1_range_hit;
-    d2_next.generation = dcm_dec_generation;
-    d2_next.block = d1_dpa_block;
-    d2_next.dpa_line = (DPA_LINE_W'(d1_dpa_block) << BLOCK_LINES_SHIFT) | DPA_LINE_W'(block_offset);
+    req_d1.host = qos_dec_req.host;
+    req_d1.rwd = qos_dec_req.rwd;
+    req_d1.tag = qos_dec_req.tag;
+    req_d1.op = qos_dec_req.op;
+    req_d1.rwd_buf = qos_dec_req.rwd_buf;
+    req_d1.range_hit = hit_d1;
+    req_d1.generation = dcm_dec_generation;
+    req_d1.block = dpa_block_d1;
+    req_d1.dpa_line = (DPA_LINE_W'(dpa_block_d1) << BLOCK_LINES_SHIFT) |
+        DPA_LINE_W'(block_offset_d1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d2_valid_q <= 1'b0;
+      valid_d2 <= 1'b0;
     end else begin
-      d2_valid_q <= qos_dec_valid;
+      valid_d2 <= qos_dec_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (qos_dec_valid) begin
-      d2_q <= d2_next;
+      req_d2 <= req_d1;
     end
   end
 
   // D2: check the request against its block
-  logic owner_ok;
-  logic state_ok;
-  logic access_refused;
-  status_e d2_status;
+  logic owner_ok_d2;
+  logic state_ok_d2;
+  logic access_refused_d2;
+  status_e status_d2;
 
-  assign owner_ok = dcm_dec_bt_entry.owners[d2_q.host];
-  assign state_ok = (dcm_dec_bt_entry.state == BLOCK_ASSIGNED)
-                    || ((dcm_dec_bt_entry.state == BLOCK_REVOKING) && (d2_q.op == OP_WRBACK));
-  assign access_refused = !owner_ok || !state_ok
-                          || ((d2_q.op == OP_WRNC) && dcm_dec_bt_entry.coherent);
+  assign owner_ok_d2 = dcm_dec_bt_entry.owners[req_d2.host];
+  assign state_ok_d2 = (dcm_dec_bt_entry.state == BLOCK_ASSIGNED) ||
+      ((dcm_dec_bt_entry.state == BLOCK_REVOKING) && (req_d2.op == OP_WRBACK));
+  assign access_refused_d2 = !owner_ok_d2 || !state_ok_d2 ||
+      ((req_d2.op == OP_WRNC) && dcm_dec_bt_entry.coherent);
 
   always_comb begin
-    if (d2_q.op == OP_BAD) begin
-      d2_status = STATUS_OPCODE_ERR;
-    end else if (!d2_q.range_hit) begin
-      d2_status = STATUS_DECODE_ERR;
-    end else if (access_refused) begin
-      d2_status = STATUS_ACCESS_ERR;
+    if (req_d2.op == OP_BAD) begin
+      status_d2 = STATUS_OPCODE_ERR;
+    end else if (!req_d2.range_hit) begin
+      status_d2 = STATUS_DECODE_ERR;
+    end else if (access_refused_d2) begin
+      status_d2 = STATUS_ACCESS_ERR;
     end else begin
-      d2_status = STATUS_OK;
+      status_d2 = STATUS_OK;
     end
   end
 
   // D2: map the line to its channel
-  channel_addr_t d2_channel;
+  channel_addr_t channel_d2;
 
-  assign d2_channel = map_line(
-      d2_q.dpa_line, dcm_dec_bt_entry.ways, dcm_dec_bt_entry.granule, BLOCK_SHIFT, NUM_MPORTS
+  assign channel_d2 = map_line(
+      req_d2.dpa_line, dcm_dec_bt_entry.ways, dcm_dec_bt_entry.granule, BLOCK_SHIFT, NUM_MPORTS
   );
 
   // D2 to output register
-  trk_req_t out_next;
-  trk_req_t out_q;
-  logic out_valid_q;
+  trk_req_t trk_req_d2;
+  trk_req_t trk_req_a;
+  logic trk_valid_a;
 
   always_comb begin
-    out_next.host = d2_q.host;
-    out_next.rwd = d2_q.rwd;
-    out_next.tag = d2_q.tag;
-    out_next.op = d2_q.op;
-    out_next.status = d2_status;
-    out_next.coherent = dcm_dec_bt_entry.coherent;
-    out_next.generation = d2_q.generation;
-    out_next.block = d2_q.block;
-    out_next.dpa_line = d2_q.dpa_line;
-    out_next.mport = d2_channel.mport;
-    out_next.mem_line = d2_channel.mem_line;
-    out_next.line_hash = hash_of_line(d2_q.dpa_line);
-    out_next.rwd_buf = d2_q.rwd_buf;
+    trk_req_d2.host = req_d2.host;
+    trk_req_d2.rwd = req_d2.rwd;
+    trk_req_d2.tag = req_d2.tag;
+    trk_req_d2.op = req_d2.op;
+    trk_req_d2.status = status_d2;
+    trk_req_d2.coherent = dcm_dec_bt_entry.coherent;
+    trk_req_d2.generation = req_d2.generation;
+    trk_req_d2.block = req_d2.block;
+    trk_req_d2.dpa_line = req_d2.dpa_line;
+    trk_req_d2.mport = channel_d2.mport;
+    trk_req_d2.mem_line = channel_d2.mem_line;
+    trk_req_d2.line_hash = hash_of_line(req_d2.dpa_line);
+    trk_req_d2.rwd_buf = req_d2.rwd_buf;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
+      trk_valid_a <= 1'b0;
     end else begin
-      out_valid_q <= d2_valid_q;
+      trk_valid_a <= valid_d2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d2_valid_q) begin
-      out_q <= out_next;
+    if (valid_d2) begin
+      trk_req_a <= trk_req_d2;
     end
   end
 
-  assign dec_trk_valid = out_valid_q;
-  assign dec_trk_req   = out_q;
+  assign dec_trk_valid = trk_valid_a;
+  assign dec_trk_req   = trk_req_a;
 
   // Report generations in flight
   always_comb begin
     for (int unsigned generation = 0; generation < 2; generation++) begin
       dec_dcm_gen_busy[generation] = (qos_dec_valid && (dcm_dec_generation == 1'(generation)))
-                                     || (d2_valid_q && (d2_q.generation == 1'(generation)))
-                                     || (out_valid_q && (out_q.generation == 1'(generation)));
+                                     || (valid_d2 && (req_d2.generation == 1'(generation)))
+                                     || (trk_valid_a && (trk_req_a.generation == 1'(generation)));
     end
   end
 

@@ -102,22 +102,6 @@ module slv_trk
     logic [LINE_HASH_W-1:0] line_hash;
   } order_key_t;
 
-  typedef struct packed {
-    logic [HOST_W-1:0]     host;
-    logic [TAG_W-1:0]      tag;
-    op_e                   op;
-    logic [MPORT_W-1:0]    mport;
-    logic [SLOT_IDX_W-1:0] slot;
-    logic [RWD_BUF_W-1:0]  rwd_buf;
-    logic                  generation;
-    order_key_t            key;
-  } entry_info_t;
-
-  typedef struct packed {
-    logic [DPA_LINE_W-1:0] dpa_line;
-    logic [MEM_LINE_W-1:0] mem_line;
-  } payload_t;
-
   // Check the build
   if ((ENTRIES < 4) || (ENTRIES > (1 << (TRK_IDX_W - 1))) || ((ENTRIES & (ENTRIES - 1)) != 0))
   begin : g_bad_entries
@@ -132,166 +116,48 @@ module slv_trk
 
   // Entry table
   /* verilator lint_off UNUSEDSIGNAL */
-  // The bound checker reads the raw state.
-  logic        [ENTRIES-1:0][           2:0] entry_state;
+  // The bound checker reads the raw state, the blocker counts and the filter decisions.
+  logic       [     ENTRIES-1:0][           2:0] entry_state;
+  logic       [     ENTRIES-1:0][   ORDER_W-1:0] entry_count;
+  logic       [     ENTRIES-1:0]                 entry_passed;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_info_t [ENTRIES-1:0]                 entry_info_q;
-  logic        [ENTRIES-1:0][   ORDER_W-1:0] entry_count;
-  logic        [ENTRIES-1:0]                 entry_woken;
-  logic        [ENTRIES-1:0]                 entry_passed;
-  logic        [ENTRIES-1:0]                 entry_retry;
-  logic        [ENTRIES-1:0]                 entry_skip;
-  logic        [ENTRIES-1:0]                 entry_move_pending;
-  logic        [ENTRIES-1:0]                 entry_release_pending;
-  status_e     [ENTRIES-1:0]                 entry_status;
-  logic        [ENTRIES-1:0]                 entry_error_pending;
-  logic        [ENTRIES-1:0]                 entry_valid;
-  logic        [ENTRIES-1:0]                 entry_wait;
-  logic        [ENTRIES-1:0]                 entry_lookup;
-  logic        [ENTRIES-1:0]                 entry_held;
-  logic        [ENTRIES-1:0]                 entry_drs;
-  logic        [ENTRIES-1:0]                 entry_retire;
-  logic        [ENTRIES-1:0]                 entry_ndr;
-  logic        [ENTRIES-1:0]                 entry_lowerable;
-
-  logic        [ENTRIES-1:0]                 entry_wrback;
-  logic        [ENTRIES-1:0]                 entry_coherent_read;
-  logic        [ENTRIES-1:0]                 entry_evict;
-  logic        [ENTRIES-1:0]                 entry_filtered;
-  logic        [ENTRIES-1:0]                 entry_write;
-  logic        [ENTRIES-1:0]                 entry_candidate;
-  logic        [ENTRIES-1:0]                 entry_wrback_candidate;
-  logic        [ENTRIES-1:0]                 entry_read_candidate;
-  logic        [ENTRIES-1:0]                 entry_ndr_ready;
-  logic        [ENTRIES-1:0]                 entry_owned;
-  logic        [ENTRIES-1:0]                 entry_cleared;
-  logic        [ENTRIES-1:0]                 issue_set;
-  logic        [ENTRIES-1:0][    HOST_W-1:0] entry_host;
-  logic        [ENTRIES-1:0][     TAG_W-1:0] entry_tag;
-  op_e         [ENTRIES-1:0]                 entry_op;
-  logic        [ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
-  logic        [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
-  logic        [ENTRIES-1:0]                 entry_generation;
-  order_key_t  [ENTRIES-1:0]                 entry_key;
-  rwd_move_t   [ENTRIES-1:0]                 entry_move;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_op[entry] = entry_info_q[entry].op;
-      entry_host[entry] = entry_info_q[entry].host;
-      entry_tag[entry] = entry_info_q[entry].tag;
-      entry_mport[entry] = entry_info_q[entry].mport;
-      entry_slot[entry] = entry_info_q[entry].slot;
-      entry_generation[entry] = entry_info_q[entry].generation;
-      entry_key[entry] = entry_info_q[entry].key;
-
-      entry_wrback[entry] = (entry_op[entry] == OP_WRBACK) && entry_key[entry].coherent;
-      entry_coherent_read[entry] = entry_key[entry].coherent && ((entry_op[entry] == OP_RDNC) ||
-          (entry_op[entry] == OP_RDS) || (entry_op[entry] == OP_RDE));
-      entry_evict[entry] = (entry_op[entry] == OP_EVICT);
-      entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
-          entry_evict[entry];
-      entry_write[entry] = (entry_op[entry] == OP_WRNC) || (entry_op[entry] == OP_WRBACK);
-      entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
-
-      // Issue private requests at the head of their line, filtered ones once the filter passed them
-      entry_candidate[entry] = entry_wait[entry] && (entry_count[entry] == '0) &&
-          (!entry_filtered[entry] || (entry_passed[entry] && !entry_evict[entry]));
-      entry_wrback_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
-          (entry_wrback[entry] || (entry_evict[entry] && (entry_count[entry] == '0)));
-      entry_read_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
-          entry_coherent_read[entry] && (entry_count[entry] == '0) && !entry_retry[entry];
-
-      // Answer once the slot release, data move and error record are out
-      entry_ndr_ready[entry] = entry_ndr[entry] && !entry_error_pending[entry] &&
-          !entry_move_pending[entry] && !entry_release_pending[entry];
-
-      entry_move[entry].host = entry_host[entry];
-      entry_move[entry].rwd_buf = entry_info_q[entry].rwd_buf;
-      entry_move[entry].slot = entry_slot[entry];
-      entry_move[entry].discard = (entry_status[entry] != STATUS_OK);
-    end
-  end
-
-  // Decode completion lanes, reads first
-  logic [MPORT_LANES-1:0] lane_valid;
-  logic [MPORT_LANES-1:0][LOCAL_W-1:0] lane_entry;
-  logic [MPORT_LANES-1:0] lane_error;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      lane_valid[port] = mport_trk_rd_done_valid[port] &&
-          (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
-      lane_entry[port] = mport_trk_rd_done[port].entry[LOCAL_W-1:0];
-      lane_error[port] = 1'b0;
-      lane_valid[NUM_MPORTS+port] = mport_trk_wr_done_valid[port] &&
-          (mport_trk_wr_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
-      lane_entry[NUM_MPORTS+port] = mport_trk_wr_done[port].entry[LOCAL_W-1:0];
-      lane_error[NUM_MPORTS+port] = mport_trk_wr_done[port].error;
-    end
-  end
-
-  logic [ENTRIES-1:0] read_done;
-  logic [ENTRIES-1:0] write_done;
-  logic [ENTRIES-1:0] write_error;
-
-  always_comb begin
-    read_done   = '0;
-    write_done  = '0;
-    write_error = '0;
-    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (lane_valid[lane] && (lane_entry[lane] == LOCAL_W'(entry))) begin
-          if (lane < NUM_MPORTS) begin
-            read_done[entry] = 1'b1;
-          end else begin
-            write_done[entry]  = 1'b1;
-            write_error[entry] = lane_error[lane];
-          end
-        end
-      end
-    end
-  end
-
-  // Decode filter events
-  logic result_proceed;
-  logic result_wait_bi;
-  logic result_evict;
-  logic result_retry;
-  logic result_refuse;
-  logic [ENTRIES-1:0] result_hit;
-  logic [ENTRIES-1:0] wake_hit;
-  logic [ENTRIES-1:0] bi_done_hit;
-  logic [ENTRIES-1:0] evict_retire;
-  logic evict_retire_any;
-
-  assign result_proceed = (sf_trk_result.outcome == SF_PROCEED);
-  assign result_wait_bi = (sf_trk_result.outcome == SF_WAIT_BI);
-  assign result_evict   = (sf_trk_result.outcome == SF_EVICT);
-  assign result_retry   = (sf_trk_result.outcome == SF_RETRY);
-  assign result_refuse  = (sf_trk_result.outcome == SF_REFUSE);
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      result_hit[entry] = sf_trk_result_valid &&
-          (sf_trk_result.entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-      wake_hit[entry] = sf_trk_result_valid && sf_trk_result.wake_valid &&
-          (sf_trk_result.wake_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-      bi_done_hit[entry] = sf_trk_bi_done_valid &&
-          (sf_trk_bi_done_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-    end
-  end
-
-  // Retire an eviction at its back-invalidate completion, even one that arrives with its outcome
-  assign evict_retire = bi_done_hit & entry_evict &
-      (entry_held | (entry_lookup & result_hit & {ENTRIES{result_wait_bi}}));
-  assign evict_retire_any = (evict_retire != '0);
+  logic       [     ENTRIES-1:0]                 entry_woken;
+  logic       [     ENTRIES-1:0]                 entry_skip;
+  logic       [     ENTRIES-1:0]                 entry_move_pending;
+  logic       [     ENTRIES-1:0]                 entry_release_pending;
+  status_e    [     ENTRIES-1:0]                 entry_status;
+  logic       [     ENTRIES-1:0]                 entry_error_pending;
+  logic       [     ENTRIES-1:0]                 entry_valid;
+  logic       [     ENTRIES-1:0]                 entry_lookup;
+  logic       [     ENTRIES-1:0]                 entry_held;
+  logic       [     ENTRIES-1:0]                 entry_drs;
+  logic       [     ENTRIES-1:0]                 entry_retire;
+  logic       [     ENTRIES-1:0]                 entry_lowerable;
+  logic       [     ENTRIES-1:0]                 entry_wrback;
+  logic       [     ENTRIES-1:0]                 entry_coherent_read;
+  logic       [     ENTRIES-1:0]                 entry_evict;
+  logic       [     ENTRIES-1:0]                 entry_write;
+  logic       [     ENTRIES-1:0]                 entry_candidate;
+  logic       [     ENTRIES-1:0]                 entry_wrback_candidate;
+  logic       [     ENTRIES-1:0]                 entry_read_candidate;
+  logic       [     ENTRIES-1:0]                 entry_ndr_ready;
+  logic       [     ENTRIES-1:0]                 entry_owned;
+  logic       [     ENTRIES-1:0]                 entry_cleared;
+  logic       [     ENTRIES-1:0]                 issue_set_r;
+  logic       [     ENTRIES-1:0][    HOST_W-1:0] entry_host;
+  logic       [     ENTRIES-1:0][     TAG_W-1:0] entry_tag;
+  op_e        [     ENTRIES-1:0]                 entry_op;
+  logic       [     ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
+  logic       [     ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
+  logic       [     ENTRIES-1:0]                 entry_generation;
+  order_key_t [     ENTRIES-1:0]                 entry_key;
+  rwd_move_t  [     ENTRIES-1:0]                 entry_move;
 
   // Retire coherent reads at their DRS take, and refused WrBacks
-  logic [ENTRIES-1:0] take_hit;
-  logic [RETIRE_LANES-1:0] retire_valid;
-  logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index;
-  logic [ENTRIES-1:0] retire_set;
+  logic       [     ENTRIES-1:0]                 take_hit_e;
+  logic       [RETIRE_LANES-1:0]                 retire_valid_e;
+  logic       [RETIRE_LANES-1:0][   LOCAL_W-1:0] retire_index_e;
+  logic       [     ENTRIES-1:0]                 retire_set_e;
 
   slv_trk_retire #(
       .ENTRIES  (ENTRIES),
@@ -305,131 +171,168 @@ module slv_trk
       .entry_slot        (entry_slot),
       .hport_trk_drs_take(hport_trk_drs_take),
       .hport_trk_drs_slot(hport_trk_drs_slot),
-      .take_hit          (take_hit),
-      .retire_valid      (retire_valid),
-      .retire_index      (retire_index),
-      .retire_set        (retire_set)
+      .take_hit          (take_hit_e),
+      .retire_valid      (retire_valid_e),
+      .retire_index      (retire_index_e),
+      .retire_set        (retire_set_e)
   );
 
-  // Wake each entry once: private reads at their data, writes at their response, coherent reads
-  // at their DRS take, refused WrBacks at their outcome and evictions at their completion
-  logic [ENTRIES-1:0] wake_now;
+  // Decode completions and filter events
+  logic [ENTRIES-1:0] read_done_e;
+  logic [ENTRIES-1:0] write_done_e;
+  logic [ENTRIES-1:0] write_error_e;
+  logic result_proceed_e;
+  logic result_wait_bi_e;
+  logic result_evict_e;
+  logic result_retry_e;
+  logic result_refuse_e;
+  logic [ENTRIES-1:0] result_hit_e;
+  logic [ENTRIES-1:0] wake_hit_e;
+  logic [ENTRIES-1:0] bi_done_hit_e;
+  logic [ENTRIES-1:0] evict_retire_e;
+  logic evict_retire_any_e;
+  logic [ENTRIES-1:0] wake_now_e;
+  logic [LANES-1:0] lane_wake_e;
+  logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry_e;
+  logic [FREES-1:0] free_valid_e;
+  logic [FREES-1:0][HOST_W-1:0] free_host_e;
 
-  assign wake_now = (read_done & ~entry_coherent_read) | write_done | retire_set | evict_retire;
+  slv_trk_event #(
+      .PIPE        (PIPE),
+      .ENTRIES     (ENTRIES),
+      .NUM_MPORTS  (NUM_MPORTS),
+      .RETIRE_LANES(RETIRE_LANES)
+  ) u_event (
+      .mport_trk_rd_done_valid(mport_trk_rd_done_valid),
+      .mport_trk_rd_done      (mport_trk_rd_done),
+      .mport_trk_wr_done_valid(mport_trk_wr_done_valid),
+      .mport_trk_wr_done      (mport_trk_wr_done),
+      .sf_trk_result_valid    (sf_trk_result_valid),
+      .sf_trk_result          (sf_trk_result),
+      .sf_trk_bi_done_valid   (sf_trk_bi_done_valid),
+      .sf_trk_bi_done_entry   (sf_trk_bi_done_entry),
+      .entry_coherent_read    (entry_coherent_read),
+      .entry_evict            (entry_evict),
+      .entry_held             (entry_held),
+      .entry_lookup           (entry_lookup),
+      .entry_write            (entry_write),
+      .entry_host             (entry_host),
+      .retire_valid_e         (retire_valid_e),
+      .retire_index_e         (retire_index_e),
+      .retire_set_e           (retire_set_e),
+      .read_done_e            (read_done_e),
+      .write_done_e           (write_done_e),
+      .write_error_e          (write_error_e),
+      .result_proceed_e       (result_proceed_e),
+      .result_wait_bi_e       (result_wait_bi_e),
+      .result_evict_e         (result_evict_e),
+      .result_retry_e         (result_retry_e),
+      .result_refuse_e        (result_refuse_e),
+      .result_hit_e           (result_hit_e),
+      .wake_hit_e             (wake_hit_e),
+      .bi_done_hit_e          (bi_done_hit_e),
+      .evict_retire_e         (evict_retire_e),
+      .evict_retire_any_e     (evict_retire_any_e),
+      .wake_now_e             (wake_now_e),
+      .lane_wake_e            (lane_wake_e),
+      .lane_wake_entry_e      (lane_wake_entry_e),
+      .free_valid_e           (free_valid_e),
+      .free_host_e            (free_host_e)
+  );
 
-  // Collect the wakes that lower blocker counts
-  logic [LANES-1:0] lane_wake;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      lane_wake_entry[lane] = lane_entry[lane];
-      lane_wake[lane] = lane_valid[lane] &&
-          !((lane < NUM_MPORTS) && entry_coherent_read[lane_entry[lane]]);
-    end
-    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      lane_wake_entry[MPORT_LANES+lane] = retire_index[lane];
-      lane_wake[MPORT_LANES+lane] = retire_valid[lane];
-    end
-  end
-
-  // Pick the lowest free entry
-  logic alloc_fire;
+  // Allocate the request
+  logic alloc_fire_a;
   /* verilator lint_off UNUSEDSIGNAL */
   // The grant charge guarantees a free entry, and the bound checker asserts it.
-  logic alloc_found;
+  logic alloc_found_a;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] alloc_index;
-  logic [ENTRIES-1:0] alloc_onehot;
-  logic [ENTRIES-1:0] alloc_set;
+  logic [LOCAL_W-1:0] alloc_index_a;
+  logic [ENTRIES-1:0] alloc_set_a;
+  order_key_t request_key_a;
+  logic request_ok_a;
+  logic request_wrback_a;
+  logic request_evict_hit_a;
+  logic request_blocked_a;
+  logic fresh_valid_a;
+  logic fresh_issue_a;
+  mem_req_t fresh_req_a;
+  logic lookup_fresh_valid_a;
+  logic lookup_fresh_take_a;
+  sf_lookup_t lookup_fresh_a;
+  logic alloc_move_valid_a;
+  rwd_move_t alloc_move_a;
+  logic alloc_move_taken_a;
+  logic alloc_release_valid_a;
+  logic alloc_release_taken_a;
 
-  slv_ffs #(
-      .N(ENTRIES)
-  ) u_free_ffs (
-      .ffs_in    (~entry_valid),
-      .ffs_valid (alloc_found),
-      .ffs_idx   (alloc_index),
-      .ffs_onehot(alloc_onehot)
+  slv_trk_alloc #(
+      .PIPE   (PIPE),
+      .ENTRIES(ENTRIES)
+  ) u_alloc (
+      .dec_trk_valid        (dec_trk_valid),
+      .dec_trk_req          (dec_trk_req),
+      .dbuf_trk_slot        (dbuf_trk_slot),
+      .entry_valid          (entry_valid),
+      .alloc_fire_a         (alloc_fire_a),
+      .alloc_found_a        (alloc_found_a),
+      .alloc_index_a        (alloc_index_a),
+      .alloc_set_a          (alloc_set_a),
+      .request_key_a        (request_key_a),
+      .request_ok_a         (request_ok_a),
+      .request_wrback_a     (request_wrback_a),
+      .request_blocked_a    (request_blocked_a),
+      .trk_dbuf_alloc_valid (trk_dbuf_alloc_valid),
+      .trk_dbuf_alloc       (trk_dbuf_alloc),
+      .fresh_valid_a        (fresh_valid_a),
+      .fresh_req_a          (fresh_req_a),
+      .lookup_fresh_valid_a (lookup_fresh_valid_a),
+      .lookup_fresh_a       (lookup_fresh_a),
+      .alloc_move_valid_a   (alloc_move_valid_a),
+      .alloc_move_a         (alloc_move_a),
+      .alloc_release_valid_a(alloc_release_valid_a)
   );
 
-  assign alloc_fire = dec_trk_valid;
-  assign alloc_set  = alloc_onehot & {ENTRIES{alloc_fire}};
+  // Keep each entry's lines in the payload RAM
+  logic error_ram_want_p;
+  logic error_ram_grant_p;
+  logic [LOCAL_W-1:0] error_ram_raddr_p;
+  logic issue_ram_want_p;
+  logic issue_ram_grant_p;
+  logic [LOCAL_W-1:0] issue_ram_raddr_p;
+  logic lookup_ram_want_p;
+  logic lookup_ram_grant_p;
+  logic [LOCAL_W-1:0] lookup_ram_raddr_p;
+  logic [DPA_LINE_W-1:0] ram_dpa_line_r;
+  logic [MEM_LINE_W-1:0] ram_mem_line_r;
 
-  // Classify the request
-  order_key_t request_key;
-  logic request_ok;
-  logic request_wrback;
-  logic request_write;
-  logic request_coherent_read;
-  logic request_filtered;
-  logic request_evict_hit;
-  logic request_blocked;
-
-  assign request_key.coherent = dec_trk_req.coherent;
-  assign request_key.line_hash = dec_trk_req.line_hash;
-  assign request_ok = (dec_trk_req.status == STATUS_OK);
-  // Only a coherent WrBack skips the line order; on a private block it is an ordinary write
-  assign request_wrback = (dec_trk_req.op == OP_WRBACK) && dec_trk_req.coherent;
-  assign request_write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
-  assign request_coherent_read = dec_trk_req.coherent && ((dec_trk_req.op == OP_RDNC) ||
-      (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
-  assign request_filtered = request_ok && (request_coherent_read || request_wrback);
-
-  // Offer the slot record
-  assign trk_dbuf_alloc_valid = alloc_fire;
-  assign trk_dbuf_alloc.slot = dbuf_trk_slot;
-  assign trk_dbuf_alloc.host = dec_trk_req.host;
-  assign trk_dbuf_alloc.tag = dec_trk_req.tag;
-  assign trk_dbuf_alloc.read = request_ok && !request_write;
-
-  // Build the bypass requests, to memory for private requests and to the filter otherwise
-  logic fresh_valid;
-  logic fresh_issue;
-  mem_req_t fresh_req;
-  logic lookup_fresh_valid;
-  logic lookup_fresh_take;
-  sf_lookup_t lookup_fresh;
-
-  assign fresh_valid = alloc_fire && request_ok && !request_blocked && !request_filtered;
-  assign fresh_req.write = request_write;
-  assign fresh_req.entry = global_entry(alloc_index);
-  assign fresh_req.slot = dbuf_trk_slot;
-  assign fresh_req.mem_line = dec_trk_req.mem_line;
-
-  assign lookup_fresh_valid = alloc_fire && request_filtered && !request_blocked;
-  assign lookup_fresh.entry = global_entry(alloc_index);
-  assign lookup_fresh.host = dec_trk_req.host;
-  assign lookup_fresh.op = dec_trk_req.op;
-  assign lookup_fresh.dpa_line = dec_trk_req.dpa_line;
-
-  // Write the payload
-  payload_t ram_wdata;
-  payload_t ram_rdata;
-  logic ram_ren;
-  logic [LOCAL_W-1:0] ram_raddr;
-
-  assign ram_wdata.dpa_line = dec_trk_req.dpa_line;
-  assign ram_wdata.mem_line = dec_trk_req.mem_line;
-
-  slv_ram_1r1w #(
-      .WORDS(ENTRIES),
-      .WIDTH($bits(payload_t))
-  ) u_payload_ram (
-      .clk      (clk),
-      .ram_ren  (ram_ren),
-      .ram_raddr(ram_raddr),
-      .ram_rdata(ram_rdata),
-      .ram_wen  (alloc_fire && request_ok),
-      .ram_waddr(alloc_index),
-      .ram_wdata(ram_wdata)
+  slv_trk_payload #(
+      .ENTRIES(ENTRIES)
+  ) u_payload (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ram_wen_a         (alloc_fire_a && request_ok_a),
+      .ram_waddr_a       (alloc_index_a),
+      .ram_dpa_line_a    (dec_trk_req.dpa_line),
+      .ram_mem_line_a    (dec_trk_req.mem_line),
+      .error_ram_want_p  (error_ram_want_p),
+      .error_ram_grant_p (error_ram_grant_p),
+      .error_ram_raddr_p (error_ram_raddr_p),
+      .issue_ram_want_p  (issue_ram_want_p),
+      .issue_ram_grant_p (issue_ram_grant_p),
+      .issue_ram_raddr_p (issue_ram_raddr_p),
+      .lookup_ram_want_p (lookup_ram_want_p),
+      .lookup_ram_grant_p(lookup_ram_grant_p),
+      .lookup_ram_raddr_p(lookup_ram_raddr_p),
+      .ram_dpa_line_r    (ram_dpa_line_r),
+      .ram_mem_line_r    (ram_mem_line_r)
   );
 
   // Order requests of one line
-  logic [ENTRIES-1:0] build_set;
-  logic [ORDER_W-1:0] build_count;
-  logic [ENTRIES-1:0] wrback_hold;
-  logic [ENTRIES-1:0] evict_lower;
-  logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum;
+  logic [ENTRIES-1:0] build_set_c;
+  logic [ORDER_W-1:0] build_count_c;
+  logic [ENTRIES-1:0] wrback_hold_c;
+  logic [ENTRIES-1:0] evict_lower_b;
+  logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b;
 
   slv_trk_order #(
       .ENTRIES(ENTRIES),
@@ -439,54 +342,50 @@ module slv_trk
       .rst_n            (rst_n),
       .entry_valid      (entry_valid),
       .entry_woken      (entry_woken),
-      .entry_wake_now   (wake_now),
+      .entry_wake_now   (wake_now_e),
       .entry_lowerable  (entry_lowerable),
       .entry_evict      (entry_evict),
       .entry_skip       (entry_skip),
       .entry_key        (entry_key),
-      .alloc_fire       (alloc_fire),
-      .alloc_index      (alloc_index),
-      .request_ok       (request_ok),
-      .request_wrback   (request_wrback),
-      .request_key      (request_key),
-      .request_evict_hit(request_evict_hit),
-      .request_blocked  (request_blocked),
-      .build_set        (build_set),
-      .build_count      (build_count),
-      .wrback_hold      (wrback_hold),
-      .lane_wake        (lane_wake),
-      .lane_wake_entry  (lane_wake_entry),
-      .evict_wake       (evict_retire_any),
+      .alloc_fire       (alloc_fire_a),
+      .alloc_index      (alloc_index_a),
+      .request_ok       (request_ok_a),
+      .request_wrback   (request_wrback_a),
+      .request_key      (request_key_a),
+      .request_evict_hit(request_evict_hit_a),
+      .request_blocked  (request_blocked_a),
+      .build_set        (build_set_c),
+      .build_count      (build_count_c),
+      .wrback_hold      (wrback_hold_c),
+      .lane_wake        (lane_wake_e),
+      .lane_wake_entry  (lane_wake_entry_e),
+      .evict_wake       (evict_retire_any_e),
       .evict_wake_entry (sf_trk_bi_done_entry[LOCAL_W-1:0]),
-      .evict_lower      (evict_lower),
-      .entry_lower_sum  (entry_lower_sum)
+      .evict_lower      (evict_lower_b),
+      .entry_lower_sum  (entry_lower_sum_b)
   );
 
   // Allocate eviction entries and count what they wait for
-  logic evict_alloc_valid;
+  logic evict_alloc_valid_v;
   /* verilator lint_off UNUSEDSIGNAL */
   // The reserve held back at the grant stage guarantees a free entry and a free record, and the
   // bound checker asserts both and reads the index.
-  logic evict_alloc_found;
+  logic evict_alloc_found_v;
   logic record_found;
-  logic [LOCAL_W-1:0] evict_alloc_index;
+  logic [LOCAL_W-1:0] evict_alloc_index_v;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENTRIES-1:0] evict_alloc_set;
-  order_key_t evict_alloc_key;
-  logic [HOST_W-1:0] evict_alloc_host;
-  logic evict_alloc_blocked;
-  logic [ENTRIES-1:0] evict_skip_set;
-  logic [ENTRIES-1:0] evict_build_set;
-  logic [ORDER_W-1:0] evict_build_count;
-  logic [ENTRIES-1:0] evict_raise;
+  logic [ENTRIES-1:0] evict_alloc_set_v;
+  order_key_t evict_alloc_key_v;
+  logic [HOST_W-1:0] evict_alloc_host_v;
+  logic evict_alloc_blocked_v;
+  logic [ENTRIES-1:0] evict_skip_set_v;
+  logic [ENTRIES-1:0] evict_build_set_c;
+  logic [ORDER_W-1:0] evict_build_count_c;
+  logic [ENTRIES-1:0] evict_raise_c;
   logic [EVICT_RESERVE-1:0] record_valid;
   logic [EVICT_RESERVE-1:0][LOCAL_W-1:0] record_entry;
   logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line;
   logic evict_idle;
-
-  // Count an entry that skips the filter as passed once it issues. While it waits, an eviction
-  // holds it like an entry that has not looked up, to avoid a circular wait.
-  assign entry_cleared = entry_passed | (~entry_filtered & (~entry_wait | issue_set));
 
   slv_trk_evict #(
       .PIPE         (PIPE),
@@ -499,30 +398,30 @@ module slv_trk
       .sf_trk_result      (sf_trk_result),
       .entry_valid        (entry_valid),
       .entry_woken        (entry_woken),
-      .entry_wake_now     (wake_now),
+      .entry_wake_now     (wake_now_e),
       .entry_passed       (entry_cleared),
       .entry_wrback       (entry_wrback),
       .entry_evict        (entry_evict),
       .entry_lowerable    (entry_lowerable),
       .entry_key          (entry_key),
       .entry_host         (entry_host),
-      .alloc_fire         (alloc_fire),
-      .request_ok         (request_ok),
-      .request_wrback     (request_wrback),
-      .request_key        (request_key),
-      .request_evict_hit  (request_evict_hit),
-      .evict_alloc_valid  (evict_alloc_valid),
-      .evict_alloc_found  (evict_alloc_found),
-      .evict_alloc_index  (evict_alloc_index),
-      .evict_alloc_set    (evict_alloc_set),
-      .evict_alloc_key    (evict_alloc_key),
-      .evict_alloc_host   (evict_alloc_host),
-      .evict_alloc_blocked(evict_alloc_blocked),
-      .evict_skip_set     (evict_skip_set),
-      .evict_build_set    (evict_build_set),
-      .evict_build_count  (evict_build_count),
-      .evict_raise        (evict_raise),
-      .evict_retire       (evict_retire),
+      .alloc_fire         (alloc_fire_a),
+      .request_ok         (request_ok_a),
+      .request_wrback     (request_wrback_a),
+      .request_key        (request_key_a),
+      .request_evict_hit  (request_evict_hit_a),
+      .evict_alloc_valid  (evict_alloc_valid_v),
+      .evict_alloc_found  (evict_alloc_found_v),
+      .evict_alloc_index  (evict_alloc_index_v),
+      .evict_alloc_set    (evict_alloc_set_v),
+      .evict_alloc_key    (evict_alloc_key_v),
+      .evict_alloc_host   (evict_alloc_host_v),
+      .evict_alloc_blocked(evict_alloc_blocked_v),
+      .evict_skip_set     (evict_skip_set_v),
+      .evict_build_set    (evict_build_set_c),
+      .evict_build_count  (evict_build_count_c),
+      .evict_raise        (evict_raise_c),
+      .evict_retire       (evict_retire_e),
       .record_valid       (record_valid),
       .record_entry       (record_entry),
       .record_line        (record_line),
@@ -532,47 +431,10 @@ module slv_trk
       .trk_sf_evict_entry (trk_sf_evict_entry)
   );
 
-  // Share the payload read port in turn between error records, issue and lookups
-  localparam int unsigned RAM_ERROR = 0;
-  localparam int unsigned RAM_ISSUE = 1;
-  localparam int unsigned RAM_LOOKUP = 2;
-
-  logic [2:0] ram_want;
-  logic [2:0] ram_grant;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The grant vector selects the user instead.
-  logic [1:0] ram_grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] error_ram_raddr;
-  logic [LOCAL_W-1:0] issue_ram_raddr;
-  logic [LOCAL_W-1:0] lookup_ram_raddr;
-
-  slv_rr_arb #(
-      .N(3)
-  ) u_ram_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (ram_want),
-      .arb_advance    (1'b1),
-      .arb_grant      (ram_grant),
-      .arb_grant_idx  (ram_grant_index),
-      .arb_grant_valid(ram_ren)
-  );
-
-  always_comb begin
-    if (ram_grant[RAM_ERROR]) begin
-      ram_raddr = error_ram_raddr;
-    end else if (ram_grant[RAM_ISSUE]) begin
-      ram_raddr = issue_ram_raddr;
-    end else begin
-      ram_raddr = lookup_ram_raddr;
-    end
-  end
-
   // Issue and response stages
-  logic [  ENTRIES-1:0] take_free;
-  logic [NUM_HOSTS-1:0] take_valid;
-  logic [  ENTRIES-1:0] error_clear;
+  logic [  ENTRIES-1:0] take_free_e;
+  logic [NUM_HOSTS-1:0] take_valid_e;
+  logic [  ENTRIES-1:0] error_clear_e;
 
   slv_trk_issue #(
       .PIPE      (PIPE),
@@ -582,19 +444,19 @@ module slv_trk
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_candidate(entry_candidate),
-      .entry_hold     (wrback_hold | evict_raise),
+      .entry_hold     (wrback_hold_c | evict_raise_c),
       .entry_write    (entry_write),
       .entry_mport    (entry_mport),
       .entry_slot     (entry_slot),
-      .issue_ram_want (ram_want[RAM_ISSUE]),
-      .issue_ram_grant(ram_grant[RAM_ISSUE]),
-      .issue_ram_raddr(issue_ram_raddr),
-      .ram_mem_line   (ram_rdata.mem_line),
-      .fresh_valid    (fresh_valid),
+      .issue_ram_want (issue_ram_want_p),
+      .issue_ram_grant(issue_ram_grant_p),
+      .issue_ram_raddr(issue_ram_raddr_p),
+      .ram_mem_line   (ram_mem_line_r),
+      .fresh_valid    (fresh_valid_a),
       .fresh_mport    (dec_trk_req.mport),
-      .fresh_req      (fresh_req),
-      .fresh_issue    (fresh_issue),
-      .issue_set      (issue_set),
+      .fresh_req      (fresh_req_a),
+      .fresh_issue    (fresh_issue_a),
+      .issue_set      (issue_set_r),
       .trk_mport_valid(trk_mport_valid),
       .trk_mport_req  (trk_mport_req),
       .mport_trk_ready(mport_trk_ready)
@@ -612,13 +474,13 @@ module slv_trk
       .entry_tag          (entry_tag),
       .entry_status       (entry_status),
       .entry_mport        (entry_mport),
-      .error_ram_want     (ram_want[RAM_ERROR]),
-      .error_ram_grant    (ram_grant[RAM_ERROR]),
-      .error_ram_raddr    (error_ram_raddr),
-      .ram_mem_line       (ram_rdata.mem_line),
-      .error_clear        (error_clear),
-      .take_free          (take_free),
-      .take_valid         (take_valid),
+      .error_ram_want     (error_ram_want_p),
+      .error_ram_grant    (error_ram_grant_p),
+      .error_ram_raddr    (error_ram_raddr_p),
+      .ram_mem_line       (ram_mem_line_r),
+      .error_clear        (error_clear_e),
+      .take_free          (take_free_e),
+      .take_valid         (take_valid_e),
       .trk_hport_ndr_valid(trk_hport_ndr_valid),
       .trk_hport_ndr      (trk_hport_ndr),
       .hport_trk_ndr_take (hport_trk_ndr_take),
@@ -627,7 +489,7 @@ module slv_trk
   );
 
   // Look up coherent entries at the filter
-  logic [ENTRIES-1:0] lookup_set;
+  logic [ENTRIES-1:0] lookup_set_r;
 
   slv_trk_lookup #(
       .PIPE         (PIPE),
@@ -641,18 +503,18 @@ module slv_trk
       .entry_evict           (entry_evict),
       .entry_host            (entry_host),
       .entry_op              (entry_op),
-      .lookup_set            (lookup_set),
+      .lookup_set            (lookup_set_r),
       .record_valid          (record_valid),
       .record_entry          (record_entry),
       .record_line           (record_line),
-      .lookup_ram_want       (ram_want[RAM_LOOKUP]),
-      .lookup_ram_grant      (ram_grant[RAM_LOOKUP]),
-      .lookup_ram_raddr      (lookup_ram_raddr),
-      .ram_dpa_line          (ram_rdata.dpa_line),
-      .fresh_valid           (lookup_fresh_valid),
-      .fresh_wrback          (request_wrback),
-      .fresh_lookup          (lookup_fresh),
-      .fresh_take            (lookup_fresh_take),
+      .lookup_ram_want       (lookup_ram_want_p),
+      .lookup_ram_grant      (lookup_ram_grant_p),
+      .lookup_ram_raddr      (lookup_ram_raddr_p),
+      .ram_dpa_line          (ram_dpa_line_r),
+      .fresh_valid           (lookup_fresh_valid_a),
+      .fresh_wrback          (request_wrback_a),
+      .fresh_lookup          (lookup_fresh_a),
+      .fresh_take            (lookup_fresh_take_a),
       .trk_sf_lookup_valid   (trk_sf_lookup_valid),
       .trk_sf_lookup         (trk_sf_lookup),
       .sf_trk_read_ready     (sf_trk_read_ready),
@@ -660,21 +522,8 @@ module slv_trk
   );
 
   // Send write data moves and slot releases
-  logic alloc_move_valid;
-  rwd_move_t alloc_move;
-  logic alloc_move_taken;
-  logic alloc_release_valid;
-  logic alloc_release_taken;
-  logic [ENTRIES-1:0] move_clear;
-  logic [ENTRIES-1:0] release_clear;
-
-  // A coherent WrBack moves its data only once the filter has accepted or refused it
-  assign alloc_move_valid = alloc_fire && dec_trk_req.rwd && !request_filtered;
-  assign alloc_move.host = dec_trk_req.host;
-  assign alloc_move.rwd_buf = dec_trk_req.rwd_buf;
-  assign alloc_move.slot = dbuf_trk_slot;
-  assign alloc_move.discard = !request_ok;
-  assign alloc_release_valid = alloc_fire && !request_ok;
+  logic [ENTRIES-1:0] move_clear_e;
+  logic [ENTRIES-1:0] release_clear_e;
 
   slv_trk_move #(
       .ENTRIES(ENTRIES)
@@ -685,144 +534,112 @@ module slv_trk
       .entry_move            (entry_move),
       .entry_release_pending (entry_release_pending),
       .entry_slot            (entry_slot),
-      .alloc_move_valid      (alloc_move_valid),
-      .alloc_move            (alloc_move),
-      .alloc_move_taken      (alloc_move_taken),
-      .alloc_release_valid   (alloc_release_valid),
+      .alloc_move_valid      (alloc_move_valid_a),
+      .alloc_move            (alloc_move_a),
+      .alloc_move_taken      (alloc_move_taken_a),
+      .alloc_release_valid   (alloc_release_valid_a),
       .alloc_release_slot    (dbuf_trk_slot),
-      .alloc_release_taken   (alloc_release_taken),
-      .move_clear            (move_clear),
-      .release_clear         (release_clear),
+      .alloc_release_taken   (alloc_release_taken_a),
+      .move_clear            (move_clear_e),
+      .release_clear         (release_clear_e),
       .trk_hport_move_valid  (trk_hport_move_valid),
       .trk_hport_move        (trk_hport_move),
       .trk_dbuf_release_valid(trk_dbuf_release_valid),
       .trk_dbuf_release_slot (trk_dbuf_release_slot)
   );
 
-  // Update each entry
-  entry_info_t alloc_info;
-  entry_info_t evict_info;
-  logic retry_release;
-
-  always_comb begin
-    alloc_info.host = dec_trk_req.host;
-    alloc_info.tag = dec_trk_req.tag;
-    alloc_info.op = dec_trk_req.op;
-    alloc_info.mport = dec_trk_req.mport;
-    alloc_info.slot = dbuf_trk_slot;
-    alloc_info.rwd_buf = dec_trk_req.rwd_buf;
-    alloc_info.generation = dec_trk_req.generation;
-    alloc_info.key = request_key;
-    evict_info.host = evict_alloc_host;
-    evict_info.tag = '0;
-    evict_info.op = OP_EVICT;
-    evict_info.mport = '0;
-    evict_info.slot = '0;
-    evict_info.rwd_buf = '0;
-    evict_info.generation = 1'b0;
-    evict_info.key = evict_alloc_key;
-  end
-
-  // Look up again after an eviction retires, or at once when none is live, because the one
-  // behind the outcome may have retired before the outcome arrived
-  assign retry_release = evict_retire_any || evict_idle;
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    always_ff @(posedge clk) begin
-      if (alloc_set[entry]) begin
-        entry_info_q[entry] <= alloc_info;
-      end else if (evict_alloc_set[entry]) begin
-        entry_info_q[entry] <= evict_info;
-      end
-    end
-
-    slv_trk_entry #(
-        .ORDER_W(ORDER_W),
-        .LOWER_W(LOWER_W)
-    ) u_entry (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .alloc_set            (alloc_set[entry]),
-        .alloc_refused        (!request_ok),
-        .alloc_issue          (fresh_issue),
-        .alloc_lookup         (lookup_fresh_take),
-        .alloc_status         (dec_trk_req.status),
-        .alloc_blocked        (request_blocked),
-        .alloc_move           (alloc_move_valid && !alloc_move_taken),
-        .alloc_release        (alloc_release_valid && !alloc_release_taken),
-        .evict_alloc_set      (evict_alloc_set[entry]),
-        .evict_alloc_blocked  (evict_alloc_blocked),
-        .entry_coherent_read  (entry_coherent_read[entry]),
-        .entry_wrback         (entry_wrback[entry]),
-        .entry_evict          (entry_evict[entry]),
-        .entry_write          (entry_write[entry]),
-        .build_set            (build_set[entry]),
-        .build_count          (build_count),
-        .evict_build_set      (evict_build_set[entry]),
-        .evict_build_count    (evict_build_count),
-        .wrback_hold          (wrback_hold[entry]),
-        .evict_raise          (evict_raise[entry]),
-        .lower_sum            (entry_lower_sum[entry]),
-        .evict_lower          (evict_lower[entry]),
-        .skip_set             (evict_skip_set[entry]),
-        .issue_set            (issue_set[entry]),
-        .lookup_set           (lookup_set[entry]),
-        .result_hit           (result_hit[entry]),
-        .result_proceed       (result_proceed),
-        .result_wait_bi       (result_wait_bi),
-        .result_evict         (result_evict),
-        .result_retry         (result_retry),
-        .result_refuse        (result_refuse),
-        .wake_hit             (wake_hit[entry]),
-        .bi_done_hit          (bi_done_hit[entry]),
-        .evict_retire         (evict_retire[entry]),
-        .retry_release        (retry_release),
-        .read_done            (read_done[entry]),
-        .write_done           (write_done[entry]),
-        .write_error          (write_error[entry]),
-        .take_hit             (take_hit[entry]),
-        .retire_set           (retire_set[entry]),
-        .take_free            (take_free[entry]),
-        .wake_now             (wake_now[entry]),
-        .error_clear          (error_clear[entry]),
-        .move_clear           (move_clear[entry]),
-        .release_clear        (release_clear[entry]),
-        .entry_state          (entry_state[entry]),
-        .entry_valid          (entry_valid[entry]),
-        .entry_wait           (entry_wait[entry]),
-        .entry_lookup         (entry_lookup[entry]),
-        .entry_held           (entry_held[entry]),
-        .entry_drs            (entry_drs[entry]),
-        .entry_retire         (entry_retire[entry]),
-        .entry_ndr            (entry_ndr[entry]),
-        .entry_lowerable      (entry_lowerable[entry]),
-        .entry_count          (entry_count[entry]),
-        .entry_woken          (entry_woken[entry]),
-        .entry_passed         (entry_passed[entry]),
-        .entry_retry          (entry_retry[entry]),
-        .entry_skip           (entry_skip[entry]),
-        .entry_move_pending   (entry_move_pending[entry]),
-        .entry_release_pending(entry_release_pending[entry]),
-        .entry_status         (entry_status[entry]),
-        .entry_error_pending  (entry_error_pending[entry])
-    );
-  end
+  // Keep the entry table
+  slv_trk_table #(
+      .ENTRIES(ENTRIES),
+      .ORDER_W(ORDER_W),
+      .LOWER_W(LOWER_W)
+  ) u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .alloc_set_a           (alloc_set_a),
+      .dec_trk_req           (dec_trk_req),
+      .dbuf_trk_slot         (dbuf_trk_slot),
+      .request_key_a         (request_key_a),
+      .request_ok_a          (request_ok_a),
+      .request_blocked_a     (request_blocked_a),
+      .fresh_issue_a         (fresh_issue_a),
+      .lookup_fresh_take_a   (lookup_fresh_take_a),
+      .alloc_move_valid_a    (alloc_move_valid_a),
+      .alloc_move_taken_a    (alloc_move_taken_a),
+      .alloc_release_valid_a (alloc_release_valid_a),
+      .alloc_release_taken_a (alloc_release_taken_a),
+      .evict_alloc_set_v     (evict_alloc_set_v),
+      .evict_alloc_blocked_v (evict_alloc_blocked_v),
+      .evict_alloc_host_v    (evict_alloc_host_v),
+      .evict_alloc_key_v     (evict_alloc_key_v),
+      .evict_skip_set_v      (evict_skip_set_v),
+      .build_set_c           (build_set_c),
+      .build_count_c         (build_count_c),
+      .evict_build_set_c     (evict_build_set_c),
+      .evict_build_count_c   (evict_build_count_c),
+      .wrback_hold_c         (wrback_hold_c),
+      .evict_raise_c         (evict_raise_c),
+      .entry_lower_sum_b     (entry_lower_sum_b),
+      .evict_lower_b         (evict_lower_b),
+      .issue_set_r           (issue_set_r),
+      .lookup_set_r          (lookup_set_r),
+      .result_hit_e          (result_hit_e),
+      .result_proceed_e      (result_proceed_e),
+      .result_wait_bi_e      (result_wait_bi_e),
+      .result_evict_e        (result_evict_e),
+      .result_retry_e        (result_retry_e),
+      .result_refuse_e       (result_refuse_e),
+      .wake_hit_e            (wake_hit_e),
+      .bi_done_hit_e         (bi_done_hit_e),
+      .evict_retire_e        (evict_retire_e),
+      .evict_retire_any_e    (evict_retire_any_e),
+      .evict_idle            (evict_idle),
+      .read_done_e           (read_done_e),
+      .write_done_e          (write_done_e),
+      .write_error_e         (write_error_e),
+      .take_hit_e            (take_hit_e),
+      .retire_set_e          (retire_set_e),
+      .take_free_e           (take_free_e),
+      .wake_now_e            (wake_now_e),
+      .error_clear_e         (error_clear_e),
+      .move_clear_e          (move_clear_e),
+      .release_clear_e       (release_clear_e),
+      .entry_state           (entry_state),
+      .entry_valid           (entry_valid),
+      .entry_lookup          (entry_lookup),
+      .entry_held            (entry_held),
+      .entry_drs             (entry_drs),
+      .entry_retire          (entry_retire),
+      .entry_lowerable       (entry_lowerable),
+      .entry_count           (entry_count),
+      .entry_woken           (entry_woken),
+      .entry_passed          (entry_passed),
+      .entry_skip            (entry_skip),
+      .entry_move_pending    (entry_move_pending),
+      .entry_release_pending (entry_release_pending),
+      .entry_status          (entry_status),
+      .entry_error_pending   (entry_error_pending),
+      .entry_host            (entry_host),
+      .entry_tag             (entry_tag),
+      .entry_op              (entry_op),
+      .entry_mport           (entry_mport),
+      .entry_slot            (entry_slot),
+      .entry_generation      (entry_generation),
+      .entry_key             (entry_key),
+      .entry_wrback          (entry_wrback),
+      .entry_coherent_read   (entry_coherent_read),
+      .entry_evict           (entry_evict),
+      .entry_write           (entry_write),
+      .entry_owned           (entry_owned),
+      .entry_cleared         (entry_cleared),
+      .entry_candidate       (entry_candidate),
+      .entry_wrback_candidate(entry_wrback_candidate),
+      .entry_read_candidate  (entry_read_candidate),
+      .entry_ndr_ready       (entry_ndr_ready),
+      .entry_move            (entry_move)
+  );
 
   // Report frees, occupancy and busy flags
-  logic [FREES-1:0] free_valid;
-  logic [FREES-1:0][HOST_W-1:0] free_host;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      free_valid[port] = lane_valid[port] && !entry_coherent_read[lane_entry[port]];
-      free_host[port]  = entry_host[lane_entry[port]];
-    end
-    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      free_valid[NUM_MPORTS+lane] = retire_valid[lane] && !entry_write[retire_index[lane]];
-      free_host[NUM_MPORTS+lane]  = entry_host[retire_index[lane]];
-    end
-  end
-
   slv_trk_account #(
       .ENTRIES  (ENTRIES),
       .NUM_HOSTS(NUM_HOSTS),
@@ -833,26 +650,18 @@ module slv_trk
       .entry_owned             (entry_owned),
       .entry_host              (entry_host),
       .entry_generation        (entry_generation),
-      .alloc_fire              (alloc_fire),
+      .alloc_fire              (alloc_fire_a),
       .alloc_host              (dec_trk_req.host),
       .alloc_generation        (dec_trk_req.generation),
-      .evict_alloc_valid       (evict_alloc_valid),
-      .ndr_free                (take_valid),
-      .free_valid              (free_valid),
-      .free_host               (free_host),
-      .evict_free              (evict_retire_any),
+      .evict_alloc_valid       (evict_alloc_valid_v),
+      .ndr_free                (take_valid_e),
+      .free_valid              (free_valid_e),
+      .free_host               (free_host_e),
+      .evict_free              (evict_retire_any_e),
       .trk_qos_entry_free_count(trk_qos_entry_free_count),
       .trk_qos_occupancy       (trk_qos_occupancy),
       .trk_dcm_gen_busy        (trk_dcm_gen_busy),
       .trk_hport_busy          (trk_hport_busy)
   );
-
-  function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
-    logic [TRK_IDX_W-1:0] index;
-    index = '0;
-    index[LOCAL_W-1:0] = local_index;
-    index[TRK_IDX_W-1] = PIPE[0];
-    return index;
-  endfunction
 
 endmodule

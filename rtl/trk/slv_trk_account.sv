@@ -36,20 +36,20 @@ module slv_trk_account
   localparam int unsigned FREE_SUM_W = $clog2(FREES + NUM_HOSTS + 2);
 
   // Count frees per host
-  logic [NUM_HOSTS-1:0][3:0] free_count;
-  logic [FREE_SUM_W-1:0] free_total;
+  logic [NUM_HOSTS-1:0][3:0] free_count_e;
+  logic [FREE_SUM_W-1:0] free_total_e;
 
   always_comb begin
-    free_total = FREE_SUM_W'(evict_free);
+    free_total_e = FREE_SUM_W'(evict_free);
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      free_count[host] = 4'(ndr_free[host]);
-      free_total = free_total + FREE_SUM_W'(ndr_free[host]);
+      free_count_e[host] = 4'(ndr_free[host]);
+      free_total_e = free_total_e + FREE_SUM_W'(ndr_free[host]);
     end
     for (int unsigned source = 0; source < FREES; source++) begin
-      free_total = free_total + FREE_SUM_W'(free_valid[source]);
+      free_total_e = free_total_e + FREE_SUM_W'(free_valid[source]);
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
         if (free_valid[source] && (free_host[source] == HOST_W'(host))) begin
-          free_count[host] = free_count[host] + 4'd1;
+          free_count_e[host] = free_count_e[host] + 4'd1;
         end
       end
     end
@@ -59,7 +59,7 @@ module slv_trk_account
     if (!rst_n) begin
       trk_qos_entry_free_count <= '0;
     end else begin
-      trk_qos_entry_free_count <= free_count;
+      trk_qos_entry_free_count <= free_count_e;
     end
   end
 
@@ -67,14 +67,14 @@ module slv_trk_account
   logic [COUNT_W-1:0] occupancy_q;
   logic occupancy_enable;
 
-  assign occupancy_enable = alloc_fire || evict_alloc_valid || (free_total != '0);
+  assign occupancy_enable = alloc_fire || evict_alloc_valid || (free_total_e != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q <= '0;
     end else if (occupancy_enable) begin
       occupancy_q <= occupancy_q + COUNT_W'(alloc_fire) + COUNT_W'(evict_alloc_valid) -
-          COUNT_W'(free_total);
+          COUNT_W'(free_total_e);
     end
   end
 

@@ -70,158 +70,158 @@ module slv_trk_evict
   localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
 
   // Capture an eviction outcome
-  logic capture;
-  logic request_valid_q;
-  logic [LOCAL_W-1:0] requester_q;
-  logic [DPA_LINE_W-1:0] victim_line_q;
-  logic [KEY_W-1:0] victim_key_q;
+  logic capture_e;
+  logic request_valid_v;
+  logic [LOCAL_W-1:0] requester_v;
+  logic [DPA_LINE_W-1:0] victim_line_v;
+  logic [KEY_W-1:0] victim_key_v;
 
-  assign capture = sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT);
+  assign capture_e = sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_valid_q <= 1'b0;
+      request_valid_v <= 1'b0;
     end else begin
-      request_valid_q <= capture;
+      request_valid_v <= capture_e;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
-      requester_q   <= sf_trk_result.entry[LOCAL_W-1:0];
-      victim_line_q <= sf_trk_result.victim_line;
-      victim_key_q  <= {1'b1, hash_of_line(sf_trk_result.victim_line)};
+    if (capture_e) begin
+      requester_v   <= sf_trk_result.entry[LOCAL_W-1:0];
+      victim_line_v <= sf_trk_result.victim_line;
+      victim_key_v  <= {1'b1, hash_of_line(sf_trk_result.victim_line)};
     end
   end
 
   // Take the highest free entry, away from the lowest one that a request takes
-  logic [ENTRIES-1:0] free_reversed;
-  logic [LOCAL_W-1:0] free_reversed_index;
-  logic [ENTRIES-1:0] free_reversed_onehot;
+  logic [ENTRIES-1:0] free_reversed_v;
+  logic [LOCAL_W-1:0] free_reversed_index_v;
+  logic [ENTRIES-1:0] free_reversed_onehot_v;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      free_reversed[entry] = !entry_valid[ENTRIES-1-entry];
+      free_reversed_v[entry] = !entry_valid[ENTRIES-1-entry];
     end
   end
 
   slv_ffs #(
       .N(ENTRIES)
   ) u_free_ffs (
-      .ffs_in    (free_reversed),
+      .ffs_in    (free_reversed_v),
       .ffs_valid (evict_alloc_found),
-      .ffs_idx   (free_reversed_index),
-      .ffs_onehot(free_reversed_onehot)
+      .ffs_idx   (free_reversed_index_v),
+      .ffs_onehot(free_reversed_onehot_v)
   );
 
-  assign evict_alloc_valid = request_valid_q;
-  assign evict_alloc_index = ~free_reversed_index;
-  assign evict_alloc_key   = victim_key_q;
-  assign evict_alloc_host  = entry_host[requester_q];
+  assign evict_alloc_valid = request_valid_v;
+  assign evict_alloc_index = ~free_reversed_index_v;
+  assign evict_alloc_key   = victim_key_v;
+  assign evict_alloc_host  = entry_host[requester_v];
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_alloc_set[entry] = request_valid_q && free_reversed_onehot[ENTRIES-1-entry];
+      evict_alloc_set[entry] = request_valid_v && free_reversed_onehot_v[ENTRIES-1-entry];
     end
   end
 
   // Compare the victim hash with every live entry
   // Evictions neither count nor hold one another, because two evictions are never of one line.
-  logic [ENTRIES-1:0] requester_onehot;
-  logic [ENTRIES-1:0] victim_match;
-  logic [ENTRIES-1:0] passed_match;
-  logic [ENTRIES-1:0] raise_match;
-  logic wrback_hit;
+  logic [ENTRIES-1:0] requester_onehot_v;
+  logic [ENTRIES-1:0] victim_match_v;
+  logic [ENTRIES-1:0] passed_match_v;
+  logic [ENTRIES-1:0] raise_match_v;
+  logic wrback_hit_v;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      requester_onehot[entry] = (requester_q == LOCAL_W'(entry));
-      victim_match[entry] = entry_valid[entry] && !entry_woken[entry] && !entry_wake_now[entry] &&
-          !entry_evict[entry] && (entry_key[entry] == victim_key_q);
+      requester_onehot_v[entry] = (requester_v == LOCAL_W'(entry));
+      victim_match_v[entry] = entry_valid[entry] && !entry_woken[entry] && !entry_wake_now[entry] &&
+          !entry_evict[entry] && (entry_key[entry] == victim_key_v);
     end
   end
 
   // Count passed entries and WrBacks, and hold the others except the requester
-  assign passed_match = victim_match & (entry_passed | entry_wrback);
-  assign raise_match = victim_match & ~entry_passed & ~entry_wrback & ~requester_onehot;
+  assign passed_match_v = victim_match_v & (entry_passed | entry_wrback);
+  assign raise_match_v = victim_match_v & ~entry_passed & ~entry_wrback & ~requester_onehot_v;
 
   // A request allocated in the same cycle is not in the compare, so pair it here: a WrBack is
   // counted by the eviction and any other request counts the eviction
-  assign wrback_hit = alloc_fire && request_ok && request_wrback && (request_key == victim_key_q) &&
-      request_valid_q;
-  assign request_evict_hit = request_valid_q && (request_key == victim_key_q);
+  assign wrback_hit_v = alloc_fire && request_ok && request_wrback &&
+      (request_key == victim_key_v) && request_valid_v;
+  assign request_evict_hit = request_valid_v && (request_key == victim_key_v);
 
-  assign evict_alloc_blocked = (passed_match != '0) || wrback_hit;
+  assign evict_alloc_blocked = (passed_match_v != '0) || wrback_hit_v;
 
   // Let the requester skip the eviction's broadcast when their hashes collide
-  assign evict_skip_set = requester_onehot &
-      {ENTRIES{request_valid_q && (entry_key[requester_q] == victim_key_q)}};
+  assign evict_skip_set = requester_onehot_v &
+      {ENTRIES{request_valid_v && (entry_key[requester_v] == victim_key_v)}};
 
   // Build stage registers
-  logic build_valid_q;
-  logic [LOCAL_W-1:0] build_index_q;
-  logic [ENTRIES-1:0] passed_match_q;
-  logic [ENTRIES-1:0] raise_match_q;
-  logic wrback_hit_q;
+  logic build_valid_c;
+  logic [LOCAL_W-1:0] build_index_c;
+  logic [ENTRIES-1:0] passed_match_c;
+  logic [ENTRIES-1:0] raise_match_c;
+  logic wrback_hit_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_valid_q <= 1'b0;
+      build_valid_c <= 1'b0;
     end else begin
-      build_valid_q <= request_valid_q;
+      build_valid_c <= request_valid_v;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (request_valid_q) begin
-      build_index_q  <= evict_alloc_index;
-      passed_match_q <= passed_match;
-      raise_match_q  <= raise_match;
-      wrback_hit_q   <= wrback_hit;
+    if (request_valid_v) begin
+      build_index_c  <= evict_alloc_index;
+      passed_match_c <= passed_match_v;
+      raise_match_c  <= raise_match_v;
+      wrback_hit_c   <= wrback_hit_v;
     end
   end
 
   // Count the entries that the eviction waits for
-  logic [MATCH_SUM_W-1:0] build_sum;
+  logic [MATCH_SUM_W-1:0] build_sum_c;
 
   always_comb begin
-    build_sum = MATCH_SUM_W'(wrback_hit_q);
+    build_sum_c = MATCH_SUM_W'(wrback_hit_c);
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_sum = build_sum + MATCH_SUM_W'(passed_match_q[entry]);
+      build_sum_c = build_sum_c + MATCH_SUM_W'(passed_match_c[entry]);
     end
   end
 
   // The eviction and its requester are never counted, so the sum stays below ENTRIES.
-  assign evict_build_count = LOCAL_W'(build_sum);
+  assign evict_build_count = LOCAL_W'(build_sum_c);
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_build_set[entry] = build_valid_q && (build_index_q == LOCAL_W'(entry));
+      evict_build_set[entry] = build_valid_c && (build_index_c == LOCAL_W'(entry));
     end
   end
 
-  assign evict_raise = raise_match_q & entry_lowerable & {ENTRIES{build_valid_q}};
+  assign evict_raise = raise_match_c & entry_lowerable & {ENTRIES{build_valid_c}};
 
   // Report the entry to the filter
-  logic evict_report_valid_q;
-  logic [TRK_IDX_W-1:0] evict_report_entry_q;
+  logic evict_report_valid_c;
+  logic [TRK_IDX_W-1:0] evict_report_entry_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evict_report_valid_q <= 1'b0;
+      evict_report_valid_c <= 1'b0;
     end else begin
-      evict_report_valid_q <= request_valid_q;
+      evict_report_valid_c <= request_valid_v;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (request_valid_q) begin
-      evict_report_entry_q <= global_entry(evict_alloc_index);
+    if (request_valid_v) begin
+      evict_report_entry_c <= global_entry(evict_alloc_index);
     end
   end
 
-  assign trk_sf_evict_valid = evict_report_valid_q;
-  assign trk_sf_evict_entry = evict_report_entry_q;
+  assign trk_sf_evict_valid = evict_report_valid_c;
+  assign trk_sf_evict_entry = evict_report_entry_c;
 
   // Keep each live eviction's victim line
   logic [EVICT_RESERVE-1:0] record_valid_q;
@@ -250,7 +250,7 @@ module slv_trk_evict
   for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_record
     logic record_load;
 
-    assign record_load = request_valid_q && record_pick_onehot[record];
+    assign record_load = request_valid_v && record_pick_onehot[record];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -263,7 +263,7 @@ module slv_trk_evict
     always_ff @(posedge clk) begin
       if (record_load) begin
         record_entry_q[record] <= evict_alloc_index;
-        record_line_q[record]  <= victim_line_q;
+        record_line_q[record]  <= victim_line_v;
       end
     end
   end
@@ -271,7 +271,7 @@ module slv_trk_evict
   assign record_valid = record_valid_q;
   assign record_entry = record_entry_q;
   assign record_line  = record_line_q;
-  assign evict_idle   = !request_valid_q && (record_valid_q == '0);
+  assign evict_idle   = !request_valid_v && (record_valid_q == '0);
 
   function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
     logic [TRK_IDX_W-1:0] index;

@@ -38,26 +38,26 @@ module slv_trk_issue
 );
 
   // Find the ports that can take a request next cycle
-  logic issue_valid_q;
-  logic [MPORT_W-1:0] issue_port_q;
-  mem_req_t issue_req_q;
-  logic issue_fire;
-  logic issue_free;
+  logic issue_valid_i;
+  logic [MPORT_W-1:0] issue_port_i;
+  mem_req_t issue_req_i;
+  logic issue_fire_i;
+  logic issue_free_i;
   logic [NUM_MPORTS-1:0] port_open;
 
   // A port whose queue has room may take the next request even while the issue register
   // drives it; if the queue then fills, the register simply waits for ready.
   always_comb begin
-    issue_fire = 1'b0;
+    issue_fire_i = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       port_open[port] = mport_trk_ready[port];
-      if (issue_valid_q && (issue_port_q == MPORT_W'(port)) && mport_trk_ready[port]) begin
-        issue_fire = 1'b1;
+      if (issue_valid_i && (issue_port_i == MPORT_W'(port)) && mport_trk_ready[port]) begin
+        issue_fire_i = 1'b1;
       end
     end
   end
 
-  assign issue_free = !issue_valid_q || issue_fire;
+  assign issue_free_i = !issue_valid_i || issue_fire_i;
 
   // Sort released entries by port
   logic [ENTRIES-1:0] entry_port_open;
@@ -77,123 +77,123 @@ module slv_trk_issue
   end
 
   // Pick a released entry and read its payload
-  logic release_valid_q;
-  logic [LOCAL_W-1:0] release_index_q;
-  logic [ENTRIES-1:0] release_onehot;
-  logic [ENTRIES-1:0] pick_request;
+  logic release_valid_r;
+  logic [LOCAL_W-1:0] release_index_r;
+  logic [ENTRIES-1:0] release_onehot_r;
+  logic [ENTRIES-1:0] pick_request_p;
   /* verilator lint_off UNUSEDSIGNAL */
   // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] pick_grant;
+  logic [ENTRIES-1:0] pick_grant_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] pick_index;
-  logic pick_valid;
+  logic [LOCAL_W-1:0] pick_index_p;
+  logic pick_valid_p;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      release_onehot[entry] = release_valid_q && (release_index_q == LOCAL_W'(entry));
+      release_onehot_r[entry] = release_valid_r && (release_index_r == LOCAL_W'(entry));
     end
   end
 
-  assign pick_request = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot;
+  assign pick_request_p = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot_r;
 
   slv_rr_arb #(
       .N(ENTRIES)
   ) u_release_arb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .arb_req        (pick_request),
+      .arb_req        (pick_request_p),
       .arb_advance    (issue_ram_grant),
-      .arb_grant      (pick_grant),
-      .arb_grant_idx  (pick_index),
-      .arb_grant_valid(pick_valid)
+      .arb_grant      (pick_grant_p),
+      .arb_grant_idx  (pick_index_p),
+      .arb_grant_valid(pick_valid_p)
   );
 
-  logic issue_ram_ren;
+  logic issue_ram_ren_p;
 
-  assign issue_ram_want  = pick_valid;
-  assign issue_ram_ren   = pick_valid && issue_ram_grant;
-  assign issue_ram_raddr = pick_index;
+  assign issue_ram_want  = pick_valid_p;
+  assign issue_ram_ren_p = pick_valid_p && issue_ram_grant;
+  assign issue_ram_raddr = pick_index_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q <= 1'b0;
+      release_valid_r <= 1'b0;
     end else begin
-      release_valid_q <= issue_ram_ren;
+      release_valid_r <= issue_ram_ren_p;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_ram_ren) begin
-      release_index_q <= pick_index;
+    if (issue_ram_ren_p) begin
+      release_index_r <= pick_index_p;
     end
   end
 
   // Load the issue register, released entries first
-  logic release_load;
-  logic [MPORT_W-1:0] release_port;
-  mem_req_t release_req;
-  logic fresh_port_open;
-  logic release_port_open;
-  logic fresh_port_released;
+  logic release_load_r;
+  logic [MPORT_W-1:0] release_port_r;
+  mem_req_t release_req_r;
+  logic fresh_port_open_a;
+  logic release_port_open_r;
+  logic fresh_port_released_a;
 
-  assign release_port = entry_mport[release_index_q];
+  assign release_port_r = entry_mport[release_index_r];
 
   always_comb begin
-    fresh_port_open = 1'b0;
-    release_port_open = 1'b0;
-    fresh_port_released = 1'b0;
+    fresh_port_open_a = 1'b0;
+    release_port_open_r = 1'b0;
+    fresh_port_released_a = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       if (fresh_mport == MPORT_W'(port)) begin
-        fresh_port_open = port_open[port];
-        fresh_port_released = released_any[port];
+        fresh_port_open_a = port_open[port];
+        fresh_port_released_a = released_any[port];
       end
-      if (release_port == MPORT_W'(port)) begin
-        release_port_open = port_open[port];
+      if (release_port_r == MPORT_W'(port)) begin
+        release_port_open_r = port_open[port];
       end
     end
   end
 
-  assign release_load = release_valid_q && entry_candidate[release_index_q] &&
-      !entry_hold[release_index_q] && issue_free && release_port_open;
+  assign release_load_r = release_valid_r && entry_candidate[release_index_r] &&
+      !entry_hold[release_index_r] && issue_free_i && release_port_open_r;
 
   // Bypass the payload RAM only when no released entry waits for the port, to keep the
   // round-robin fair.
-  assign fresh_issue = fresh_valid && !release_valid_q && issue_free && fresh_port_open &&
-      !fresh_port_released;
+  assign fresh_issue = fresh_valid && !release_valid_r && issue_free_i && fresh_port_open_a &&
+      !fresh_port_released_a;
 
-  assign release_req.write = entry_write[release_index_q];
-  assign release_req.entry = global_entry(release_index_q);
-  assign release_req.slot = entry_slot[release_index_q];
-  assign release_req.mem_line = ram_mem_line;
+  assign release_req_r.write = entry_write[release_index_r];
+  assign release_req_r.entry = global_entry(release_index_r);
+  assign release_req_r.slot = entry_slot[release_index_r];
+  assign release_req_r.mem_line = ram_mem_line;
 
-  assign issue_set = release_onehot & {ENTRIES{release_load}};
+  assign issue_set = release_onehot_r & {ENTRIES{release_load_r}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_valid_q <= 1'b0;
-    end else if (release_load || fresh_issue || issue_fire) begin
-      issue_valid_q <= release_load || fresh_issue;
+      issue_valid_i <= 1'b0;
+    end else if (release_load_r || fresh_issue || issue_fire_i) begin
+      issue_valid_i <= release_load_r || fresh_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (release_load) begin
-      issue_port_q <= release_port;
-      issue_req_q  <= release_req;
+    if (release_load_r) begin
+      issue_port_i <= release_port_r;
+      issue_req_i  <= release_req_r;
     end else if (fresh_issue) begin
-      issue_port_q <= fresh_mport;
-      issue_req_q  <= fresh_req;
+      issue_port_i <= fresh_mport;
+      issue_req_i  <= fresh_req;
     end
   end
 
   // Drive the memory ports
   always_comb begin
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      trk_mport_valid[port] = issue_valid_q && (issue_port_q == MPORT_W'(port));
+      trk_mport_valid[port] = issue_valid_i && (issue_port_i == MPORT_W'(port));
     end
   end
 
-  assign trk_mport_req = issue_req_q;
+  assign trk_mport_req = issue_req_i;
 
   function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);
     logic [TRK_IDX_W-1:0] index;

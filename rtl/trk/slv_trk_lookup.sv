@@ -43,164 +43,165 @@ module slv_trk_lookup
 );
 
   // Hold one WrBack or eviction and one read, each presented against its own ready
-  logic wrback_valid_q;
-  logic wrback_loading_q;
-  logic wrback_from_ram_q;
-  logic [LOCAL_W-1:0] wrback_index_q;
-  sf_lookup_t wrback_lookup_q;
-  logic read_valid_q;
-  logic read_loading_q;
-  logic [LOCAL_W-1:0] read_index_q;
-  sf_lookup_t read_lookup_q;
-  logic wrback_fire;
-  logic read_fire;
-  logic wrback_open;
-  logic read_open;
+  logic wrback_valid_l;
+  logic wrback_loading_r;
+  logic wrback_from_ram_r;
+  logic [LOCAL_W-1:0] wrback_index_r;
+  sf_lookup_t wrback_lookup_l;
+  logic read_valid_l;
+  logic read_loading_r;
+  logic [LOCAL_W-1:0] read_index_r;
+  sf_lookup_t read_lookup_l;
+  logic wrback_fire_l;
+  logic read_fire_l;
+  logic wrback_open_l;
+  logic read_open_l;
 
   // Present a WrBack first, and a read only when the filter can take it
-  assign wrback_fire = wrback_valid_q && sf_trk_wrback_ready;
-  assign read_fire = read_valid_q && sf_trk_read_ready && !wrback_fire;
-  assign trk_sf_lookup_valid = wrback_valid_q || read_fire;
-  assign trk_sf_lookup = read_fire ? read_lookup_q : wrback_lookup_q;
+  assign wrback_fire_l = wrback_valid_l && sf_trk_wrback_ready;
+  assign read_fire_l = read_valid_l && sf_trk_read_ready && !wrback_fire_l;
+  assign trk_sf_lookup_valid = wrback_valid_l || read_fire_l;
+  assign trk_sf_lookup = read_fire_l ? read_lookup_l : wrback_lookup_l;
 
-  assign wrback_open = !wrback_valid_q && !wrback_loading_q;
-  assign read_open = !read_valid_q && !read_loading_q;
+  // Refill a register in the cycle its lookup transfers
+  assign wrback_open_l = !wrback_loading_r && (!wrback_valid_l || wrback_fire_l);
+  assign read_open_l = !read_loading_r && (!read_valid_l || read_fire_l);
 
   // Pick a waiting WrBack or eviction
-  logic [ENTRIES-1:0] wrback_request;
+  logic [ENTRIES-1:0] wrback_request_p;
   /* verilator lint_off UNUSEDSIGNAL */
   // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] wrback_grant;
+  logic [ENTRIES-1:0] wrback_grant_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] wrback_pick;
-  logic wrback_pick_valid;
-  logic wrback_wants_ram;
-  logic wrback_go;
+  logic [LOCAL_W-1:0] wrback_pick_p;
+  logic wrback_pick_valid_p;
+  logic wrback_wants_ram_p;
+  logic wrback_go_p;
 
-  assign wrback_request = entry_wrback_candidate & {ENTRIES{wrback_open}};
+  assign wrback_request_p = entry_wrback_candidate;
 
   slv_rr_arb #(
       .N(ENTRIES)
   ) u_wrback_arb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .arb_req        (wrback_request),
-      .arb_advance    (wrback_go),
-      .arb_grant      (wrback_grant),
-      .arb_grant_idx  (wrback_pick),
-      .arb_grant_valid(wrback_pick_valid)
+      .arb_req        (wrback_request_p),
+      .arb_advance    (wrback_go_p),
+      .arb_grant      (wrback_grant_p),
+      .arb_grant_idx  (wrback_pick_p),
+      .arb_grant_valid(wrback_pick_valid_p)
   );
 
   // An eviction keeps its victim line in flops and needs no payload read
-  assign wrback_wants_ram = wrback_pick_valid && !entry_evict[wrback_pick];
-  assign wrback_go = wrback_pick_valid && (entry_evict[wrback_pick] || lookup_ram_grant);
+  assign wrback_wants_ram_p = wrback_pick_valid_p && wrback_open_l && !entry_evict[wrback_pick_p];
+  assign wrback_go_p = wrback_pick_valid_p && wrback_open_l &&
+      (entry_evict[wrback_pick_p] || lookup_ram_grant);
 
   // Pick a read at the head of its line
-  logic [ENTRIES-1:0] read_request;
+  logic [ENTRIES-1:0] read_request_p;
   /* verilator lint_off UNUSEDSIGNAL */
   // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] read_grant;
+  logic [ENTRIES-1:0] read_grant_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LOCAL_W-1:0] read_pick;
-  logic read_pick_valid;
-  logic read_go;
+  logic [LOCAL_W-1:0] read_pick_p;
+  logic read_pick_valid_p;
+  logic read_go_p;
 
-  assign read_request = entry_read_candidate & {ENTRIES{read_open}};
+  assign read_request_p = entry_read_candidate;
 
   slv_rr_arb #(
       .N(ENTRIES)
   ) u_read_arb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .arb_req        (read_request),
-      .arb_advance    (read_go),
-      .arb_grant      (read_grant),
-      .arb_grant_idx  (read_pick),
-      .arb_grant_valid(read_pick_valid)
+      .arb_req        (read_request_p),
+      .arb_advance    (read_go_p),
+      .arb_grant      (read_grant_p),
+      .arb_grant_idx  (read_pick_p),
+      .arb_grant_valid(read_pick_valid_p)
   );
 
-  assign read_go = read_pick_valid && lookup_ram_grant && !wrback_wants_ram;
+  assign read_go_p = read_pick_valid_p && read_open_l && lookup_ram_grant && !wrback_wants_ram_p;
 
   // Read the payload of one pick
-  assign lookup_ram_want = wrback_wants_ram || read_pick_valid;
-  assign lookup_ram_raddr = wrback_wants_ram ? wrback_pick : read_pick;
-
+  assign lookup_ram_want = wrback_wants_ram_p || (read_pick_valid_p && read_open_l);
+  assign lookup_ram_raddr = wrback_wants_ram_p ? wrback_pick_p : read_pick_p;
 
   // Move the picks to their lookup state as they load, from registers
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      lookup_set[entry] = (wrback_loading_q && (wrback_index_q == LOCAL_W'(entry))) ||
-          (read_loading_q && (read_index_q == LOCAL_W'(entry)));
+      lookup_set[entry] = (wrback_loading_r && (wrback_index_r == LOCAL_W'(entry))) ||
+          (read_loading_r && (read_index_r == LOCAL_W'(entry)));
     end
   end
 
   // Bypass the payload RAM when nothing of the class waits
-  assign fresh_take = fresh_valid &&
-      (fresh_wrback ? (wrback_open && !wrback_pick_valid) : (read_open && !read_pick_valid));
+  assign fresh_take = fresh_valid && (fresh_wrback ? (wrback_open_l && !wrback_pick_valid_p) :
+      (read_open_l && !read_pick_valid_p));
 
   // Find the victim line of an eviction
-  logic [DPA_LINE_W-1:0] victim_line;
+  logic [DPA_LINE_W-1:0] victim_line_r;
 
   always_comb begin
-    victim_line = '0;
+    victim_line_r = '0;
     for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
-      if (record_valid[record] && (record_entry[record] == wrback_index_q)) begin
-        victim_line = victim_line | record_line[record];
+      if (record_valid[record] && (record_entry[record] == wrback_index_r)) begin
+        victim_line_r = victim_line_r | record_line[record];
       end
     end
   end
 
   // Load the registers
-  logic wrback_load;
-  logic read_load;
+  logic wrback_load_r;
+  logic read_load_r;
 
-  assign wrback_load = wrback_loading_q || (fresh_take && fresh_wrback);
-  assign read_load   = read_loading_q || (fresh_take && !fresh_wrback);
+  assign wrback_load_r = wrback_loading_r || (fresh_take && fresh_wrback);
+  assign read_load_r   = read_loading_r || (fresh_take && !fresh_wrback);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrback_loading_q <= 1'b0;
-      read_loading_q   <= 1'b0;
-      wrback_valid_q   <= 1'b0;
-      read_valid_q     <= 1'b0;
+      wrback_loading_r <= 1'b0;
+      read_loading_r   <= 1'b0;
+      wrback_valid_l   <= 1'b0;
+      read_valid_l     <= 1'b0;
     end else begin
-      wrback_loading_q <= wrback_go;
-      read_loading_q   <= read_go;
-      if (wrback_load || wrback_fire) begin
-        wrback_valid_q <= wrback_load;
+      wrback_loading_r <= wrback_go_p;
+      read_loading_r   <= read_go_p;
+      if (wrback_load_r || wrback_fire_l) begin
+        wrback_valid_l <= wrback_load_r;
       end
-      if (read_load || read_fire) begin
-        read_valid_q <= read_load;
+      if (read_load_r || read_fire_l) begin
+        read_valid_l <= read_load_r;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wrback_go) begin
-      wrback_index_q    <= wrback_pick;
-      wrback_from_ram_q <= !entry_evict[wrback_pick];
+    if (wrback_go_p) begin
+      wrback_index_r    <= wrback_pick_p;
+      wrback_from_ram_r <= !entry_evict[wrback_pick_p];
     end
-    if (read_go) begin
-      read_index_q <= read_pick;
+    if (read_go_p) begin
+      read_index_r <= read_pick_p;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wrback_loading_q) begin
-      wrback_lookup_q.entry    <= global_entry(wrback_index_q);
-      wrback_lookup_q.host     <= entry_host[wrback_index_q];
-      wrback_lookup_q.op       <= entry_op[wrback_index_q];
-      wrback_lookup_q.dpa_line <= wrback_from_ram_q ? ram_dpa_line : victim_line;
+    if (wrback_loading_r) begin
+      wrback_lookup_l.entry    <= global_entry(wrback_index_r);
+      wrback_lookup_l.host     <= entry_host[wrback_index_r];
+      wrback_lookup_l.op       <= entry_op[wrback_index_r];
+      wrback_lookup_l.dpa_line <= wrback_from_ram_r ? ram_dpa_line : victim_line_r;
     end else if (fresh_take && fresh_wrback) begin
-      wrback_lookup_q <= fresh_lookup;
+      wrback_lookup_l <= fresh_lookup;
     end
-    if (read_loading_q) begin
-      read_lookup_q.entry    <= global_entry(read_index_q);
-      read_lookup_q.host     <= entry_host[read_index_q];
-      read_lookup_q.op       <= entry_op[read_index_q];
-      read_lookup_q.dpa_line <= ram_dpa_line;
+    if (read_loading_r) begin
+      read_lookup_l.entry    <= global_entry(read_index_r);
+      read_lookup_l.host     <= entry_host[read_index_r];
+      read_lookup_l.op       <= entry_op[read_index_r];
+      read_lookup_l.dpa_line <= ram_dpa_line;
     end else if (fresh_take && !fresh_wrback) begin
-      read_lookup_q <= fresh_lookup;
+      read_lookup_l <= fresh_lookup;
     end
   end
 

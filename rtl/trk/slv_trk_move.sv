@@ -34,10 +34,10 @@ module slv_trk_move
   localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
   // Pick a waiting move, or send a new one at once when none waits
-  logic move_pick_valid;
-  logic [LOCAL_W-1:0] move_pick;
-  logic move_valid_q;
-  rwd_move_t move_q;
+  logic move_pick_valid_p;
+  logic [LOCAL_W-1:0] move_pick_p;
+  logic move_valid_o;
+  rwd_move_t move_o;
 
   slv_rr_arb #(
       .N(ENTRIES)
@@ -47,38 +47,38 @@ module slv_trk_move
       .arb_req        (entry_move_pending),
       .arb_advance    (1'b1),
       .arb_grant      (move_clear),
-      .arb_grant_idx  (move_pick),
-      .arb_grant_valid(move_pick_valid)
+      .arb_grant_idx  (move_pick_p),
+      .arb_grant_valid(move_pick_valid_p)
   );
 
-  assign alloc_move_taken = alloc_move_valid && !move_pick_valid;
+  assign alloc_move_taken = alloc_move_valid && !move_pick_valid_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      move_valid_q <= 1'b0;
+      move_valid_o <= 1'b0;
     end else begin
-      move_valid_q <= move_pick_valid || alloc_move_valid;
+      move_valid_o <= move_pick_valid_p || alloc_move_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (move_pick_valid) begin
-      move_q <= entry_move[move_pick];
+    if (move_pick_valid_p) begin
+      move_o <= entry_move[move_pick_p];
     end else if (alloc_move_valid) begin
-      move_q <= alloc_move;
+      move_o <= alloc_move;
     end
   end
 
-  assign trk_hport_move_valid = move_valid_q;
-  assign trk_hport_move = move_q;
+  assign trk_hport_move_valid = move_valid_o;
+  assign trk_hport_move = move_o;
 
   // Release refused requests' slots the same way
   // A release follows its allocation by at least a cycle, so that the data buffer never sees an
   // allocation and a release of one slot together.
-  logic release_pick_valid;
-  logic [LOCAL_W-1:0] release_pick;
-  logic release_valid_q;
-  logic [SLOT_IDX_W-1:0] release_slot_q;
+  logic release_pick_valid_p;
+  logic [LOCAL_W-1:0] release_pick_p;
+  logic release_valid_o;
+  logic [SLOT_IDX_W-1:0] release_slot_o;
 
   slv_rr_arb #(
       .N(ENTRIES)
@@ -88,29 +88,29 @@ module slv_trk_move
       .arb_req        (entry_release_pending),
       .arb_advance    (1'b1),
       .arb_grant      (release_clear),
-      .arb_grant_idx  (release_pick),
-      .arb_grant_valid(release_pick_valid)
+      .arb_grant_idx  (release_pick_p),
+      .arb_grant_valid(release_pick_valid_p)
   );
 
-  assign alloc_release_taken = alloc_release_valid && !release_pick_valid;
+  assign alloc_release_taken = alloc_release_valid && !release_pick_valid_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_q <= 1'b0;
+      release_valid_o <= 1'b0;
     end else begin
-      release_valid_q <= release_pick_valid || alloc_release_valid;
+      release_valid_o <= release_pick_valid_p || alloc_release_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (release_pick_valid) begin
-      release_slot_q <= entry_slot[release_pick];
+    if (release_pick_valid_p) begin
+      release_slot_o <= entry_slot[release_pick_p];
     end else if (alloc_release_valid) begin
-      release_slot_q <= alloc_release_slot;
+      release_slot_o <= alloc_release_slot;
     end
   end
 
-  assign trk_dbuf_release_valid = release_valid_q;
-  assign trk_dbuf_release_slot  = release_slot_q;
+  assign trk_dbuf_release_valid = release_valid_o;
+  assign trk_dbuf_release_slot  = release_slot_o;
 
 endmodule

@@ -48,97 +48,97 @@ module slv_trk_order
   localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
 
   // Match older live entries of the same line hash and class
-  logic [ENTRIES-1:0] alloc_match;
+  logic [ENTRIES-1:0] alloc_match_a;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      alloc_match[entry] = entry_valid[entry] && !entry_woken[entry] && !entry_wake_now[entry] &&
+      alloc_match_a[entry] = entry_valid[entry] && !entry_woken[entry] && !entry_wake_now[entry] &&
           (entry_key[entry] == request_key);
     end
   end
 
   // An eviction entry allocated in this cycle is not in the compare and is counted apart
   assign request_blocked = request_ok && !request_wrback &&
-      ((alloc_match != '0) || request_evict_hit);
+      ((alloc_match_a != '0) || request_evict_hit);
 
   // Build stage registers
-  logic alloc_valid_q;
-  logic alloc_blocked_q;
-  logic alloc_wrback_q;
-  logic alloc_evict_hit_q;
-  logic [LOCAL_W-1:0] alloc_index_q;
-  logic [ENTRIES-1:0] alloc_match_q;
+  logic alloc_valid_c;
+  logic alloc_blocked_c;
+  logic alloc_wrback_c;
+  logic alloc_evict_hit_c;
+  logic [LOCAL_W-1:0] alloc_index_c;
+  logic [ENTRIES-1:0] alloc_match_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
+      alloc_valid_c <= 1'b0;
     end else begin
-      alloc_valid_q <= alloc_fire && request_ok;
+      alloc_valid_c <= alloc_fire && request_ok;
     end
   end
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      alloc_blocked_q <= request_blocked;
-      alloc_wrback_q <= request_wrback;
-      alloc_evict_hit_q <= request_evict_hit;
-      alloc_index_q <= alloc_index;
-      alloc_match_q <= alloc_match;
+      alloc_blocked_c <= request_blocked;
+      alloc_wrback_c <= request_wrback;
+      alloc_evict_hit_c <= request_evict_hit;
+      alloc_index_c <= alloc_index;
+      alloc_match_c <= alloc_match_a;
     end
   end
 
   // Count the blockers of the previous allocation
-  logic [MATCH_SUM_W-1:0] build_sum;
+  logic [MATCH_SUM_W-1:0] build_sum_c;
 
   always_comb begin
-    build_sum = MATCH_SUM_W'(alloc_evict_hit_q);
+    build_sum_c = MATCH_SUM_W'(alloc_evict_hit_c);
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_sum = build_sum + MATCH_SUM_W'(alloc_match_q[entry]);
+      build_sum_c = build_sum_c + MATCH_SUM_W'(alloc_match_c[entry]);
     end
   end
 
   // The sum of older entries never reaches ENTRIES, so the top bit is always clear.
-  assign build_count = alloc_blocked_q ? LOCAL_W'(build_sum) : '0;
+  assign build_count = alloc_blocked_c ? LOCAL_W'(build_sum_c) : '0;
 
   // Write every new entry's count, blocked or not, because the broadcasts registered in its
   // allocate cycle are already left out of its match and must not lower it again.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_set[entry] = alloc_valid_q && (alloc_index_q == LOCAL_W'(entry));
+      build_set[entry] = alloc_valid_c && (alloc_index_c == LOCAL_W'(entry));
     end
   end
 
   // Make unissued entries of a WrBack's line wait for it
-  assign wrback_hold = alloc_match_q & entry_lowerable & {ENTRIES{alloc_valid_q && alloc_wrback_q}};
+  assign wrback_hold = alloc_match_c & entry_lowerable & {ENTRIES{alloc_valid_c && alloc_wrback_c}};
 
   // Broadcast each wake's key in the next cycle, to keep the key mux and the compare in
   // separate stages. Allocation already leaves the waking entry out through entry_wake_now.
-  logic [LANES-1:0] broadcast_valid_q;
-  logic [LANES-1:0][KEY_W-1:0] broadcast_key_q;
-  logic evict_broadcast_valid_q;
-  logic [KEY_W-1:0] evict_broadcast_key_q;
+  logic [LANES-1:0] broadcast_valid_b;
+  logic [LANES-1:0][KEY_W-1:0] broadcast_key_b;
+  logic evict_broadcast_valid_b;
+  logic [KEY_W-1:0] evict_broadcast_key_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      broadcast_valid_q <= '0;
-      evict_broadcast_valid_q <= 1'b0;
+      broadcast_valid_b <= '0;
+      evict_broadcast_valid_b <= 1'b0;
     end else begin
-      broadcast_valid_q <= lane_wake;
-      evict_broadcast_valid_q <= evict_wake;
+      broadcast_valid_b <= lane_wake;
+      evict_broadcast_valid_b <= evict_wake;
     end
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_broadcast
     always_ff @(posedge clk) begin
       if (lane_wake[lane]) begin
-        broadcast_key_q[lane] <= entry_key[lane_wake_entry[lane]];
+        broadcast_key_b[lane] <= entry_key[lane_wake_entry[lane]];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (evict_wake) begin
-      evict_broadcast_key_q <= entry_key[evict_wake_entry];
+      evict_broadcast_key_b <= entry_key[evict_wake_entry];
     end
   end
 
@@ -147,12 +147,12 @@ module slv_trk_order
   // because it never counted its own eviction.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_lower[entry] = evict_broadcast_valid_q && !entry_evict[entry] &&
-          (evict_broadcast_key_q == entry_key[entry]);
+      evict_lower[entry] = evict_broadcast_valid_b && !entry_evict[entry] &&
+          (evict_broadcast_key_b == entry_key[entry]);
       entry_lower_sum[entry] = LOWER_W'(evict_lower[entry] && !entry_skip[entry]);
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(broadcast_valid_q[lane] &&
-            (broadcast_key_q[lane] == entry_key[entry]));
+        entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(broadcast_valid_b[lane] &&
+            (broadcast_key_b[lane] == entry_key[entry]));
       end
     end
   end

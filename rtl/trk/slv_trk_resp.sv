@@ -38,16 +38,16 @@ module slv_trk_resp
 );
 
   // Accept takes of offered entries
-  logic [NUM_HOSTS-1:0] offer_valid_q;
-  logic [NUM_HOSTS-1:0][LOCAL_W-1:0] offer_index_q;
+  logic [NUM_HOSTS-1:0] offer_valid_o;
+  logic [NUM_HOSTS-1:0][LOCAL_W-1:0] offer_index_o;
 
-  assign take_valid = hport_trk_ndr_take & offer_valid_q;
+  assign take_valid = hport_trk_ndr_take & offer_valid_o;
 
   always_comb begin
     take_free = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (take_valid[host] && (offer_index_q[host] == LOCAL_W'(entry))) begin
+        if (take_valid[host] && (offer_index_o[host] == LOCAL_W'(entry))) begin
           take_free[entry] = 1'b1;
         end
       end
@@ -58,124 +58,124 @@ module slv_trk_resp
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
     localparam logic [HOST_W-1:0] HOST_ID = HOST_W'(host);
 
-    logic [ENTRIES-1:0] offer_request;
+    logic [ENTRIES-1:0] offer_request_p;
     /* verilator lint_off UNUSEDSIGNAL */
     // The index output is used instead of the grant vector.
-    logic [ENTRIES-1:0] offer_grant;
+    logic [ENTRIES-1:0] offer_grant_p;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [LOCAL_W-1:0] offer_grant_index;
-    logic offer_grant_valid;
-    logic offer_load;
+    logic [LOCAL_W-1:0] offer_grant_index_p;
+    logic offer_grant_valid_p;
+    logic offer_load_p;
 
     // Skip the entry being taken, which frees at the end of this cycle
     always_comb begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        offer_request[entry] = entry_ndr_ready[entry] && !take_free[entry] &&
+        offer_request_p[entry] = entry_ndr_ready[entry] && !take_free[entry] &&
             (entry_host[entry] == HOST_ID);
       end
     end
 
-    assign offer_load = !offer_valid_q[host] || take_valid[host];
+    assign offer_load_p = !offer_valid_o[host] || take_valid[host];
 
     slv_rr_arb #(
         .N(ENTRIES)
     ) u_offer_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (offer_request),
-        .arb_advance    (offer_load),
-        .arb_grant      (offer_grant),
-        .arb_grant_idx  (offer_grant_index),
-        .arb_grant_valid(offer_grant_valid)
+        .arb_req        (offer_request_p),
+        .arb_advance    (offer_load_p),
+        .arb_grant      (offer_grant_p),
+        .arb_grant_idx  (offer_grant_index_p),
+        .arb_grant_valid(offer_grant_valid_p)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        offer_valid_q[host] <= 1'b0;
-      end else if (offer_load) begin
-        offer_valid_q[host] <= offer_grant_valid;
+        offer_valid_o[host] <= 1'b0;
+      end else if (offer_load_p) begin
+        offer_valid_o[host] <= offer_grant_valid_p;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (offer_load && offer_grant_valid) begin
-        offer_index_q[host] <= offer_grant_index;
+      if (offer_load_p && offer_grant_valid_p) begin
+        offer_index_o[host] <= offer_grant_index_p;
       end
     end
 
-    assign trk_hport_ndr_valid[host] = offer_valid_q[host];
-    assign trk_hport_ndr[host].tag = entry_tag[offer_index_q[host]];
-    assign trk_hport_ndr[host].status = entry_status[offer_index_q[host]];
+    assign trk_hport_ndr_valid[host] = offer_valid_o[host];
+    assign trk_hport_ndr[host].tag = entry_tag[offer_index_o[host]];
+    assign trk_hport_ndr[host].status = entry_status[offer_index_o[host]];
   end
 
   // Read the line of one failed write at a time
-  logic error_busy_q;
-  logic [LOCAL_W-1:0] error_index_q;
-  logic error_found;
-  logic [LOCAL_W-1:0] error_pick;
+  logic error_busy_r;
+  logic [LOCAL_W-1:0] error_index_r;
+  logic error_found_p;
+  logic [LOCAL_W-1:0] error_pick_p;
   /* verilator lint_off UNUSEDSIGNAL */
   // The index output is used instead of the one-hot vector.
-  logic [ENTRIES-1:0] error_pick_onehot;
+  logic [ENTRIES-1:0] error_pick_onehot_p;
   /* verilator lint_on UNUSEDSIGNAL */
 
   slv_ffs #(
       .N(ENTRIES)
   ) u_error_ffs (
       .ffs_in    (entry_error_pending),
-      .ffs_valid (error_found),
-      .ffs_idx   (error_pick),
-      .ffs_onehot(error_pick_onehot)
+      .ffs_valid (error_found_p),
+      .ffs_idx   (error_pick_p),
+      .ffs_onehot(error_pick_onehot_p)
   );
 
-  logic error_ram_ren;
+  logic error_ram_ren_p;
 
-  assign error_ram_want  = error_found && !error_busy_q;
-  assign error_ram_ren   = error_ram_want && error_ram_grant;
-  assign error_ram_raddr = error_pick;
+  assign error_ram_want  = error_found_p && !error_busy_r;
+  assign error_ram_ren_p = error_ram_want && error_ram_grant;
+  assign error_ram_raddr = error_pick_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_busy_q <= 1'b0;
+      error_busy_r <= 1'b0;
     end else begin
-      error_busy_q <= error_ram_ren;
+      error_busy_r <= error_ram_ren_p;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (error_ram_ren) begin
-      error_index_q <= error_pick;
+    if (error_ram_ren_p) begin
+      error_index_r <= error_pick_p;
     end
   end
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      error_clear[entry] = error_busy_q && (error_index_q == LOCAL_W'(entry));
+      error_clear[entry] = error_busy_r && (error_index_r == LOCAL_W'(entry));
     end
   end
 
   // Send the record as the payload arrives
-  logic record_valid_q;
-  error_record_t record_q;
+  logic record_valid_o;
+  error_record_t record_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_valid_q <= 1'b0;
+      record_valid_o <= 1'b0;
     end else begin
-      record_valid_q <= error_busy_q;
+      record_valid_o <= error_busy_r;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (error_busy_q) begin
-      record_q.code <= ERR_WRITE;
-      record_q.host <= entry_host[error_index_q];
-      record_q.tag <= entry_tag[error_index_q];
-      record_q.mport <= entry_mport[error_index_q];
-      record_q.mem_line <= ram_mem_line;
+    if (error_busy_r) begin
+      record_o.code <= ERR_WRITE;
+      record_o.host <= entry_host[error_index_r];
+      record_o.tag <= entry_tag[error_index_r];
+      record_o.mport <= entry_mport[error_index_r];
+      record_o.mem_line <= ram_mem_line;
     end
   end
 
-  assign trk_ras_error_valid = record_valid_q;
-  assign trk_ras_error = record_q;
+  assign trk_ras_error_valid = record_valid_o;
+  assign trk_ras_error = record_o;
 
 endmodule

@@ -35,21 +35,21 @@ module slv_trk_retire
   end
 
   // Register the takes, which come late in the host port's cycle
-  logic [NUM_HOSTS-1:0] take_valid_q;
-  logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] take_slot_q;
+  logic [NUM_HOSTS-1:0] take_valid_e;
+  logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] take_slot_e;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_valid_q <= '0;
+      take_valid_e <= '0;
     end else begin
-      take_valid_q <= hport_trk_drs_take;
+      take_valid_e <= hport_trk_drs_take;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       if (hport_trk_drs_take[host]) begin
-        take_slot_q[host] <= hport_trk_drs_slot[host];
+        take_slot_e[host] <= hport_trk_drs_slot[host];
       end
     end
   end
@@ -59,7 +59,7 @@ module slv_trk_retire
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       take_hit[entry] = 1'b0;
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (take_valid_q[host] && (take_slot_q[host] == entry_slot[entry])) begin
+        if (take_valid_e[host] && (take_slot_e[host] == entry_slot[entry])) begin
           take_hit[entry] = entry_drs[entry];
         end
       end
@@ -69,22 +69,22 @@ module slv_trk_retire
   // Retire one entry per lane, each lane serving every LANES-th entry
   // The pick is registered, so that a retirement reaches the allocation compare from flops like
   // a memory completion. The entry picked last cycle is left out until it has retired.
-  logic [LANES-1:0] pick_valid_q;
-  logic [LANES-1:0][GROUP_W-1:0] pick_q;
+  logic [LANES-1:0] pick_valid_e;
+  logic [LANES-1:0][GROUP_W-1:0] pick_e;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [GROUP-1:0] lane_request;
+    logic [GROUP-1:0] lane_request_p;
     /* verilator lint_off UNUSEDSIGNAL */
     // The index output is used instead of the grant vector.
-    logic [GROUP-1:0] lane_grant;
+    logic [GROUP-1:0] lane_grant_p;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [GROUP_W-1:0] lane_pick;
-    logic lane_pick_valid;
+    logic [GROUP_W-1:0] lane_pick_p;
+    logic lane_pick_valid_p;
 
     always_comb begin
       for (int unsigned member = 0; member < GROUP; member++) begin
-        lane_request[member] = entry_retire[member*LANES+lane] &&
-            !(pick_valid_q[lane] && (pick_q[lane] == GROUP_W'(member)));
+        lane_request_p[member] = entry_retire[member*LANES+lane] &&
+            !(pick_valid_e[lane] && (pick_e[lane] == GROUP_W'(member)));
       end
     end
 
@@ -93,33 +93,33 @@ module slv_trk_retire
     ) u_lane_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (lane_request),
+        .arb_req        (lane_request_p),
         .arb_advance    (1'b1),
-        .arb_grant      (lane_grant),
-        .arb_grant_idx  (lane_pick),
-        .arb_grant_valid(lane_pick_valid)
+        .arb_grant      (lane_grant_p),
+        .arb_grant_idx  (lane_pick_p),
+        .arb_grant_valid(lane_pick_valid_p)
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pick_valid_q[lane] <= 1'b0;
+        pick_valid_e[lane] <= 1'b0;
       end else begin
-        pick_valid_q[lane] <= lane_pick_valid;
+        pick_valid_e[lane] <= lane_pick_valid_p;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (lane_pick_valid) begin
-        pick_q[lane] <= lane_pick;
+      if (lane_pick_valid_p) begin
+        pick_e[lane] <= lane_pick_p;
       end
     end
 
-    assign retire_valid[lane] = pick_valid_q[lane];
-    assign retire_index[lane] = LOCAL_W'({pick_q[lane], LANE_W'(lane)});
+    assign retire_valid[lane] = pick_valid_e[lane];
+    assign retire_index[lane] = LOCAL_W'({pick_e[lane], LANE_W'(lane)});
 
     for (genvar member = 0; member < GROUP; member++) begin : g_member
-      assign retire_set[member*LANES+lane] = pick_valid_q[lane] &&
-          (pick_q[lane] == GROUP_W'(member));
+      assign retire_set[member*LANES+lane] = pick_valid_e[lane] &&
+          (pick_e[lane] == GROUP_W'(member));
     end
   end
 

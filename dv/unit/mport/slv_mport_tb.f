@@ -6,6 +6,8 @@ rtl/common/slv_credit_rx.sv
 rtl/common/slv_credit_tx.sv
 rtl/common/slv_ram_1p.sv
 rtl/common/slv_ram_1r1w.sv
+rtl/mport/slv_mport_write.sv
+rtl/mport/slv_mport_read.sv
 rtl/mport/slv_mport.sv
 dv/chk/slv_fifo_chk.sv
 dv/chk/slv_rr_arb_chk.sv

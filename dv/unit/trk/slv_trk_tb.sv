@@ -255,6 +255,9 @@ module slv_trk_tb
   int unsigned retries_sent;
   int unsigned refusals_sent;
   bit pair_pending;
+  bit filter_paced;
+  bit filter_closed;
+  bit [2:0] filter_accepts;
   string test_name;
   int unsigned seed;
   int unsigned request_total;
@@ -595,7 +598,7 @@ module slv_trk_tb
         record.filtered = record.ok && (record.wrback || record.coherent_read);
         record.slot = dbuf_trk_slot;
         // The tracker's entry names the request at the filter and the memory ports
-        record.entry = int'(global_entry(int'(u_trk.alloc_index)));
+        record.entry = int'(global_entry(int'(u_trk.alloc_index_a)));
         record.alloc_cycle = cycle;
         record.presented = 1'b0;
         record.issued = 1'b0;
@@ -760,7 +763,7 @@ module slv_trk_tb
       // Retirements of coherent reads and refused WrBacks
       // The retire strobe only names the entry. The free count and timing are checked here.
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (u_trk.retire_set[entry]) begin
+        if (u_trk.retire_set_e[entry]) begin
           id = entry_owner[global_entry(entry)];
           if (id < 0) begin
             fail($sformatf("entry %0d retired without a request", entry));
@@ -877,6 +880,7 @@ module slv_trk_tb
     // Lookups
     lookup_read = is_read(trk_sf_lookup.op);
     lookup_fire = trk_sf_lookup_valid && (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
+    filter_accepts = {filter_accepts[1:0], lookup_fire};
     if (trk_sf_lookup_valid && lookup_read && !sf_trk_read_ready) begin
       fail("read lookup presented without sf_trk_read_ready");
     end
@@ -1163,8 +1167,17 @@ module slv_trk_tb
     filter_item_t item;
     sf_result_t result;
 
-    sf_trk_read_ready   <= chance(sf_read_rate);
-    sf_trk_wrback_ready <= chance(sf_wrback_rate);
+    // Pace the readies as the set pipeline does, which takes nothing while S1 or S3 is busy
+    if (filter_closed) begin
+      sf_trk_read_ready   <= 1'b0;
+      sf_trk_wrback_ready <= 1'b0;
+    end else if (filter_paced) begin
+      sf_trk_read_ready   <= !filter_accepts[0] && !filter_accepts[2];
+      sf_trk_wrback_ready <= !filter_accepts[0] && !filter_accepts[2];
+    end else begin
+      sf_trk_read_ready   <= chance(sf_read_rate);
+      sf_trk_wrback_ready <= chance(sf_wrback_rate);
+    end
 
     sf_trk_result_valid <= 1'b0;
     pick = -1;
@@ -1712,6 +1725,82 @@ module slv_trk_tb
     if (!records[read_after].issued) fail("refuse: read after the refused WrBack never issued");
   endtask
 
+  // Send a batch of RdS hits to distinct lines and check the lookup rate against the filter's
+  task automatic send_rate_batch(input string phase, input int unsigned count,
+                                 input int unsigned line_base);
+    int first_id;
+    int id;
+    longint first_cycle;
+    longint last_cycle;
+    longint gap;
+    longint widest;
+    longint previous;
+    stimulus_t stim;
+
+    first_id = records.size() + stimulus_queue.size();
+    for (int unsigned index = 0; index < count; index++) begin
+      stim = coherent_stimulus(index, OP_RDS, 4, SF_PROCEED);
+      stim.line = DPA_LINE_W'(33'h0_2000_0000) | DPA_LINE_W'(line_base + index);
+      stim.mem_line = MEM_LINE_W'(stim.line) ^ MEM_LINE_W'(34'h2_5a5a_0000);
+      stim.mport = port_of_line(stim.line);
+      stim.send_cycle = 0;
+      send_request(stim, id);
+    end
+
+    // Open the filter once every request holds an entry
+    if (filter_closed) begin
+      wait_until_allocated(first_id + int'(count) - 1, 2000);
+      wait_cycles(4);
+      $display("[%0d] lookup_rate: %s: %0d entries waiting, filter opened", cycle, phase, count);
+      filter_closed = 1'b0;
+    end
+    wait_drained(5000);
+
+    // Measure from the first lookup to the last
+    first_cycle = -1;
+    last_cycle = -1;
+    widest = 0;
+    previous = -1;
+    for (int index = first_id; index < first_id + int'(count); index++) begin
+      if (records[index].lookups != 1) begin
+        fail($sformatf("lookup_rate: request %0d looked up %0d times", index, records[index].lookups
+             ));
+        continue;
+      end
+      if ((first_cycle < 0) || (records[index].lookup_cycle < first_cycle)) begin
+        first_cycle = records[index].lookup_cycle;
+      end
+      if (records[index].lookup_cycle > last_cycle) last_cycle = records[index].lookup_cycle;
+    end
+    for (longint step = first_cycle; step <= last_cycle; step++) begin
+      for (int index = first_id; index < first_id + int'(count); index++) begin
+        if (records[index].lookup_cycle != step) continue;
+        gap = (previous < 0) ? 0 : step - previous;
+        if (gap > widest) widest = gap;
+        previous = step;
+      end
+    end
+    $display("[%0d] lookup_rate: %s: %0d lookups in %0d cycles, widest gap %0d", cycle, phase,
+             count, last_cycle - first_cycle + 1, widest);
+    if ((last_cycle - first_cycle) > 2 * (longint'(count) - 1)) begin
+      fail($sformatf(
+           "lookup_rate: %s: %0d lookups took %0d cycles, more than one per two",
+           phase,
+           count,
+           last_cycle - first_cycle + 1
+           ));
+    end
+  endtask
+
+  // Lookup rate of RdS hits against a filter that takes one lookup every other cycle
+  task automatic run_lookup_rate();
+    $display("[%0d] lookup_rate: filter paced to one lookup per two cycles", cycle);
+    filter_paced  = 1'b1;
+    filter_closed = 1'b1;
+    send_rate_batch("waiting entries", 48, 0);
+    send_rate_batch("allocation stream", 48, 64);
+  endtask
+
   // Random traffic over a few lines
   task automatic run_random();
     int id;
@@ -1843,6 +1932,9 @@ module slv_trk_tb
     retries_sent = 0;
     refusals_sent = 0;
     pair_pending = 1'b0;
+    filter_paced = 1'b0;
+    filter_closed = 1'b0;
+    filter_accepts = '0;
     build_lines();
     ndr_hold = '0;
     port_block = '0;
@@ -1896,6 +1988,11 @@ module slv_trk_tb
       "evict": run_evict();
       "drs": run_drs();
       "refuse": run_refuse();
+      "lookup_rate": begin
+        ready_rate = 100;
+        take_rate  = 100;
+        run_lookup_rate();
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     check_end();

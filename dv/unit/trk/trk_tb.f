@@ -16,6 +16,10 @@ rtl/trk/slv_trk_lookup.sv
 rtl/trk/slv_trk_retire.sv
 rtl/trk/slv_trk_move.sv
 rtl/trk/slv_trk_account.sv
+rtl/trk/slv_trk_alloc.sv
+rtl/trk/slv_trk_event.sv
+rtl/trk/slv_trk_table.sv
+rtl/trk/slv_trk_payload.sv
 rtl/trk/slv_trk.sv
 dv/chk/slv_fifo_chk.sv
 dv/chk/slv_rr_arb_chk.sv

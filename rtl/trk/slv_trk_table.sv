@@ -1,0 +1,288 @@
+// Tracker entry table
+
+module slv_trk_table
+  import slv_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 128,
+    parameter  int unsigned ORDER_W = 7,
+    parameter  int unsigned LOWER_W = 4,
+    localparam int unsigned KEY_W   = LINE_HASH_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation by a request
+    input logic     [   ENTRIES-1:0] alloc_set_a,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Lines and the decode result stay with the payload and the classifier.
+    input trk_req_t                  dec_trk_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [SLOT_IDX_W-1:0] dbuf_trk_slot,
+    input logic     [     KEY_W-1:0] request_key_a,
+    input logic                      request_ok_a,
+    input logic                      request_blocked_a,
+    input logic                      fresh_issue_a,
+    input logic                      lookup_fresh_take_a,
+    input logic                      alloc_move_valid_a,
+    input logic                      alloc_move_taken_a,
+    input logic                      alloc_release_valid_a,
+    input logic                      alloc_release_taken_a,
+
+    // Allocation as an eviction
+    input logic [ENTRIES-1:0] evict_alloc_set_v,
+    input logic               evict_alloc_blocked_v,
+    input logic [ HOST_W-1:0] evict_alloc_host_v,
+    input logic [  KEY_W-1:0] evict_alloc_key_v,
+    input logic [ENTRIES-1:0] evict_skip_set_v,
+
+    // Blocker counts
+    input logic [ENTRIES-1:0]              build_set_c,
+    input logic [ORDER_W-1:0]              build_count_c,
+    input logic [ENTRIES-1:0]              evict_build_set_c,
+    input logic [ORDER_W-1:0]              evict_build_count_c,
+    input logic [ENTRIES-1:0]              wrback_hold_c,
+    input logic [ENTRIES-1:0]              evict_raise_c,
+    input logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b,
+    input logic [ENTRIES-1:0]              evict_lower_b,
+
+    // Progress
+    input logic [ENTRIES-1:0] issue_set_r,
+    input logic [ENTRIES-1:0] lookup_set_r,
+    input logic [ENTRIES-1:0] result_hit_e,
+    input logic               result_proceed_e,
+    input logic               result_wait_bi_e,
+    input logic               result_evict_e,
+    input logic               result_retry_e,
+    input logic               result_refuse_e,
+    input logic [ENTRIES-1:0] wake_hit_e,
+    input logic [ENTRIES-1:0] bi_done_hit_e,
+    input logic [ENTRIES-1:0] evict_retire_e,
+    input logic               evict_retire_any_e,
+    input logic               evict_idle,
+    input logic [ENTRIES-1:0] read_done_e,
+    input logic [ENTRIES-1:0] write_done_e,
+    input logic [ENTRIES-1:0] write_error_e,
+    input logic [ENTRIES-1:0] take_hit_e,
+    input logic [ENTRIES-1:0] retire_set_e,
+    input logic [ENTRIES-1:0] take_free_e,
+    input logic [ENTRIES-1:0] wake_now_e,
+    input logic [ENTRIES-1:0] error_clear_e,
+    input logic [ENTRIES-1:0] move_clear_e,
+    input logic [ENTRIES-1:0] release_clear_e,
+
+    // Entry state
+    output logic    [ENTRIES-1:0][        2:0] entry_state,
+    output logic    [ENTRIES-1:0]              entry_valid,
+    output logic    [ENTRIES-1:0]              entry_lookup,
+    output logic    [ENTRIES-1:0]              entry_held,
+    output logic    [ENTRIES-1:0]              entry_drs,
+    output logic    [ENTRIES-1:0]              entry_retire,
+    output logic    [ENTRIES-1:0]              entry_lowerable,
+    output logic    [ENTRIES-1:0][ORDER_W-1:0] entry_count,
+    output logic    [ENTRIES-1:0]              entry_woken,
+    output logic    [ENTRIES-1:0]              entry_passed,
+    output logic    [ENTRIES-1:0]              entry_skip,
+    output logic    [ENTRIES-1:0]              entry_move_pending,
+    output logic    [ENTRIES-1:0]              entry_release_pending,
+    output status_e [ENTRIES-1:0]              entry_status,
+    output logic    [ENTRIES-1:0]              entry_error_pending,
+
+    // Entry fields and what follows from them
+    output logic      [ENTRIES-1:0][    HOST_W-1:0] entry_host,
+    output logic      [ENTRIES-1:0][     TAG_W-1:0] entry_tag,
+    output op_e       [ENTRIES-1:0]                 entry_op,
+    output logic      [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
+    output logic      [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+    output logic      [ENTRIES-1:0]                 entry_generation,
+    output logic      [ENTRIES-1:0][     KEY_W-1:0] entry_key,
+    output logic      [ENTRIES-1:0]                 entry_wrback,
+    output logic      [ENTRIES-1:0]                 entry_coherent_read,
+    output logic      [ENTRIES-1:0]                 entry_evict,
+    output logic      [ENTRIES-1:0]                 entry_write,
+    output logic      [ENTRIES-1:0]                 entry_owned,
+    output logic      [ENTRIES-1:0]                 entry_cleared,
+    output logic      [ENTRIES-1:0]                 entry_candidate,
+    output logic      [ENTRIES-1:0]                 entry_wrback_candidate,
+    output logic      [ENTRIES-1:0]                 entry_read_candidate,
+    output logic      [ENTRIES-1:0]                 entry_ndr_ready,
+    output rwd_move_t [ENTRIES-1:0]                 entry_move
+);
+
+  typedef struct packed {
+    logic                   coherent;
+    logic [LINE_HASH_W-1:0] line_hash;
+  } order_key_t;
+
+  typedef struct packed {
+    logic [HOST_W-1:0]     host;
+    logic [TAG_W-1:0]      tag;
+    op_e                   op;
+    logic [MPORT_W-1:0]    mport;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [RWD_BUF_W-1:0]  rwd_buf;
+    logic                  generation;
+    order_key_t            key;
+  } entry_info_t;
+
+  entry_info_t [ENTRIES-1:0] entry_info_q;
+  order_key_t  [ENTRIES-1:0] entry_order_key;
+  logic        [ENTRIES-1:0] entry_wait;
+  logic        [ENTRIES-1:0] entry_ndr;
+  logic        [ENTRIES-1:0] entry_retry;
+  logic        [ENTRIES-1:0] entry_filtered;
+
+  // Decode the fields of each entry
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      entry_op[entry] = entry_info_q[entry].op;
+      entry_host[entry] = entry_info_q[entry].host;
+      entry_tag[entry] = entry_info_q[entry].tag;
+      entry_mport[entry] = entry_info_q[entry].mport;
+      entry_slot[entry] = entry_info_q[entry].slot;
+      entry_generation[entry] = entry_info_q[entry].generation;
+      entry_order_key[entry] = entry_info_q[entry].key;
+      entry_key[entry] = entry_info_q[entry].key;
+
+      entry_wrback[entry] = (entry_op[entry] == OP_WRBACK) && entry_order_key[entry].coherent;
+      entry_coherent_read[entry] = entry_order_key[entry].coherent &&
+          ((entry_op[entry] == OP_RDNC) || (entry_op[entry] == OP_RDS) ||
+           (entry_op[entry] == OP_RDE));
+      entry_evict[entry] = (entry_op[entry] == OP_EVICT);
+      entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
+          entry_evict[entry];
+      entry_write[entry] = (entry_op[entry] == OP_WRNC) || (entry_op[entry] == OP_WRBACK);
+      entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
+
+      // Issue private requests at the head of their line, filtered ones once the filter passed them
+      entry_candidate[entry] = entry_wait[entry] && (entry_count[entry] == '0) &&
+          (!entry_filtered[entry] || (entry_passed[entry] && !entry_evict[entry]));
+      entry_wrback_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
+          (entry_wrback[entry] || (entry_evict[entry] && (entry_count[entry] == '0)));
+      entry_read_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
+          entry_coherent_read[entry] && (entry_count[entry] == '0) && !entry_retry[entry];
+
+      // Answer once the slot release, data move and error record are out
+      entry_ndr_ready[entry] = entry_ndr[entry] && !entry_error_pending[entry] &&
+          !entry_move_pending[entry] && !entry_release_pending[entry];
+
+      entry_move[entry].host = entry_host[entry];
+      entry_move[entry].rwd_buf = entry_info_q[entry].rwd_buf;
+      entry_move[entry].slot = entry_slot[entry];
+      entry_move[entry].discard = (entry_status[entry] != STATUS_OK);
+    end
+  end
+
+  // Count an entry that skips the filter as passed once it issues. While it waits, an eviction
+  // holds it like an entry that has not looked up, to avoid a circular wait.
+  assign entry_cleared = entry_passed | (~entry_filtered & (~entry_wait | issue_set_r));
+
+  // Update each entry
+  entry_info_t alloc_info_a;
+  entry_info_t evict_info_v;
+  logic retry_release_e;
+
+  always_comb begin
+    alloc_info_a.host = dec_trk_req.host;
+    alloc_info_a.tag = dec_trk_req.tag;
+    alloc_info_a.op = dec_trk_req.op;
+    alloc_info_a.mport = dec_trk_req.mport;
+    alloc_info_a.slot = dbuf_trk_slot;
+    alloc_info_a.rwd_buf = dec_trk_req.rwd_buf;
+    alloc_info_a.generation = dec_trk_req.generation;
+    alloc_info_a.key = request_key_a;
+    evict_info_v.host = evict_alloc_host_v;
+    evict_info_v.tag = '0;
+    evict_info_v.op = OP_EVICT;
+    evict_info_v.mport = '0;
+    evict_info_v.slot = '0;
+    evict_info_v.rwd_buf = '0;
+    evict_info_v.generation = 1'b0;
+    evict_info_v.key = evict_alloc_key_v;
+  end
+
+  // Look up again after an eviction retires, or at once when none is live, because the one
+  // behind the outcome may have retired before the outcome arrived
+  assign retry_release_e = evict_retire_any_e || evict_idle;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (alloc_set_a[entry]) begin
+        entry_info_q[entry] <= alloc_info_a;
+      end else if (evict_alloc_set_v[entry]) begin
+        entry_info_q[entry] <= evict_info_v;
+      end
+    end
+
+    slv_trk_entry #(
+        .ORDER_W(ORDER_W),
+        .LOWER_W(LOWER_W)
+    ) u_entry (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .alloc_set            (alloc_set_a[entry]),
+        .alloc_refused        (!request_ok_a),
+        .alloc_issue          (fresh_issue_a),
+        .alloc_lookup         (lookup_fresh_take_a),
+        .alloc_status         (dec_trk_req.status),
+        .alloc_blocked        (request_blocked_a),
+        .alloc_move           (alloc_move_valid_a && !alloc_move_taken_a),
+        .alloc_release        (alloc_release_valid_a && !alloc_release_taken_a),
+        .evict_alloc_set      (evict_alloc_set_v[entry]),
+        .evict_alloc_blocked  (evict_alloc_blocked_v),
+        .entry_coherent_read  (entry_coherent_read[entry]),
+        .entry_wrback         (entry_wrback[entry]),
+        .entry_evict          (entry_evict[entry]),
+        .entry_write          (entry_write[entry]),
+        .build_set            (build_set_c[entry]),
+        .build_count          (build_count_c),
+        .evict_build_set      (evict_build_set_c[entry]),
+        .evict_build_count    (evict_build_count_c),
+        .wrback_hold          (wrback_hold_c[entry]),
+        .evict_raise          (evict_raise_c[entry]),
+        .lower_sum            (entry_lower_sum_b[entry]),
+        .evict_lower          (evict_lower_b[entry]),
+        .skip_set             (evict_skip_set_v[entry]),
+        .issue_set            (issue_set_r[entry]),
+        .lookup_set           (lookup_set_r[entry]),
+        .result_hit           (result_hit_e[entry]),
+        .result_proceed       (result_proceed_e),
+        .result_wait_bi       (result_wait_bi_e),
+        .result_evict         (result_evict_e),
+        .result_retry         (result_retry_e),
+        .result_refuse        (result_refuse_e),
+        .wake_hit             (wake_hit_e[entry]),
+        .bi_done_hit          (bi_done_hit_e[entry]),
+        .evict_retire         (evict_retire_e[entry]),
+        .retry_release        (retry_release_e),
+        .read_done            (read_done_e[entry]),
+        .write_done           (write_done_e[entry]),
+        .write_error          (write_error_e[entry]),
+        .take_hit             (take_hit_e[entry]),
+        .retire_set           (retire_set_e[entry]),
+        .take_free            (take_free_e[entry]),
+        .wake_now             (wake_now_e[entry]),
+        .error_clear          (error_clear_e[entry]),
+        .move_clear           (move_clear_e[entry]),
+        .release_clear        (release_clear_e[entry]),
+        .entry_state          (entry_state[entry]),
+        .entry_valid          (entry_valid[entry]),
+        .entry_wait           (entry_wait[entry]),
+        .entry_lookup         (entry_lookup[entry]),
+        .entry_held           (entry_held[entry]),
+        .entry_drs            (entry_drs[entry]),
+        .entry_retire         (entry_retire[entry]),
+        .entry_ndr            (entry_ndr[entry]),
+        .entry_lowerable      (entry_lowerable[entry]),
+        .entry_count          (entry_count[entry]),
+        .entry_woken          (entry_woken[entry]),
+        .entry_passed         (entry_passed[entry]),
+        .entry_retry          (entry_retry[entry]),
+        .entry_skip           (entry_skip[entry]),
+        .entry_move_pending   (entry_move_pending[entry]),
+        .entry_release_pending(entry_release_pending[entry]),
+        .entry_status         (entry_status[entry]),
+        .entry_error_pending  (entry_error_pending[entry])
+    );
+  end
+
+endmodule
