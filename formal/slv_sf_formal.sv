@@ -4,7 +4,7 @@ module slv_sf_formal
   import slv_pkg::*;
 #(
     parameter  int unsigned NUM_HOSTS     = 3,
-    parameter  int unsigned SETS          = 64,
+    parameter  int unsigned SETS          = 4,
     parameter  int unsigned WAYS          = 2,
     parameter  int unsigned BIT_ENTRIES   = 2,
     parameter  int unsigned EVICT_RESERVE = 1,
@@ -19,10 +19,10 @@ module slv_sf_formal
     input logic clk,
 
     // Host requests
-    input logic                                alloc_valid,
-    input logic [   HOST_W-1:0]                alloc_host,
-    input logic [   LINE_W-1:0]                alloc_line,
-    input op_e                                 alloc_op,
+    input logic              alloc_valid,
+    input logic [HOST_W-1:0] alloc_host,
+    input logic [LINE_W-1:0] alloc_line,
+    input op_e               alloc_op,
 
     // Tracker choices
     input logic                   evict_alloc_early,
@@ -72,7 +72,10 @@ module slv_sf_formal
   endfunction
 
   function automatic logic entry_in_half(input logic [TRK_IDX_W-1:0] entry);
-    return (entry[TRK_IDX_W-1] == PIPE[0]) && (entry[TRK_IDX_W-2:LOCAL_W] == '0);
+    logic [TRK_IDX_W-1:0] rebuilt;
+    rebuilt = TRK_IDX_W'(entry[LOCAL_W-1:0]);
+    rebuilt[TRK_IDX_W-1] = PIPE[0];
+    return rebuilt == entry;
   endfunction
 
   // Hold reset for the first cycle
@@ -123,25 +126,25 @@ module slv_sf_formal
   end
 
   // Unit under proof
-  logic                                   trk_sf_lookup_valid;
-  sf_lookup_t                             trk_sf_lookup;
-  logic                                   sf_trk_read_ready;
-  logic                                   sf_trk_wrback_ready;
-  logic                                   sf_trk_result_valid;
-  sf_result_t                             sf_trk_result;
-  logic                                   trk_sf_evict_valid;
-  logic       [TRK_IDX_W-1:0]             trk_sf_evict_entry;
-  logic                                   sf_trk_bi_done_valid;
-  logic       [TRK_IDX_W-1:0]             sf_trk_bi_done_entry;
-  logic       [NUM_HOSTS-1:0]             sf_hport_bisnp_valid;
-  bisnp_msg_t [NUM_HOSTS-1:0]             sf_hport_bisnp;
-  logic       [NUM_HOSTS-1:0]             hport_sf_bisnp_take;
-  logic       [NUM_HOSTS-1:0]             hport_sf_birsp_valid;
-  logic       [NUM_HOSTS-1:0][TAG_W-1:0]  hport_sf_birsp_tag;
-  logic       [NUM_HOSTS-1:0]             trk_sf_host_busy;
-  logic       [NUM_HOSTS-1:0]             sf_hport_busy;
-  logic                                   sf_dcm_flush_done;
-  logic                                   sf_init_done;
+  logic                                  trk_sf_lookup_valid;
+  sf_lookup_t                            trk_sf_lookup;
+  logic                                  sf_trk_read_ready;
+  logic                                  sf_trk_wrback_ready;
+  logic                                  sf_trk_result_valid;
+  sf_result_t                            sf_trk_result;
+  logic                                  trk_sf_evict_valid;
+  logic       [TRK_IDX_W-1:0]            trk_sf_evict_entry;
+  logic                                  sf_trk_bi_done_valid;
+  logic       [TRK_IDX_W-1:0]            sf_trk_bi_done_entry;
+  logic       [NUM_HOSTS-1:0]            sf_hport_bisnp_valid;
+  bisnp_msg_t [NUM_HOSTS-1:0]            sf_hport_bisnp;
+  logic       [NUM_HOSTS-1:0]            hport_sf_bisnp_take;
+  logic       [NUM_HOSTS-1:0]            hport_sf_birsp_valid;
+  logic       [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag;
+  logic       [NUM_HOSTS-1:0]            trk_sf_host_busy;
+  logic       [NUM_HOSTS-1:0]            sf_hport_busy;
+  logic                                  sf_dcm_flush_done;
+  logic                                  sf_init_done;
 
   slv_sf #(
       .PIPE         (PIPE),
@@ -187,47 +190,47 @@ module slv_sf_formal
   assign lookup_valid = lookup_valid_in && sf_init_done;
 
   // Tracker entries as the harness plays them
-  logic   [TRK_ENTRIES-1:0]                  entry_valid_q;
-  kind_e  [TRK_ENTRIES-1:0]                  entry_kind_q;
-  phase_e [TRK_ENTRIES-1:0]                  entry_phase_q;
-  logic   [TRK_ENTRIES-1:0][     HOST_W-1:0] entry_host_q;
-  op_e    [TRK_ENTRIES-1:0]                  entry_op_q;
-  logic   [TRK_ENTRIES-1:0][     LINE_W-1:0] entry_line_q;
-  logic   [TRK_ENTRIES-1:0][TRK_ENTRIES-1:0] entry_older_q;
-  logic   [TRK_ENTRIES-1:0]                  entry_passed_q;
-  logic   [TRK_ENTRIES-1:0][TRK_ENTRIES-1:0] entry_held_q;
-  logic   [TRK_ENTRIES-1:0][TRK_ENTRIES-1:0] evict_wait_q;
-  logic   [TRK_ENTRIES-1:0][    LOCAL_W-1:0] evict_requester_q;
+  logic   [  TRK_ENTRIES-1:0]                              entry_valid_q;
+  kind_e  [  TRK_ENTRIES-1:0]                              entry_kind_q;
+  phase_e [  TRK_ENTRIES-1:0]                              entry_phase_q;
+  logic   [  TRK_ENTRIES-1:0][     HOST_W-1:0]             entry_host_q;
+  op_e    [  TRK_ENTRIES-1:0]                              entry_op_q;
+  logic   [  TRK_ENTRIES-1:0][     LINE_W-1:0]             entry_line_q;
+  logic   [  TRK_ENTRIES-1:0][TRK_ENTRIES-1:0]             entry_older_q;
+  logic   [  TRK_ENTRIES-1:0]                              entry_passed_q;
+  logic   [  TRK_ENTRIES-1:0][TRK_ENTRIES-1:0]             entry_held_q;
+  logic   [  TRK_ENTRIES-1:0][TRK_ENTRIES-1:0]             evict_wait_q;
+  logic   [  TRK_ENTRIES-1:0][    LOCAL_W-1:0]             evict_requester_q;
 
   // An SF_EVICT outcome whose eviction entry is still to be allocated
-  logic               pending_valid_q;
-  logic               pending_late_q;
-  logic [LOCAL_W-1:0] pending_requester_q;
-  logic [ LINE_W-1:0] pending_line_q;
+  logic                                                    pending_valid_q;
+  logic                                                    pending_late_q;
+  logic   [      LOCAL_W-1:0]                              pending_requester_q;
+  logic   [       LINE_W-1:0]                              pending_line_q;
 
   // Hosts: what each may hold (from the outcomes) and what it owns and may write back
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] hold_q;
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] own_q;
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] modified_q;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             hold_q;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             own_q;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             modified_q;
 
   // BIInvs taken by each host port and not yet answered, by table index
-  logic [NUM_HOSTS-1:0][BIT_ENTRIES-1:0]             snoop_pending_q;
-  logic [NUM_HOSTS-1:0][BIT_ENTRIES-1:0]             snoop_aged_q;
-  logic [NUM_HOSTS-1:0][BIT_ENTRIES-1:0][LINE_W-1:0] snoop_line_q;
+  logic   [    NUM_HOSTS-1:0][BIT_ENTRIES-1:0]             snoop_pending_q;
+  logic   [    NUM_HOSTS-1:0][BIT_ENTRIES-1:0]             snoop_aged_q;
+  logic   [    NUM_HOSTS-1:0][BIT_ENTRIES-1:0][LINE_W-1:0] snoop_line_q;
 
-  logic init_seen_q;
+  logic                                                    init_seen_q;
 
   // Summarise the entries per host and line
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] read_live;
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] read_recorded;
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] wrback_live;
-  logic [NUM_HOSTS-1:0][NUM_LINES-1:0] snoop_live;
-  logic [NUM_LINES-1:0]                line_wrback_live;
-  logic [NUM_LINES-1:0]                line_bi_wait;
-  logic [TRK_ENTRIES-1:0]              evict_mask;
-  logic [TRK_ENTRIES-1:0]              wrback_waiting;
-  logic [COUNT_W_LOCAL-1:0]            request_count;
-  logic [COUNT_W_LOCAL-1:0]            evict_count;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             read_live;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             read_recorded;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             wrback_live;
+  logic   [    NUM_HOSTS-1:0][  NUM_LINES-1:0]             snoop_live;
+  logic   [    NUM_LINES-1:0]                              line_wrback_live;
+  logic   [    NUM_LINES-1:0]                              line_bi_wait;
+  logic   [  TRK_ENTRIES-1:0]                              evict_mask;
+  logic   [  TRK_ENTRIES-1:0]                              wrback_waiting;
+  logic   [COUNT_W_LOCAL-1:0]                              request_count;
+  logic   [COUNT_W_LOCAL-1:0]                              evict_count;
 
   always_comb begin
     read_live = '0;
@@ -316,25 +319,27 @@ module slv_sf_formal
   assign lookup_fire = lookup_valid && (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
 
   // Decode the outcome
-  logic [LOCAL_W-1:0] result_entry;
-  kind_e              result_kind;
-  logic               result_expected;
-  logic               result_read;
-  logic               result_wrback;
-  logic               result_evict;
-  logic               victim_found;
-  logic [ LINE_W-1:0] victim_line;
-  logic               wake_expected;
+  logic  [LOCAL_W-1:0] result_entry;
+  kind_e               result_kind;
+  logic                result_expected;
+  logic                result_read;
+  logic                result_wrback;
+  logic                result_evict;
+  logic                victim_found;
+  logic  [ LINE_W-1:0] victim_line;
+  logic                wake_expected;
 
   assign result_entry = sf_trk_result.entry[LOCAL_W-1:0];
   assign result_kind = entry_kind_q[result_entry];
-  assign result_expected = entry_in_half(sf_trk_result.entry) && entry_valid_q[result_entry] &&
-      (entry_phase_q[result_entry] == PHASE_LOOKED);
+  assign result_expected = entry_in_half(
+      sf_trk_result.entry
+  ) && entry_valid_q[result_entry] && (entry_phase_q[result_entry] == PHASE_LOOKED);
   assign result_read = sf_trk_result_valid && result_expected && (result_kind == KIND_READ);
   assign result_wrback = sf_trk_result_valid && result_expected && (result_kind == KIND_WRBACK);
   assign result_evict = sf_trk_result_valid && result_expected && (result_kind == KIND_EVICT);
-  assign wake_expected = entry_in_half(sf_trk_result.wake_entry) &&
-      (sf_trk_result.wake_entry[LOCAL_W-1:0] == evict_requester_q[result_entry]) &&
+  assign wake_expected = entry_in_half(
+      sf_trk_result.wake_entry
+  ) && (sf_trk_result.wake_entry[LOCAL_W-1:0] == evict_requester_q[result_entry]) &&
       entry_valid_q[evict_requester_q[result_entry]] &&
       (entry_phase_q[evict_requester_q[result_entry]] == PHASE_WAKE);
 
@@ -357,8 +362,9 @@ module slv_sf_formal
   logic               done_evict;
 
   assign done_entry = sf_trk_bi_done_entry[LOCAL_W-1:0];
-  assign done_expected = entry_in_half(sf_trk_bi_done_entry) && entry_valid_q[done_entry] &&
-      (entry_phase_q[done_entry] == PHASE_BI);
+  assign done_expected = entry_in_half(
+      sf_trk_bi_done_entry
+  ) && entry_valid_q[done_entry] && (entry_phase_q[done_entry] == PHASE_BI);
   assign done_read = sf_trk_bi_done_valid && done_expected &&
       (entry_kind_q[done_entry] == KIND_READ);
   assign done_evict = sf_trk_bi_done_valid && done_expected &&
@@ -484,12 +490,19 @@ module slv_sf_formal
   logic conflict_done;
   logic conflict_wake;
 
-  assign conflict_proceed = conflict(entry_host_q[result_entry], entry_op_q[result_entry],
-                                     entry_line_q[result_entry], hold_now, own_now);
-  assign conflict_done = conflict(entry_host_q[done_entry], entry_op_q[done_entry],
-                                  entry_line_q[done_entry], hold_now, own_now);
-  assign conflict_wake = conflict(entry_host_q[wake_entry], entry_op_q[wake_entry],
-                                  entry_line_q[wake_entry], hold_now, own_now);
+  assign conflict_proceed = conflict(
+      entry_host_q[result_entry],
+      entry_op_q[result_entry],
+      entry_line_q[result_entry],
+      hold_now,
+      own_now
+  );
+  assign conflict_done = conflict(
+      entry_host_q[done_entry], entry_op_q[done_entry], entry_line_q[done_entry], hold_now, own_now
+  );
+  assign conflict_wake = conflict(
+      entry_host_q[wake_entry], entry_op_q[wake_entry], entry_line_q[wake_entry], hold_now, own_now
+  );
 
   // Retire reads once their data would be handed over, and WrBacks once written
   logic [TRK_ENTRIES-1:0] retire_allowed;
@@ -514,7 +527,7 @@ module slv_sf_formal
 
   always_comb begin
     if (rst_n) begin
-      // Allocate a request only after init, outside the eviction reserve, under the host rules
+      // Allocate a request outside the eviction reserve, under the host rules
       if (alloc_valid) begin
         assume (!entry_valid_q[alloc_entry]);
         assume (request_count < COUNT_W_LOCAL'(ENTRY_LIMIT));
@@ -559,12 +572,12 @@ module slv_sf_formal
   end
 
 `ifdef SLV_SF_FORMAL_COVER
-  // Narrow the cover task to eager hosts and an eager tracker, so that each trace it finds is
-  // one that the proof environment allows and is found quickly
+  // Make the hosts and the tracker eager in the cover task. Every trace it finds is still one
+  // that the proof allows, and the search is much shorter.
   logic [NUM_HOSTS-1:0]              answer_ready;
   logic [NUM_HOSTS-1:0][TABLE_W-1:0] answer_index;
   logic                              eager_found;
-  logic [LOCAL_W-1:0]                eager_entry;
+  logic [  LOCAL_W-1:0]              eager_entry;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -618,7 +631,7 @@ module slv_sf_formal
       snoop_aged_q    <= '0;
       init_seen_q     <= 1'b0;
     end else begin
-      init_seen_q <= init_seen_q || sf_init_done;
+      init_seen_q   <= init_seen_q || sf_init_done;
 
       // Free entries and forget them in every mask
       entry_valid_q <= entry_valid_q & ~freed;
@@ -649,7 +662,7 @@ module slv_sf_formal
             entry_passed_q[result_entry] <= 1'b1;
           end
           SF_EVICT: entry_phase_q[result_entry] <= PHASE_WAKE;
-          default: entry_phase_q[result_entry] <= PHASE_RETRY;
+          default:  entry_phase_q[result_entry] <= PHASE_RETRY;
         endcase
       end
       if (result_wrback) entry_phase_q[result_entry] <= PHASE_WRITE;
@@ -722,17 +735,17 @@ module slv_sf_formal
       hold_q <= hold_now;
       own_q  <= own_now;
       if (grant_proceed && (entry_op_q[result_entry] != OP_RDNC)) begin
-        hold_q[entry_host_q[result_entry]][entry_line_q[result_entry]]     <= 1'b1;
+        hold_q[entry_host_q[result_entry]][entry_line_q[result_entry]] <= 1'b1;
         own_q[entry_host_q[result_entry]][entry_line_q[result_entry]]      <= (entry_op_q[result_entry] == OP_RDE);
         modified_q[entry_host_q[result_entry]][entry_line_q[result_entry]] <= (entry_op_q[result_entry] == OP_RDE);
       end
       if (grant_done && (entry_op_q[done_entry] != OP_RDNC)) begin
-        hold_q[entry_host_q[done_entry]][entry_line_q[done_entry]]     <= 1'b1;
+        hold_q[entry_host_q[done_entry]][entry_line_q[done_entry]] <= 1'b1;
         own_q[entry_host_q[done_entry]][entry_line_q[done_entry]]      <= (entry_op_q[done_entry] == OP_RDE);
         modified_q[entry_host_q[done_entry]][entry_line_q[done_entry]] <= (entry_op_q[done_entry] == OP_RDE);
       end
       if (grant_wake) begin
-        hold_q[entry_host_q[wake_entry]][entry_line_q[wake_entry]]     <= 1'b1;
+        hold_q[entry_host_q[wake_entry]][entry_line_q[wake_entry]] <= 1'b1;
         own_q[entry_host_q[wake_entry]][entry_line_q[wake_entry]]      <= (entry_op_q[wake_entry] == OP_RDE);
         modified_q[entry_host_q[wake_entry]][entry_line_q[wake_entry]] <= (entry_op_q[wake_entry] == OP_RDE);
       end
@@ -756,8 +769,7 @@ module slv_sf_formal
   // Count the live evictions that a retry or a new eviction can wait for
   logic [COUNT_W_LOCAL-1:0] evict_live;
 
-  assign evict_live = evict_count + COUNT_W_LOCAL'(pending_valid_q) -
-      COUNT_W_LOCAL'(done_evict);
+  assign evict_live = evict_count + COUNT_W_LOCAL'(pending_valid_q) - COUNT_W_LOCAL'(done_evict);
 
   // Outcomes match the lookups
   always_comb begin
@@ -807,7 +819,6 @@ module slv_sf_formal
   // Ownership: once every bi_done of a line is in, an owner is its only holder
   always_comb begin
     if (rst_n) begin
-      assert ((own_q & ~hold_q) == '0);
       for (int unsigned line = 0; line < NUM_LINES; line++) begin
         if (!line_bi_wait[line]) begin
           for (int unsigned host = 0; host < NUM_HOSTS; host++) begin

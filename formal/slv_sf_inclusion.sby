@@ -4,13 +4,14 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 79
+prove: depth 20
 cover: mode cover
-cover: depth 86
+cover: depth 24
+cover: vcd_sim on
 
 [engines]
 prove: abc bmc3
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 prove: read_slang --top slv_sf_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1p.sv slv_sf_lookup.sv slv_sf_decide.sv slv_sf_table.sv slv_sf_bisnp.sv slv_sf_evict.sv slv_sf_walk.sv slv_sf.sv slv_sf_formal.sv

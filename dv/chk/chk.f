@@ -28,5 +28,8 @@ dv/chk/slv_hport_proof_chk.sv
 dv/chk/slv_trk_proof_chk.sv
 dv/chk/slv_dbuf_proof_chk.sv
 dv/chk/slv_qos_proof_chk.sv
+dv/chk/slv_owner_chk.sv
 dv/chk/slv_sf_chk.sv
 dv/chk/slv_sf_binds.sv
+dv/chk/slv_sf_inclusion_chk.sv
+dv/chk/slv_sf_inclusion_binds.sv
