@@ -65,17 +65,19 @@ by the active-low asynchronous reset ``rst_n``. Registers that only carry data
 qualified by a reset valid bit (grant and decode payloads, tracker entry
 fields, RWD line data) have no reset, and RAM contents are never reset.
 
-``rst_n`` reaches the flops directly. The reset synchronizer wrapper
-``slv_reset_sync`` is in the file list but is not instantiated. You must
-therefore release ``rst_n`` synchronously to ``clk``.
+``rst_n`` reaches the flops through the reset synchronizer ``slv_reset_sync``.
+The flops enter reset as soon as ``rst_n`` falls and leave it on the second
+rising edge of ``clk`` after ``rst_n`` rises, so you can release ``rst_n``
+without regard to the clock.
 
 After ``rst_n`` rises, ``slv_dcm`` writes all 2,048 block table
 rows with a FREE entry whose unsanitized bit is set, one row per cycle, while it
-holds the grant stage. It then raises ``dcm_init_done``, which is
-``STATUS.INIT_DONE``. In the same cycles each snoop filter half clears its
-``SF_SETS`` sets, one per cycle. The host ports open one cycle after both the
-block table and the filter are clear, and start to return their credits to the
-link block. The filter needs fewer cycles, so the block table decides when.
+holds the grant stage. It then raises ``dcm_init_done``. In the same cycles
+each snoop filter half clears its ``SF_SETS`` sets, one per cycle. The top
+level ANDs ``dcm_init_done`` with the done of both filter halves into
+``init_done``, which is ``STATUS.INIT_DONE``. The host ports open one cycle
+after ``init_done`` rises and start to return their credits to the link block.
+The filter needs fewer cycles, so the block table decides when.
 
 Internal interfaces
 -------------------
@@ -224,6 +226,12 @@ the RTL for an idle device without back-pressure.
 A request that fails a check is answered from the tracker. Its NDR is valid at
 the link 8 cycles after the REQ transfer.
 
+In the RTL, a signal that belongs to a stage ends in that stage's suffix:
+``_d1`` and ``_d2`` in decode, ``_a`` in the allocate stage and ``_i`` in the
+issue register. Registers that are not part of a pipeline, such as state,
+pointers, counters and tables, end in ``_q``. The side pipelines of each unit
+have their own suffixes, given in `Units`_.
+
 Units
 -----
 
@@ -240,7 +248,7 @@ Units
        credit counters, NDR and BISNP hold registers per pipeline with output
        and skid registers, DRS line queue of 2, beat read register, 2 spare
        beats and output register, pending back-invalidate bits. Flops
-     - 8 ports. Per port 128 tags, queues of 8 and 4, 4 lines of 512 bits
+     - 8 ports. Per port 128 tags, queues of 8 and 6, 6 lines of 512 bits
      - 2 ports, same per port
    * - ``slv_qos``
      - Charged entries and slots per host and pipeline, token buckets,
@@ -297,18 +305,29 @@ pipeline and pushed into that pipeline's REQ queue. The first beat of an RWD
 message claims the tag (a REQ accepted in the same cycle claims a tag first),
 takes the lowest free line of the RWD buffer and pushes its header into the
 pipeline's RWD queue. The header is not offered to the grant stage until the
-second beat is stored. A credited message always finds room, because each
+second beat is stored. A credited REQ always finds room, because each REQ
 queue holds as many messages as the channel has credits.
+
+The RWD buffer has six lines against four RWD credits. A line is busy for ten
+cycles and the credit loop adds two, so one beat a cycle needs six lines. The port keeps an account of spare lines (free
+and not promised to the host) and owed credits. In the cycle after an
+allocation, the port returns a credit at once if a spare line exists, and
+otherwise owes one. A freed line pays an owed credit, or else becomes spare.
+Every credit the host holds is therefore backed by a free line, and each RWD
+header queue holds six headers. A dropped duplicate returns its credit
+directly.
 
 Ready is registered. It is predicted from the port's count of credits held by
 the host and is low only while the port is closed (initialising or in
 reset) or while the host holds no credit. A message offered against a low
-ready is an overrun and is reported once per stalled message.
+ready is an overrun and is reported once per stalled message. The message
+waits with ready low until the port returns a credit, and then transfers and
+spends that credit, as any message spends a credit on its first transfer.
 
 The tracker sends all host ports a move for each RWD request, one cycle after
 allocation. A discard frees the line at once. Otherwise the line's mover copies
 beat 0 and then beat 1 into the slot, one beat per cycle as its bank grants
-the write, and then frees the line, which returns the RWD credit. Pending moves
+the write, and then frees the line, which pays an owed RWD credit. Pending moves
 are served lowest line first.
 
 Each pipeline's NDR offer is taken into its own hold register whenever that
@@ -355,10 +374,53 @@ reported as ``EVT_BAD_BIRSP``.
 Protocol errors come from seven sources (duplicate tag on REQ or RWD, overrun on
 each of the three inbound channels, bad BIRSP, port reset). Each source keeps
 its newest report, and one report a cycle is sent round-robin as an event and,
-except for the port reset, as an ``ERR_PROTOCOL`` record.
+except for the port reset, as an ``ERR_PROTOCOL`` record. Apart from this path,
+``hport_csr_error_pulse`` carries a registered copy of the six detections
+(``port_error_e``) to the per-port counters in ``slv_csr``, so events in
+consecutive cycles give one pulse each and none is lost.
+
+.. list-table:: Host port stage suffixes
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Suffix
+     - Work
+   * - Receive
+     - ``_r``
+     - Link transfer, tag check, opcode and pipeline of a message, queue push,
+       RWD line allocation, BIRSP check, error detection
+   * - Account
+     - ``_c``
+     - RWD line account and credit return for the previous cycle's allocation
+   * - Move
+     - ``_m``
+     - Mover copies a line into its slot, one beat a cycle
+   * - Hold
+     - ``_h``
+     - NDR and BISNP hold registers, one per pipeline
+   * - Read
+     - ``_i``
+     - DRS beat read register toward the data buffer
+   * - Return
+     - ``_d``
+     - DRS beat arriving from the data buffer
+   * - Output
+     - ``_o``
+     - NDR, DRS and BISNP output and skid registers, and their link transfers
+   * - BIRSP
+     - ``_b``
+     - BIRSP register toward the snoop filters
+   * - Report
+     - ``_e``
+     - Event, error record and error pulse registers
+
+Credit counters, the tag vector, queues, line state, pending bits and the
+pending error reports are not part of a stage and end in ``_q``.
 
 Inbound, the port needs nothing from the rest of the block to accept a credited
-message, because its queues are sized to its credits. Outbound, it waits for
+message, because its REQ queues are sized to its credits and every RWD credit
+is backed by a free line. Outbound, it waits for
 link credits and ready, which the host rules require the host to keep
 supplying. An RWD line is freed by its
 move once its header is granted, and the RWD reserve keeps RWD headers
@@ -379,7 +441,9 @@ is made in a cycle in which ``dcm_qos_hold`` is high.
 
 The weighted round-robin gives each host ``weight`` grants per round (a weight
 of 0 counts as 1). Hosts with grants left in the round are served round-robin,
-and a new round starts when no requesting host has any left.
+and a new round starts when no requesting host has any left. A new round adds
+each host's weight to the grants it has left, up to twice its weight, so a
+host whose queue was briefly empty at the end of a round keeps its share.
 
 Each host has one token bucket for both pipelines. The level is a fixed-point
 number with 8 fraction bits. It rises by ``rate`` each cycle up to ``burst``
@@ -398,6 +462,29 @@ each response as it is registered for the link.
 The grant stage waits only for eligibility. Nothing after it stalls for an
 entry or a slot, because both were charged at the grant.
 
+Signals of the grant cycle carry the suffix ``_g``, and the grant register,
+which D1 reads, carries ``_d1``. The load class has its own pipeline.
+
+.. list-table:: Load class stages
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Stage
+     - Suffix
+     - Work
+   * - L0
+     - ``_l0``
+     - Add the occupancies and queue counts in a tree
+   * - L1
+     - ``_l1``
+     - Hold the total and compare it with the thresholds
+   * - L2
+     - ``_l2``
+     - Hold the class for the host ports
+
+The accounting, token buckets and arbiter hold state across grants rather
+than carrying a request, so their registers keep the suffix ``_q``.
+
 Decode
 ~~~~~~
 
@@ -410,6 +497,10 @@ is still accepted while the block is REVOKING. D2 also maps the device line to
 its memory port and channel line with the block's interleave, computes the line
 hash, and registers the result for the tracker. Decode reports which
 generations are present in D1, D2 and its output register.
+
+Signals of D1 end in ``_d1`` and those of D2 in ``_d2``. The output register
+holds the request during the tracker's allocate stage, so its signals end in
+``_a``.
 
 Tracker
 ~~~~~~~
@@ -450,6 +541,47 @@ The tracker waits for the memory port queue and for the host port to take
 NDRs. It cannot deadlock, because allocation never waits, a private read entry
 frees without host credit, and the oldest request of a line has no blocker.
 
+.. list-table:: Tracker stage suffixes
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Suffix
+     - Work
+   * - Allocate
+     - ``_a``
+     - Request from decode, entry and slot taken, line compare, payload
+       written, bypass to the issue or lookup register
+   * - Count
+     - ``_c``
+     - Blocker count of the previous allocation or eviction entry written,
+       WrBack and eviction holds
+   * - Eviction allocate
+     - ``_v``
+     - Eviction entry taken in the cycle after an ``SF_EVICT`` outcome
+   * - Pick
+     - ``_p``
+     - An arbiter picks an entry for a payload read, a lookup, an NDR offer,
+       a retirement, a move, a release or an error record
+   * - Read
+     - ``_r``
+     - Payload data arrives and loads the issue or lookup register
+   * - Issue
+     - ``_i``
+     - Issue register drives one memory port
+   * - Lookup
+     - ``_l``
+     - Lookup registers offered to the filter
+   * - Offer
+     - ``_o``
+     - NDR offer, error record, move and release registers
+   * - Event
+     - ``_e``
+     - Completions, outcomes, takes and retirements update the entries
+   * - Broadcast
+     - ``_b``
+     - Keys of woken entries lower the waiting entries' counts
+
 Data buffer
 ~~~~~~~~~~~
 
@@ -480,6 +612,12 @@ that.
 A requester that loses its bank retries in the next cycle and is granted before
 the bank has served each other requester once. Writers do not wait for readers,
 so the buffer cannot deadlock.
+
+Bank requests, grants and writes end in ``_b0`` and returned read data in
+``_b1``. The DRS candidate register and its pick end in ``_c``, and the host's
+offer register and the poison record register in ``_o``. Slot frees pass
+``_f0`` (released), ``_f1`` (registered with the owner) and ``_f2`` (counted
+and registered for the grant stage).
 
 Memory port
 ~~~~~~~~~~~
@@ -512,6 +650,44 @@ direction are masked. RAS then issues within 8 cycles once its channel can
 take it. Once RAS has waited 7 cycles, host lines stop committing until it
 has gone.
 
+.. list-table:: Memory port stage suffixes
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Stage
+     - Suffix
+     - Work
+   * - Select
+     - ``_s``
+     - Queue heads and the RAS request, read and write arbiters
+   * - Pool
+     - ``_p``
+     - Write pool places, fetch and sanitize picks
+   * - Fetch
+     - ``_f``
+     - Beat reads from the slot of the fetched line
+   * - Buffer
+     - ``_b``
+     - Beat in flight to the W buffer
+   * - Commit
+     - ``_c``
+     - Commit queue head, commit choice, AW register load
+   * - Address
+     - ``_x``
+     - AR and AW registers
+   * - W beat
+     - ``_w``
+     - Order queue head and W buffer head on W
+   * - R beat
+     - ``_r``
+     - R beat entering the skid
+   * - Completion
+     - ``_k``
+     - R skid head written to its slot, B response
+   * - Done
+     - ``_d``
+     - Completion registers to the trackers and to RAS
+
 Dynamic-capacity manager
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -528,6 +704,10 @@ drain ends because old-generation requests only complete and new ones carry the
 new generation. It can be held up only by a host that stops draining its NDRs,
 which the host rules forbid and a port reset ends.
 
+A table access passes four stages, and their signals end in ``_t0`` (grants
+held), ``_t1`` (table read or write), ``_t2`` (read data) and ``_t3`` (lookup
+result to RAS).
+
 RAS unit
 ~~~~~~~~
 
@@ -539,13 +719,17 @@ sanitize write, and the record queue may take several records and give one to
 ``slv_csr``. RAS waits only for its memory ports and for block table lookups.
 Nothing in the request pipelines waits for RAS, and the manager waits for it
 only during a sanitize, which ends because each memory port gives RAS a
-turn within 8 cycles. Its function is described in `RAS`_.
+turn within 8 cycles. Its function is described in `RAS`_. The scrub walker
+and the sanitize lanes are state machines and each request register holds one
+request, so RAS has no pipeline stages and its registers keep the suffix
+``_q``.
 
 Register unit
 ~~~~~~~~~~~~~
 
 ``slv_csr`` holds the registers, the decoder ranges of all hosts and their
-staging set, the command queue of 4 and the event log of 16, all in flops. It
+staging set, the command queue of 4, the event log of 16 and six protocol
+error counters per host, all in flops. It
 completes APB transfers without wait states and does not stall. A command
 written to a full queue is refused and logged instead of waiting. See
 `Registers`_.
@@ -764,8 +948,8 @@ and cycle ``b`` is the B transfer.
        queue
    * - 8, 9
      - host port, data buffer
-     - Beats 0 and 1 copied into the slot. The RWD line is freed and its credit
-       returned
+     - Beats 0 and 1 copied into the slot. The RWD line is freed, which
+       returns a credit if one is owed
    * - 10
      - memory port
      - Slot ready, AW register loaded, line queued for W
@@ -867,7 +1051,11 @@ It walks device lines from the start to the end of the programmed range and
 wraps. For each new block it looks up the block table and skips blocks that
 are not ASSIGNED. It maps each line through the block's interleave and sends
 one read at a time to the line's memory port, and the data is dropped. Reads
-and lookups are spaced by the programmed interval in cycles. A read with an
+and lookups are spaced by the programmed interval in cycles. A clear of ENABLE
+sets the position to the start at once and is remembered until the walker has
+returned to its idle state, so a read or lookup in flight completes and the
+walk then starts again at the first line even if ENABLE is already set again.
+A read with an
 error response gives one ``ERR_SCRUB`` record with the memory port and channel
 line. A memory port runs either scrub or sanitize traffic at a time, because
 its RAS completion does not say which it was. A failed sanitize write gives an
@@ -892,6 +1080,40 @@ commands, and the event log holds 16 events from the manager, the host ports
 and the register block. The interrupt is the registered OR of the enabled
 status bits. Offsets, fields and reset values are given in the Register
 reference.
+
+Each transfer passes the stages below. A register takes the suffix of the
+stage that reads it, and registers outside these stages (settings, queues,
+counters, interrupt) keep ``_q``.
+
+.. list-table:: Register block stages
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Stage
+     - Suffix
+     - Work
+   * - Setup
+     - none
+     - Decode the address, read the register, sum the other hosts' minimums
+   * - Access
+     - ``_a``
+     - Return the captured read data and error, pop a queue, write a register
+       or check a write
+   * - Log
+     - ``_l``
+     - Log a refused command, range commit or minimum in the event log
+
+A ``QOS_MIN`` write is checked against the pool limits in two steps. The setup
+phase sums the minimums of the other hosts into a register, and the access
+phase adds the written value and compares the sum with the limit. The sums
+cannot go stale in between, because only APB writes change the minimums. A
+refused write changes no field and is logged as ``EVT_QOS_REFUSED``. The grant
+stage can therefore rely on the minimums fitting in every pool.
+
+Each host port sends one pulse per protocol error and kind on
+``hport_csr_error_pulse``, apart from its event and error record path, and the
+register block keeps one saturating 8-bit counter per host and kind. The
+counters are reset only by ``rst_n``.
 
 Resets
 ------
@@ -1262,6 +1484,11 @@ WrBack as soon as it is allocated, and an eviction entry when it reaches the
 head of its victim's chain. The tracker presents a waiting WrBack ahead of any
 read, because the back-invalidates that hold table entries wait for
 write-backs.
+
+Each half has one lookup register for WrBacks and one for reads. A register
+is refilled in the cycle its lookup transfers, and a lookup's payload read is
+served ahead of issue and error-record reads at the payload RAM, so a half can
+present a lookup every other cycle, which is the filter's own rate.
 
 A read with ``SF_PROCEED`` issues its memory read when its blocker count is
 zero. With ``SF_WAIT_BI`` it also waits for its ``sf_trk_bi_done``, and a

@@ -99,8 +99,9 @@ Findings
      - high
      - Range writes are refused and logged while the host owns a
        shared-coherent block, and ranges of one host may not overlap.
-     - Register unit test ``csr_smoke`` (both refusals), top-level test
-       ``range_refused``
+     - Register unit test ``csr_smoke`` (both refusals), top-level tests
+       ``range_refused`` and ``range_coherent_refused`` (a commit for a host
+       that owns a shared-coherent block, disabling included)
    * - R9
      - Allocation compares 128 hashes and builds a 128-input blocker count in
        one stage.
@@ -188,8 +189,9 @@ Second reading
      - The per-host minimum applies to each pipeline's slot pool as well,
        charged at grant and returned when the slot is freed.
      - Grant-stage unit tests ``qos_full_pool`` and ``qos_proof_pool``
-       (per-host minimums of entries and slots). Top-level test not yet
-       written.
+       (per-host minimums of entries and slots), top-level tests
+       ``qos_min_reserve`` and ``qos_min_reserve_reduced`` (one host stops
+       taking responses while the others keep their minimums)
    * - S6
      - The link block could not see a port reset requested by software, so
        the port came back without device-to-host credits, and the link block

@@ -1,18 +1,22 @@
 Formal proofs
 =============
 
-Four SymbiYosys jobs prove the ordering and ownership rules of the host port,
-the grant stage, the tracker and the data buffer at a small size. Each unit is
-proved alone inside a harness (``formal/slv_<unit>_formal.sv``) that drives
-its inputs freely under the assumptions listed below, keeps shadow state built
-from the unit's ports, and states each property as an immediate assertion of
-one expression. Yosys reads the sources with ``read_slang``, which accepts no
-implication or sequence operator, so every property is also written as
-concurrent SVA in a bound checker that Verilator runs in simulation.
+Six SymbiYosys jobs prove the ordering and ownership rules of the host port,
+the grant stage, the tracker, the data buffer, the snoop filter and the block
+owner sets at a small size. Each unit is proved alone inside a harness
+(``formal/slv_<unit>_formal.sv``) that drives its inputs freely under the
+assumptions listed below, keeps shadow state built from the unit's ports, and
+states each property as an immediate assertion of one expression. Yosys reads
+the sources with ``read_slang``, which accepts no implication or sequence
+operator, so every property is also written as concurrent SVA in a bound
+checker that Verilator runs in simulation. The owner-set proof is the
+exception. Its harness joins the units of the data path, from the grant stage
+to the memory port.
 
 The proof size follows the architecture: one request pipeline, two host
 ports, 4 tracker entries, 4 buffer slots in one bank, and a reserve of 1 entry
-for RWD messages and 1 for evictions.
+for RWD messages and 1 for evictions. The snoop filter proof uses three host
+ports, so that a request can meet two other holders of its line.
 
 Running the proofs
 ------------------
@@ -113,9 +117,74 @@ of the build machine, as reported by ``make formal``.
      - none
      - PASS
      - 199 s
+   * - A read is granted (its ``SF_PROCEED``, its ``sf_trk_bi_done`` or the
+       wake of its eviction) only while no other host may hold its line in
+       conflict with it: no owner for RdNC and RdS, no holder for RdE
+     - ``slv_sf``
+     - NUM_HOSTS 3, SETS 4, WAYS 2, BIT_ENTRIES 2, EVICT_RESERVE 1,
+       TRK_ENTRIES 4, three lines of one set
+     - abc bmc3
+     - bounded
+     - 20
+     - PASS
+     - 520 s on a loaded machine
+   * - While no back-invalidate of a line is waiting, a host that owns the
+       line is its only holder
+     - ``slv_sf``
+     - as above
+     - abc bmc3
+     - bounded
+     - 20
+     - PASS
+     - same task
+   * - A BIInv carries a tag of the table and the host's own address, is the
+       only one pending for its host and line, and never goes to a host whose
+       read of that line is between its lookup and its retirement
+     - ``slv_sf``
+     - as above
+     - abc bmc3
+     - bounded
+     - 20
+     - PASS
+     - same task
+   * - Outcomes, wakes and ``sf_trk_bi_done`` come only for entries that wait
+       for them, with an outcome allowed for the operation. A WrBack that
+       obeys the host rules is never refused, ``SF_RETRY`` comes only while an
+       eviction is live, and ``SF_EVICT`` only while the eviction reserve has
+       room
+     - ``slv_sf``
+     - as above
+     - abc bmc3
+     - bounded
+     - 20
+     - PASS
+     - same task
+   * - A read line reaches a host's port only if the host is in the owner
+       set of the block and tenure that its memory data came from
+     - ``slv_qos``, ``slv_decode``, ``slv_dcm``, ``slv_trk``, ``slv_dbuf``,
+       ``slv_mport`` together
+     - NUM_HOSTS 2, NUM_PIPES 1, NUM_MPORTS 1, BT_BLOCKS 4, BLOCK_SHIFT 16,
+       TRK_ENTRIES 4, DBUF_SLOTS 4 in one bank
+     - abc bmc3
+     - bounded
+     - 31
+     - PASS
+     - 736 s
+   * - A host write reaches memory only from an owner of the block's current
+       tenure, and no host write reaches a block between the start of its
+       sanitize and its command result
+     - as above
+     - as above
+     - abc bmc3
+     - bounded
+     - 31
+     - PASS
+     - same task
 
 Run times per task from one run of ``make formal``, which took 11 minutes
-26 seconds in all:
+26 seconds in all. The ``slv_sf_inclusion`` times are from a later run of
+that job alone, with the command and time limit that ``make formal`` uses, on
+a machine shared with other jobs and about three times slower than when idle:
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +204,20 @@ Run times per task from one run of ``make formal``, which took 11 minutes
    * - ``slv_qos_progress``
      - reserve, progress, cover
      - reserve 12 s, progress 199 s, cover 2 s
+   * - ``slv_sf_inclusion``
+     - prove, cover
+     - prove 520 s, cover 726 s, run side by side in 728 s
+   * - ``slv_owner``
+     - prove, cover
+     - prove 736 s, cover 722 s
+
+The ``slv_owner`` times are from its two tasks run side by side, each with
+the command that ``make formal`` uses followed by the task name, while the
+machine was shared with other jobs (a load average of about 30 on 8 cores).
+Their sum, 24 minutes, is inside the limit of 30 minutes that ``make formal``
+gives a job, but the job has not yet been run through ``make formal``. An earlier run of the ``prove`` task at depth
+32 had not finished after 21 minutes and was stopped, so 31 is the depth that
+keeps the job inside that limit.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof was stopped after about 8 minutes without a result, and the host port proof has
@@ -142,6 +225,33 @@ been run as BMC only. Each depth keeps its job well inside 10 minutes on a
 shared machine. The cover statements below show that these depths reach a
 full tracker, an entry issued after an older entry of its line has woken, and
 a tag answered and accepted again.
+
+The snoop filter proof is bounded too, at 20 steps. The filter clears its 4
+sets in the first 5 of them, so the proof covers the first 15 cycles in which
+lookups can happen. That is enough for every cover point (see Reachability)
+except a read completed by ``sf_trk_bi_done``, which is first reached at step
+23. It needs a first read of the line to be granted and to retire before the
+second read can look up, and then the BIInv, its BIAck and the table's report.
+The run time of ``abc bmc3`` grows two and a half to three times with every
+step from step 16 on (steps 16 to 19 ended after 24 s, 71 s, 194 s and 470 s
+of the run), so a depth of 24 is out of reach. An ``abc pdr`` run of the
+same properties had proved 10 of its 20 assertion outputs when it was stopped
+after 22 minutes, and a second one with ``scorr`` and ``dc2`` applied first
+had proved 6 after 11 minutes. ``smtbmc yices`` in BMC mode was no faster than
+``abc bmc3``.
+
+The owner-set proof is bounded at 31 steps. The block table is
+cleared in the first 6 of them, and the first ADD completes at step 17 at the
+earliest, so the proof covers reads and writes in the first tenure of a block,
+refusals of other hosts, and a MOVE that starts while the losing host's read
+line is still being handed over. The rest of that MOVE, its sanitize and a read
+by the gaining host would come at about step 50, counted from the command
+steps in the cover traces, so the gaining host's reads after a MOVE are not
+proved. The run time grows steeply from step 29 on, when read data can first
+reach a host. Runs to step 60 with ``abc bmc3``, with ``smtbmc yices`` and
+with the narrower environment of the cover task all slowed in the same way
+and were stopped between steps 24 and 31. In simulation, ``slv_owner_chk.sv``
+follows such MOVEs (see `Assertions in simulation`_).
 
 Reachability
 ------------
@@ -194,6 +304,58 @@ statement is reached.
    * - ``slv_qos_progress``
      - An RWD waits 15 cycles with room in the pool (weights up to 3)
      - 18
+   * - ``slv_sf_inclusion``
+     - The filter has cleared its sets (``sf_init_done`` rises)
+     - 5
+   * - ``slv_sf_inclusion``
+     - A read misses in a full set and gets ``SF_EVICT``
+     - 13
+   * - ``slv_sf_inclusion``
+     - A read gets ``SF_WAIT_BI``
+     - 15
+   * - ``slv_sf_inclusion``
+     - An RdS by the recorded owner proceeds
+     - 16
+   * - ``slv_sf_inclusion``
+     - A WrBack is accepted
+     - 16
+   * - ``slv_sf_inclusion``
+     - A read gets ``SF_RETRY``
+     - 17
+   * - ``slv_sf_inclusion``
+     - A BIInv goes to a host that may hold the line
+     - 18
+   * - ``slv_sf_inclusion``
+     - An eviction that must invalidate a holder executes and wakes its
+       requester
+     - 19
+   * - ``slv_sf_inclusion``
+     - A WrBack that crossed a BIInv for its line is accepted
+     - 19
+   * - ``slv_sf_inclusion``
+     - An RdE is granted by ``sf_trk_bi_done``
+     - 23
+   * - ``slv_owner``
+     - An ADD completes and gives its block an owner
+     - 17
+   * - ``slv_owner``
+     - A host write reaches memory
+     - 29
+   * - ``slv_owner``
+     - The losing host's read line is handed over while a MOVE of its block
+       is running
+     - 29
+
+The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
+host ports take each BIInv at once, hosts answer as soon as the host rules
+allow, reads retire at once and the first allowed entry looks up. Those traces
+are also allowed by the prove task, and the search is much shorter. Only the
+last case lies beyond the 20 steps of the proof.
+
+The ``slv_owner`` cover task uses the narrower environment described under
+Assumptions, whose traces the prove task also allows. All three cases lie
+within the 31 steps of the proof. A cover of the gaining host's read after a
+MOVE is not included, because it lies beyond that depth.
 
 Assumptions and what is not covered
 -----------------------------------
@@ -252,6 +414,96 @@ Grant stage (``formal/slv_qos_formal.sv``):
   reachable within 25 cycles of reset, and the bound for weights above 1 is
   not proved.
 
+Snoop filter (``formal/slv_sf_formal.sv``):
+
+The harness plays the tracker of one pipeline and three hosts. It keeps, for
+each host and line, whether the host may hold the line and whether it owns
+it. A host gets the line when its read is granted (a shared copy for RdS, an
+owned one for RdE, none for RdNC) and loses it with its BIAck or an accepted
+WrBack.
+
+* ``NUM_PIPES`` is 1, so the pipeline bit of entries and tags is always zero.
+  Port reset and block flush are never requested, so the walkers are not
+  covered.
+* Three lines of set 0 are used, two in one DPA block and one in the next,
+  with fixed tags. Each host maps both blocks through its own range at a
+  host-specific HPA, and also has an enabled range to another DPA block and
+  two disabled ranges. The ranges never change.
+* Requests may be allocated while the filter clears its sets, and look up
+  only once ``sf_init_done`` is high. At most TRK_ENTRIES - EVICT_RESERVE
+  requests are live, each in the lowest free entry.
+* At most one lookup is presented per cycle, only for an entry that may look
+  up, and a waiting WrBack goes ahead of every read. A read may look up when
+  no older read of its line and no WrBack of its line is live and no live
+  eviction of its line holds it. A WrBack may look up at any time.
+* After ``SF_EVICT`` the eviction entry is allocated and reported in the next
+  cycle or the one after, and its lookup carries the requester's host. It
+  looks up once the entries of the victim line that had passed the filter
+  have retired and no WrBack of the victim is live. Reads of the victim that
+  had not passed, and later ones, wait for the eviction to retire. A read
+  with ``SF_RETRY`` looks up again after the next eviction retires.
+* A requester woken by its eviction counts as having passed the filter. If it
+  did not, a second eviction of the requester's line could invalidate the
+  requester before its data is handed over.
+* A read retires at any time after it is granted, once no WrBack of its line
+  is live. A WrBack retires at any time after its outcome.
+* Hosts obey the host rules. A host has one request per line at a time, sends
+  no read of a line while its WrBack or a BIInv of that line is open, and
+  sends WrBack only for a line it owns. A host that reads a line it holds is
+  taken to have dropped it silently first. A BIInv is answered two or more
+  cycles after the host port takes it, and not while the host's WrBack of the
+  line is open. Host ports take BIInvs at any time.
+* Progress is not proved. A lookup that never gets its outcome, or a
+  back-invalidate that never completes, does not fail the proof.
+
+Owner sets (``formal/slv_owner_formal.sv``):
+
+The harness instantiates ``slv_qos``, ``slv_decode``, ``slv_dcm``, ``slv_trk``,
+``slv_dbuf`` and ``slv_mport`` and connects them as ``slv_top`` does for one
+pipeline and one memory port. ``slv_top`` itself is not used. At the smallest
+block (``BLOCK_SHIFT`` 16) every sanitize is 1,024 zero writes, and the filter
+clears its sets before any port opens, so no command would complete within a
+depth that the engines reach. The harness plays the parts that are left out.
+
+* Host ports (``slv_hport``) are not included. Each host offers one REQ and
+  one RWD queue head, held until popped. It uses four tags, each from its pop
+  until its NDR or DRS line is taken, and addresses two lines in each of 8
+  host blocks. Hosts take NDRs and DRS lines at any time and read the beats of
+  a taken line in order, releasing the slot with beat 1. A copy move has its
+  two beats written at any later time, with data that names the writer.
+* The snoop filter (``slv_sf``) is replaced by a stub that answers every
+  lookup with ``SF_PROCEED`` one cycle after it transfers, so coherent blocks
+  pass the tracker as if no other host held their lines. The flush of a
+  coherent block ends at any time.
+* RAS (``slv_ras``) is not included. A sanitize is accepted and ends at any
+  time, and no scrub runs. The harness takes the block's memory as zeroed when
+  its sanitize ends.
+* Registers (``slv_csr``) are not included. A command can be offered in any
+  cycle with any opcode and owner mask, for blocks 0 to 7, of which 4 to 7 lie
+  outside the table. Each host has four decoder ranges, fixed for the whole
+  trace, that are either disabled or map host blocks 0 to 7 into the table.
+* The memory side is a free AXI slave. It takes AW, W and AR at any time, W
+  only after its AW, answers reads in any order with the two beats of a burst
+  together, answers writes in any order once their data is in, and may
+  return SLVERR or DECERR. Every R beat carries the block of its address, its
+  tenure and a flag that marks memory data. A host's RWD data carries the
+  writer's host number instead.
+* A tenure of a block starts at reset and whenever a sanitize of the block
+  ends, so the data of one tenure cannot be read in another. The owner set of
+  a tenure is every owner mask that a completed ADD or MOVE gave the block
+  during it, taken at the command's result event. A MOVE, and an ADD of a
+  block not sanitized since reset, give their mask only to a tenure that began
+  during the command, so the tenure after reset never has an owner.
+* Each block is sanitized at most three times, which the depth never reaches.
+* Port resets, back-invalidates, patrol scrub, interleave over several
+  memory ports, a second pipeline and regulated hosts are not covered.
+
+The cover task uses a narrower environment. Memory takes every AW, W and AR
+at once, hosts take every NDR and DRS line at once and read each line as soon
+as it is taken, sanitizes end at once, and only host 0 sends RWD messages.
+Every command is a private ADD of block 0 to host 0 or a private MOVE of block
+0 to host 1, and each host has one enabled range, which ends at host block 3.
+
 Assertions in simulation
 ------------------------
 
@@ -283,6 +535,16 @@ files listed are in ``dv/chk/chk.f``.
    * - Reserve and progress
      - ``dv/chk/slv_qos_proof_chk.sv``
      - ``req_outside_reserve``, ``rwd_inside_pool``, ``rwd_progress``
+   * - Snoop filter inclusion
+     - ``dv/chk/slv_sf_inclusion_chk.sv``
+     - ``result_for_lookup``, ``wake_for_requester``, ``bi_done_for_waiter``,
+       ``proceed_without_holder``, ``bi_done_without_holder``,
+       ``wake_without_holder``, ``owner_alone``, ``biinv_decodes``,
+       ``biinv_once``, ``biinv_not_requester``
+   * - Owner sets
+     - ``dv/chk/slv_owner_chk.sv``
+     - ``drs_to_owner``, ``write_by_owner``, ``write_outside_sanitize``,
+       ``read_outside_sanitize``
 
 ``rwd_progress`` applies its 40-cycle bound only under the settings it was
 written for (two hosts, one pipeline, unregulated hosts, weights up to 3, no
@@ -294,6 +556,51 @@ run with the tracker testbench at proof size (random, r1, wrback and refused
 cases), the reduced data buffer testbench and the host port smoke test, and
 no assertion fired. ``slv_qos_proof_chk.sv`` has passed lint only, because the
 grant stage has no testbench yet.
+
+``dv/chk/slv_sf_inclusion_binds.sv`` binds ``slv_sf_inclusion_chk.sv`` to
+every ``slv_sf``. Both files are in ``dv/chk/chk.f`` and in
+``dv/unit/sf/sf_tb.f``, so the checker runs in the top-level testbench and in
+the filter's unit testbench. It sees only the filter's ports and keeps the
+holders and owners of each line in associative arrays, so the number of lines
+held is not limited. The grant checks and ``owner_alone`` are immediate
+assertions in its clocked block, and a line's owner is checked in the cycle
+after the line changed.
+
+The checker cannot see a silent drop or a read's retirement. A host keeps a
+line until its BIAck or an accepted WrBack, which is what the filter must
+assume too, and ``biinv_not_requester`` covers a read only from its lookup to
+its grant. A port reset removes every line of the host when
+``hport_sf_reset_active`` rises, and a read granted while the port is in reset
+gives the host no copy, because the port drops its data. Only the BIAck tags
+of the checker's own pipeline are taken, as in the filter. A WrBack refused by
+the filter is not an error here, because a testbench may send an illegal one.
+
+No assertion of the checker fired in the tests of ``dv/unit/sf/tests.list``
+or in these top-level tests: ``coherent_random_s1`` and ``_s2``,
+``coherent_random_reduced_s1`` and ``_s2``, ``coherent_owner_sharers``,
+``coherent_cross_wrback``, ``coherent_illegal_wrback``, ``coherent_evict_rde``
+and ``_reduced``, ``coherent_table_full``,
+``coherent_evict_same_hash_reduced``, ``coherent_bi_port_reset``,
+``coherent_port_reset_64`` and ``_reduced``, ``coherent_release`` and
+``_reduced``, ``coherent_private_mix`` and ``coherent_hit_rate`` in both
+builds. If reads granted while a port is in reset are counted as copies, the
+checker fires in ``coherent_port_reset_64`` and in the port-reset tests of the
+unit testbench, which shows that it is bound there and sees the grants.
+
+``slv_owner_chk.sv`` is bound to ``slv_top`` at the end of its own file. It
+keeps the owner sets and tenures of the proof, built from the commands that
+``slv_dcm`` takes, their result events and the end of each sanitize. It finds
+the block of each memory read from its AR address, inverting the interleave
+that completed SET_INTERLEAVE commands have set, follows the line through the
+slot named in the AXI id to the DRS take, and checks every DRS beat on the
+link. A write is checked at its AW, with the writer taken from the slot's
+allocation when the tracker hands the write to its memory port, because the
+slot is released before AW. Unlike the proof, the checker trusts the slot in
+the AXI id and does not follow the data itself. It has been run in the
+top-level tests ``private_accept``, ``move_mid_traffic``, ``add_after_reset``
+and ``coherent_release`` (``dv/tb/tb_full_small.f``, seed 1), which delivered
+more than 30,000 DRS lines, and no assertion fired. In ``move_mid_traffic``, 22
+requests of the losing host were in flight at the MOVE.
 
 Faults the proofs catch
 -----------------------
@@ -320,3 +627,14 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_qos_progress`` reserve
      - ``slv_qos_account``: REQ uses the RWD limit
      - FAIL at step 4, a REQ is granted into the RWD reserve
+   * - ``slv_sf_inclusion`` prove
+     - ``slv_sf`` behind a wrapper (not kept) that reports a read's
+       ``SF_WAIT_BI`` as ``SF_PROCEED`` and drops its ``sf_trk_bi_done``
+     - FAIL at step 15, a read proceeds while another host holds its line
+   * - ``slv_owner`` prove
+     - ``slv_decode``: the owner mask is ignored
+     - FAIL at step 29, host 0 receives a line of block 1 after an ADD gave
+       the block to host 1 only
+
+The snoop filter fault sits at the unit's ports rather than in a copy of the
+RTL.

@@ -280,7 +280,8 @@ The device's ready on a host-to-device channel is low only while the port is
 in reset or initialising, or while a message arrives that the host had no
 credit for (an overrun). An overrun is logged once (``EVT_CREDIT_OVERRUN`` and
 an ``ERR_PROTOCOL`` record) and the message waits, with ready low, until there
-is room.
+is room. When it transfers, it spends the credit that the device returns to
+make that room, so the host must count that return as spent.
 
 Device-to-host channels also have ready. The device holds valid and the
 message until the link block accepts it.
@@ -632,6 +633,9 @@ Error cases
    * - Message without a credit (overrun)
      - Ready held low until there is room, ``EVT_CREDIT_OVERRUN`` logged
        once, ``ERR_PROTOCOL`` record
+   * - BIRSP with a tag that names no waiting back-invalidate
+     - Message dropped and its credit returned, ``EVT_BAD_BIRSP`` logged,
+       ``ERR_PROTOCOL`` record
    * - SLVERR or DECERR on either R beat
      - DRS with poison on both beats, one ``ERR_POISON_READ`` record
    * - Poisoned RWD
@@ -644,6 +648,10 @@ Error cases
      - The record is dropped and the overflow counter is incremented
    * - Event log full
      - The event is dropped and the event overflow counter is incremented
+
+Every duplicate tag, overrun and BIRSP with a bad tag is also counted in the
+port's protocol error counters (Register reference, Protocol error counters),
+also when its event or record is lost.
 
 Registers
 ---------

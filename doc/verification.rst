@@ -13,9 +13,11 @@ Testbench
 The testbench top is ``slv_tb`` in ``dv/tb/slv_tb.sv``. It instantiates the
 device, one host model per host port, one AXI4 memory model per memory port and
 a control interface that carries the clock, the global reset, APB and the
-link-side port reset requests. The tests are methods of the class
-``slv_tb_tests``, which holds the APB requester, the fabric manager tasks and
-the final verdict.
+link-side port reset requests. The tests are methods of a chain of classes,
+one file an area, from ``slv_tb_tests`` (``dv/tb/slv_tb_tests.svh``) to
+``slv_tb_perf_tests`` (``dv/tb/slv_tb_perf_tests.svh``), which the top
+instantiates. The base class ``slv_tb_env`` holds the APB requester, the
+fabric manager tasks and the final verdict.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +32,11 @@ the final verdict.
        first, and may reuse a tag in the cycle after its response. Grants the
        device 16 NDR, 16 DRS and 8 BISNP credits, one per cycle with random
        gaps and random periods of withholding. Holds NDR, DRS and BISNP ready
-       low at random. Answers BIInv with BIAck. Can send a duplicate tag or a
-       request without a credit on purpose.
+       low at random. Answers BIInv with BIAck. Can send a duplicate tag on
+       REQ or RWD, or a REQ or RWD message without a credit, on purpose. An
+       overrun message waits for the credit that the device returns for it
+       and spends that credit. Counts DRS beats, RWD beats and NDR messages
+       for the rate figures.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
@@ -39,14 +44,17 @@ the final verdict.
        line kept together as one DDR burst in either direction, random ready on AR, AW and W, random gaps between R and B bursts
        that vanish once two bursts are waiting, both R beats of a burst back to
        back, bursts returned in random order across IDs (``+mem_in_order`` keeps
-       order). Sparse storage in which an absent line reads as zero. Read data
-       is taken at the AR handshake and a write takes effect at its B
-       handshake, which is the widest window that AXI4 allows.
+       order). Sparse storage in which an absent line reads as zero. A test
+       can place lines in storage before it starts traffic (``preload``), for
+       example old data that a sanitize must overwrite. Read data is taken at
+       the AR handshake and a write takes effect at its B handshake, which is
+       the widest window that AXI4 allows.
    * - Error injection
      - ``dv/tb/slv_tb_mem.sv``
      - SLVERR on one or both R beats for a set of channel lines, BRESP SLVERR
        (and no store) for another set, poison stored from ``aw.user[0]`` and
-       returned as SLVERR.
+       returned as SLVERR. A test can set ``error_resp`` to DECERR to answer
+       every injected error with DECERR instead.
    * - APB requester
      - ``dv/tb/slv_tb_apb.svh``
      - One transfer at a time. Every register task fails the test on ``pslverr``.
@@ -75,6 +83,22 @@ that the device never sends without one of the link's credits, that DRS beats
 of one line are adjacent with ``last`` on the second and poison on both, and
 that nothing is sent while the port is in reset.
 
+Besides the checkers of the units, every top-level build binds two checkers
+that look across units (both in ``dv/chk/chk.f``). The owner-set checker
+(``dv/chk/slv_owner_chk.sv``, bound into ``slv_top``) follows commands,
+sanitizes and the writer of every slot. A block starts a new tenure with
+each sanitize. The checker fails the run when a DRS beat carries a block's
+data to a host outside the owner set of the tenure in which the line was
+read, when a host write reaches memory from a host that does not own the
+block in its current tenure, or when a host read or write reaches a block
+between the start of its sanitize and the command's result. The filter
+inclusion checker (``dv/chk/slv_sf_inclusion_chk.sv``, bound into each
+``slv_sf``) keeps the holders and owners of every line from the filter's
+grants, BIAcks, accepted WrBacks and port resets. It fails when a grant
+leaves another host with a conflicting copy, when an owned line has a second
+holder once no BIInv for it is waiting, and when a BIInv goes out twice for
+one line, to the host whose read caused it or outside the host's ranges.
+
 Reference model
 ---------------
 
@@ -96,6 +120,14 @@ The reference model (``dv/model/``) is a set of classes in ``slv_model_pkg``.
      - The four decoder ranges of each host
    * - ``slv_model_map``
      - The channel interleave mapping in both directions
+   * - ``slv_model_coherent``
+     - The current value of every shared-coherent line and each host's copy
+   * - ``slv_model_load``
+     - The bounds of the load class and the bursts each host and pipeline
+       holds in memory
+   * - ``slv_model_ras``
+     - The patrol scrub walk, and the error records that scrub reads and
+       sanitize writes must leave
    * - ``slv_model_line``
      - The history of one device line: its writes and its outstanding reads
    * - ``slv_model_write``
@@ -107,6 +139,15 @@ opcode, decoder and access checks give the status of a refused request. While
 a command on the block is between its APB write and its result event, the
 outcomes of both the old and the new state are legal. A request that may
 succeed is recorded on its device line.
+
+A request that is still in flight when a command on its block is written
+may complete or get ``STATUS_ACCESS_ERR``, as Where requests meet in the
+Interface specification allows for any request that reaches the device
+before the result. At the command's APB write the model adds
+``STATUS_ACCESS_ERR`` to the legal outcomes of every such request. If the
+new owner set also lets the request succeed, the request is recorded on its
+line in the new epoch, and a write that had not yet reached memory no
+longer surely takes effect.
 
 The specification leaves the order between channels and hosts free, so a read
 may return any value that some legal order allows. A write is surely before
@@ -125,12 +166,40 @@ every write response must match a host write of that channel line with the
 same data and poison. A write's NDR must follow its memory write response and
 carry ``STATUS_WRITE_ERR`` exactly when BRESP was SLVERR. A sanitize write must
 fall into a block whose command is running, must be zero, and every line of a
-block that needs sanitizing must be written before the command's result. At the
-end of a test the event log and error records are compared with what the run
-caused: one DUP_TAG, CREDIT_OVERRUN and PORT_RESET event per occurrence and
-host, one RANGE_REFUSED event per refused commit, one POISON_READ record per
-SLVERR read burst, one WRITE record per SLVERR write response and one PROTOCOL
-record per duplicate tag or overrun.
+block that needs sanitizing must be written before the command's result. No
+host read or write may reach memory in a block between its first and its last
+sanitize write.
+
+In the QoS and load class tests the model also checks the load class of every
+NDR and DRS. It counts the requests accepted at the host ports and not yet
+answered, and the tracker bursts between their address handshake and their
+last R beat or B. The occupancy that the device compares with the thresholds
+cannot be smaller than the bursts in memory. It cannot be larger than twice
+the outstanding requests less the bursts in memory, because every entry in
+use belongs to an unanswered request and a queued memory request holds an
+entry that is not in memory. The class of a response must lie between the
+classes of these two bounds, taken over the last 4 cycles before it leaves
+(``+load_lag=N``), because the device registers the total and the class on
+their way to the ports and stamps the class as the response enters its output
+register. After a port reset the upper bound is dropped, because the
+ports do not show when the abandoned requests end inside the device.
+
+Once a test has programmed the scrub registers, every scrub AR must read the
+next device line of the walk. The walk goes through the programmed range in
+order, skips every block that is not ASSIGNED or has a command running, and
+wraps to the first line. Only one scrub read may be outstanding. Clearing
+ENABLE puts the walk back at its first line, and after that only a read
+already on its way (within 32 cycles) may still appear.
+
+At the end of a test the event log and error records are compared with what
+the run caused: one DUP_TAG, CREDIT_OVERRUN, PORT_RESET and BAD_BIRSP event
+per occurrence and host, one RANGE_REFUSED event per refused commit, one
+POISON_READ record per SLVERR read burst, one WRITE record per SLVERR write
+response and one PROTOCOL record per duplicate tag, overrun or bad BIRSP. The
+RAS tests also match every record's fields: host and tag for POISON_READ,
+WRITE and PROTOCOL records of host requests, and memory port and channel line
+for SCRUB records and for failed sanitize writes, whose WRITE record names the
+first line of the block on that port.
 
 Running
 -------
@@ -143,12 +212,17 @@ test by hand, build and start it as::
    build/dv/full_small/Vslv_tb +verilator+rand+reset+2 +verilator+seed+1 +test=private_random +seed=1
 
 ``+verbose`` prints every command, event and error record. ``+requests=N``,
-``+dups=N`` and ``+overruns=N`` change the load of ``private_random``. A test
-prints its progress every 20,000 cycles and ends with a line that starts with
-``PASS`` or ``FAIL``. A test passes only if no check failed, every check it
-needs ran at least once and it checked its minimum number of transactions. The
-watchdog fails a test when a host with work outstanding makes no progress for
-20,000 cycles (``+watchdog=N``) and prints what was outstanding.
+``+dups=N`` and ``+overruns=N`` change the load of ``private_random``.
+``+commands=N`` sets the number of commands of ``capacity_random``,
+``+ways=N`` limits ``interleave_traffic`` to one interleave width, and
+``+private_issue=N`` sets the issue rate of the private hosts of
+``coherent_private_mix`` in percent. ``+max_cycles=N`` caps the cycle limit of
+any test. A test prints its progress every 20,000 cycles and ends with a line
+that starts with ``PASS`` or ``FAIL``. A test passes only if no check failed,
+every check it needs ran at least once and it checked its minimum number of
+transactions. The watchdog fails a test when a host with work outstanding makes
+no progress for 20,000 cycles (``+watchdog=N``) and prints what was
+outstanding.
 
 .. list-table::
    :header-rows: 1
@@ -163,6 +237,8 @@ watchdog fails a test when a host with work outstanding makes no progress for
      - Reduced build, 256 MB blocks
    * - ``dv/tb/tb_reduced_small.f``
      - Reduced build, 64 KB blocks
+   * - ``dv/tb/tb_regs_header.f``
+     - C header check alone (top ``slv_regs_header_tb``)
 
 Most tests use 64 KB blocks, because every ADD after a global reset sanitizes
 its block and a 256 MB block takes millions of cycles. ``sanitize_full_block``
@@ -173,8 +249,9 @@ Test plan
 
 Status is the result of the last run of each test on the RTL as it stood at
 that run. The tests that fail on a disagreement between the design and the
-specification are marked ``xfail:`` in ``dv/tests.list`` and listed under Known
-issues.
+specification, or that cannot finish in a CI run, are marked ``xfail:`` in
+``dv/tests.list`` and listed under Known issues. A test and its ``_reduced``
+twin share a row, and so do the seeds of one test.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +266,8 @@ issues.
      - Every response and memory access, delivery of at least 1.8 lines a
        cycle over 12,000 steady cycles, idle added latency of at most 14 cycles
      - passes
-   * - ``private_random_*``
+   * - ``private_random_s1`` to ``_s3``, ``private_random_reduced_s1``,
+       ``_s2``
      - Random interleave per group (1, 2 and 4 ways, every granule), decode,
        access and opcode errors, poisoned reads and writes, write errors,
        duplicate tags, credit overrun, WrBack, a block shared by two hosts,
@@ -213,19 +291,10 @@ issues.
      - Second grant waits a token period, the other pipeline is answered within
        1,000 cycles, grants never exceed the rate plus one burst
      - passes
-   * - ``interleave_refused``
+   * - ``interleave_refused``, ``_reduced``
      - SET_INTERLEAVE with an assigned block in the group, every refused
        command, release of a group and a new interleave, full and reduced
      - Result codes, data unchanged by refused commands, zeros after release
-     - passes
-   * - ``move_mid_traffic``
-     - MOVE from host 0 to host 1 while host 0 streams to the block
-     - Host 0 completes or is refused, is refused after the result, host 1 reads
-       zeros and its own data
-     - fails (known issue 2)
-   * - ``add_after_reset``
-     - Block written, global reset with memory kept, ADD to another host
-     - Sanitize of every line, zeros read
      - passes
    * - ``reset_mid_traffic``
      - Global reset under traffic, a request with the first credit, reads
@@ -249,10 +318,6 @@ issues.
      - Commit result, RANGE_REFUSED event with range and reason, interrupt
        status, range unchanged, decode through the old range
      - passes
-   * - ``sanitize_full_block``
-     - ADD of a 256 MB block after reset, 4-way interleave
-     - Every line written with zeros, random lines read as zeros
-     - ends at its 30,000-cycle limit (known issue 3)
 
 Coherent traffic
 ~~~~~~~~~~~~~~~~
@@ -272,7 +337,8 @@ still to come.
    * - Test
      - Covers
      - Status
-   * - ``coherent_random_s1``, ``_s2``, ``coherent_random_reduced_s1``
+   * - ``coherent_random_s1``, ``_s2``, ``coherent_random_reduced_s1``,
+       ``_s2``
      - Random RdNC, RdS, RdE and WrBack from every host on a few shared lines,
        mixed with private traffic, full and reduced builds
      - passes
@@ -332,8 +398,351 @@ block flush, the clear after reset and random traffic, at full size on both
 pipelines, at reduced size, with one pipeline, with 16 sets and with 64 KB
 blocks.
 
+Dynamic capacity
+~~~~~~~~~~~~~~~~
+
+Most of these tests run fabric manager commands while hosts send to the
+blocks that the commands change. The model accepts a completion or
+``STATUS_ACCESS_ERR`` for every request in flight at a command, and the tests
+require ``STATUS_ACCESS_ERR`` for every request of a losing host sent after
+the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``move_mid_traffic``, ``_reduced``
+     - MOVE from host 0 to host 1 while both send to the block (host 1 reads
+       only) and every host runs traffic
+     - Host 0 has requests in flight at the command, which complete or are
+       refused, and its requests after the result are refused. Every host
+       completes requests while the MOVE runs. Host 1 reads zeros from every
+       line and then its own data, and host 0 is refused.
+     - passes
+   * - ``add_after_reset``
+     - Block written, global reset with memory kept, ADD to another host
+     - Sanitize of every line, zeros read
+     - passes
+   * - ``release_add_private``, ``_reduced``
+     - RELEASE of a private block under traffic from its two owners, then ADD
+       to another host while the others keep sending to it. At full size the
+       gaining host reads the block all along.
+     - In-flight requests of both owners complete or are refused, later ones
+       are refused, the gaining host reads zeros from every line after the
+       ADD and then its own writes
+     - passes
+   * - ``release_add_coherent``, ``_reduced``
+     - RELEASE of a shared-coherent block under coherent traffic with dirty
+       copies that only the flush writes back, then ADD to another owner
+     - A WrBack for every dirty copy, former owners refused, the gaining host
+       reads zeros with RdNC and RdS
+     - passes
+   * - ``cmd_quiesce``, ``_reduced``
+     - Two RELEASEs written back to back while a rate-limited host has
+       requests waiting at the grant stage and drains its responses slowly
+     - STATUS.DCM_BUSY and CMD_COUNT while the first runs, the second block's
+       sanitize starts after the first block's ends, every request in flight
+       completes or is refused
+     - passes
+   * - ``cmd_queue_full``, ``_reduced``
+     - Four commands queued behind a running RELEASE under traffic, a fifth
+       written to the full queue
+     - CMD_COUNT after every write, one QUEUE_FULL result for the fifth,
+       sanitizes in command order, the refused block still free
+     - passes
+   * - ``interleave_traffic_1way``, ``_2way``, ``_4way``, ``_reduced``
+     - SET_INTERLEAVE of a group to each width and every granule, tried first
+       with blocks of the group assigned, then traffic through each new mode
+     - ``CMD_ERR_GROUP_BUSY`` while a block is assigned, every response and
+       memory access through the new mapping
+     - passes
+   * - ``range_coherent_refused``, ``_reduced``
+     - Range commits (enabling, disabling and malformed) of the owner of a
+       shared-coherent block, commits of another host, a commit after the
+       RELEASE
+     - ``RANGE_HOST_COHERENT`` and its event and interrupt status, the old
+       range still decodes, the other host's overlap checks, the commit after
+       the release accepted
+     - passes
+   * - ``capacity_random_s1``, ``_s2``, ``capacity_random_reduced_s1``
+     - 40 commands on a pool of blocks that every host reaches, mostly those
+       that the block's state allows, some at random and some with unknown
+       opcodes, under random traffic from every host
+     - Every response, memory access, sanitize and command result, then a
+       read by every host of every block of the pool
+     - passes
+   * - ``sanitize_full_block``
+     - ADD of a 256 MB block after reset, 4-way interleave, old data placed on
+       256 lines over the whole block
+     - One sanitize write per line, the sampled lines read as zeros. The RAS
+       unit tests ``ras_sanitize_full_block`` and
+       ``ras_sanitize_full_block_1way`` in ``dv/unit/ras`` write a whole
+       256 MB block at the unit's own ports and check that every line is
+       written once.
+     - fails (known issue 2)
+
+QoS and load class
+~~~~~~~~~~~~~~~~~~
+
+The reference model checks the load class of every response in these tests.
+Shares are counted from the requests each host has transferred, and rates
+from the credits each host has received.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``qos_weighted_share``, ``_reduced``
+     - Every host saturating both pipelines at weights 1 to 4 (1 and 3 in the
+       reduced build), 2:1 reads to writes
+     - Each host gets at least 90% of its weighted share in every 8,192-cycle
+       window over 40,960 cycles
+     - fails at full size (known issue 3), passes reduced
+   * - ``qos_rate_limit``, ``_reduced``
+     - Regulated hosts at several rates and bursts, reads only or mixed, whose
+       traffic is switched on and off, among saturating unregulated hosts, in
+       two settings
+     - Over every interval, the credits a regulated host receives exceed its
+       rate by no more than its burst plus one token, the tokens of the 16
+       cycles a REQ credit takes to return (``+credit_delay=N``) and, for a
+       host that writes, the 4 RWD credits of its port. Each host reaches at
+       least half of its rate.
+     - passes
+   * - ``qos_min_reserve``, ``_reduced``
+     - Host 0, and later half of the hosts, stop taking responses and hold
+       their tags, while the others saturate with QOS_MIN minimums at a
+       500-cycle memory latency
+     - The others keep 90% of their weighted share (full size), and each
+       reaches its minimum of bursts in memory in every pipeline
+     - fails at full size (known issue 4), passes reduced
+   * - ``qos_min_refused``, ``_reduced``
+     - QOS_MIN writes that fill both pools exactly, pass them by an entry, a
+       slot or both, and lower and raise single hosts
+     - QOS_MIN read back, IRQ_STATUS.QOS_REFUSED, one QOS_REFUSED event with
+       host, value and the pools passed for each refused write
+     - passes
+   * - ``load_class_random``, ``_reduced``
+     - Twelve rounds of traffic from a random set of hosts with random
+       outstanding limits and ready, and idle gaps between them
+     - Load class of every response, each of the four classes seen
+     - passes
+   * - ``load_class_held``, ``_reduced``
+     - A response held by its link from an idle device until the device is
+       busy, and from a busy device until it is idle, then idle reads
+     - The class is that of the cycle in which the response leaves
+     - passes
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``regs_header``
+     - Every address, field shift, field mask and code in
+       ``include/slv_regs.h``, compiled into a C++ check
+       (``dv/tb/slv_regs_header_check.cpp``)
+     - Each value equals the one the Register reference gives
+     - passes
+   * - ``regs_readback``, ``_reduced``
+     - Every register of the build, patterns on every read-write register,
+       writes to read-only registers, PORT_RESET, RANGE_COMMIT, addresses
+       that hold no register, unaligned addresses, PORT_ERR_COUNT clears
+     - Reset values, implemented bits, read-only writes ignored without
+       ``pslverr``, ``pslverr`` with zero data and nothing changed on a hole
+       or unaligned address, a duplicate tag counted in its byte and cleared
+       byte by byte
+     - passes
+   * - ``regs_cmd_queue``, ``_reduced``
+     - Five ADDs written at once, a sixth to the full queue
+     - CMD_COUNT and STATUS.DCM_BUSY, a QUEUE_FULL result at once for the
+       sixth, five results in order, the refused block not added
+     - passes
+   * - ``regs_event_overflow``, ``_reduced``
+     - 24 refused commands into the 16-entry event log
+     - EVENT_COUNT, EVENT_OVERFLOW, IRQ_STATUS.EVENT, the oldest 16 events in
+       order, the log takes events again
+     - passes
+   * - ``regs_irq``, ``_reduced``
+     - CMD_DONE, EVENT, ERROR and RANGE_REFUSED, each with its enable and
+       clear
+     - IRQ_STATUS, EVENT set again while the log holds an entry, the ``irq``
+       output against the enabled status bits
+     - passes
+   * - ``port_reset_register_traffic``, ``_reduced``
+     - Four PORT_RESET writes for host 0 under traffic from every host, each
+       with a read or write queued during the reset
+     - PORT_RESET_ACTIVE, first credit within one cycle of the reset's end,
+       REQ credits one a cycle, the first read in the cycle after the first
+       credit with the data written before the reset, full credits afterwards
+     - passes
+
+RAS
+~~~
+
+Most RAS tests use a block shared by hosts 0 and 1 and interleaved over every
+memory port, and compare every error record's fields with what the run
+caused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``ras_poison_read``, ``_reduced``
+     - A line that fails in memory, read by both owners with RdNC, RdS and
+       RdE, and in batches with a clean neighbour, with SLVERR and DECERR,
+       under background traffic
+     - Poisoned DRS for the failing line only, clean data for its
+       neighbours, one POISON_READ record per poisoned DRS
+     - passes
+   * - ``ras_poison_write_read``, ``_reduced``
+     - Writes poisoned on either or both beats, read by both owners, then a
+       clean write
+     - Every read is poisoned until the clean write and returns its data
+       afterwards, the next line is unaffected
+     - passes
+   * - ``ras_poison_coherent``, ``_reduced``
+     - RdS, RdE over a sharer, RdNC against an owner and RdS by the owner of
+       a shared-coherent line that fails in memory, and of a clean line
+     - Poisoned DRS every time for the failing line, a BIInv for the RdE and
+       the RdNC
+     - passes
+   * - ``ras_scrub_find``, ``_reduced``
+     - Patrol scrub from the last lines of a free block into the shared block,
+       over a line that fails in memory and a poisoned write, two passes,
+       and a host read of a failing line
+     - Every scrub read at the line the walk expects, SCRUB_POSITION inside
+       the range, one SCRUB record per failing scrub read
+     - passes
+   * - ``ras_scrub_blocks``, ``_reduced``
+     - Scrub over the end of one block, a free block and the start of a block
+       in another group with its own interleave
+     - The free block skipped, each block mapped through its own group,
+       failing lines found in three passes
+     - passes
+   * - ``ras_scrub_rate``, ``_reduced``
+     - SCRUB_INTERVAL of 1, 150, 400 and 1,000 cycles over 6,000-cycle windows
+     - At most one scrub read per interval on every port and in all (with
+       16 cycles of slack), and not far below that rate
+     - passes
+   * - ``ras_scrub_disable_between``, ``_inside``, ``_reduced``
+     - ENABLE cleared between scrub reads, or a few cycles into one and set
+       again while it is still in flight
+     - SCRUB_POSITION back at the first line at once, no read while stopped,
+       the walk restarts at the first line
+     - passes
+   * - ``ras_sanitize_write_error``, ``_reduced``
+     - Sanitize writes that fail on several ports during an ADD, a MOVE and a
+       RELEASE
+     - Each command ends with CMD_DONE, one WRITE record per failed write
+       with its port and block, the gaining host reads zeros
+     - passes
+   * - ``ras_record_queue``, ``_reduced``
+     - 20 failing reads, one at a time, into the 16-entry error record queue,
+       with the ERROR interrupt enabled and disabled
+     - ERROR_COUNT after each, ERROR_OVERFLOW, records popped in order with
+       host and tag, ERROR_LO does not pop, IRQ_STATUS.ERROR sets again while
+       records remain, the ``irq`` output
+     - passes
+   * - ``ras_inject_mem_errors``, ``_reduced``
+     - Reads and writes (clean and poisoned) that fail in memory, answered
+       with SLVERR and with DECERR
+     - Poisoned DRS, ``STATUS_WRITE_ERR``, the neighbouring line intact,
+       records
+     - passes
+   * - ``ras_inject_dup_tag``, ``_reduced``
+     - A duplicate tag on REQ or RWD against an outstanding REQ or RWD
+     - The duplicate is dropped, the original is answered once, its credit
+       returns, IRQ_STATUS.EVENT and ERROR, DUP_TAG event and PROTOCOL record
+       with host and tag, a full burst afterwards
+     - passes
+   * - ``ras_inject_overrun``, ``_reduced``
+     - A REQ and then an RWD message sent without a credit by a throttled
+       host
+     - Both served, one CREDIT_OVERRUN event and PROTOCOL record each, full
+       credits afterwards
+     - passes
+   * - ``ras_inject_bad_opcode``, ``_reduced``
+     - Every unknown REQ and RWD opcode, inside and outside every range,
+       clean and poisoned
+     - ``STATUS_OPCODE_ERR``, no event or record, nothing written
+     - passes
+   * - ``ras_inject_bad_birsp``, ``_reduced``
+     - BIRSP messages whose tags name no pending back-invalidate
+     - One BAD_BIRSP event and PROTOCOL record each with host and tag, the
+       BIRSP credit returned, reads answered afterwards
+     - passes
+
+Host port rates and error counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``port_rate_drs``, ``port_rate_rwd``, ``port_rate_ndr``, each with
+       ``_reduced``
+     - Host 0 alone on the device, memory without backpressure, streaming
+       reads (DRS), writes (RWD), or writes and reads outside every range
+       (NDR)
+     - At least one beat or message a cycle over 4,000 cycles after 2,000
+       cycles of warm-up
+     - passes at full size, fails reduced (known issue 5)
+   * - ``port_error_counts``, ``_reduced``
+     - Duplicate tags, bad BIRSPs and REQ and RWD overruns on hosts 0 and 1,
+       300 REQ duplicates on host 0, single counters cleared, a link port
+       reset
+     - PORT_ERR_COUNT0 and PORT_ERR_COUNT1 of every host, saturation at 255,
+       a write of one clears only its byte, counters kept across a port reset
+     - passes
+
+Coherent throughput
+~~~~~~~~~~~~~~~~~~~
+
+In these tests hosts loop RdS over their own shared lines, each held by that
+host and one other and dropped silently before the read, so that every read
+is a filter hit without a back-invalidate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``coherent_hit_rate``, ``_reduced``
+     - RdS hits from every host, half of the lines in each pipeline
+     - Each pipeline accepts at least one RdS hit every two cycles over
+       10,000 cycles, with no BIInv and no line found not held
+     - fails (known issue 6)
+   * - ``coherent_private_mix``, ``_reduced``
+     - Half of the hosts send private traffic below the memory ports' rate,
+       first alone and then beside RdS hits of the other half
+     - Private delivery beside the hits is at least 97% of that alone, each
+       pipeline takes at least one coherent read every 16 cycles, no BIInv
+     - passes
+
 Measured figures
 ----------------
+
+Each figure below is printed by the test named beside it every time
+``make test`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -350,22 +759,67 @@ Measured figures
      - at most 14 cycles
      - 13 cycles
      - ``make test TESTS=private_accept``
+   * - DRS channel of one host port
+     - one beat a cycle
+     - 1.000 beats a cycle, reduced build 0.971 (known issue 5)
+     - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
+   * - RWD channel of one host port
+     - one beat a cycle
+     - 1.000 beats a cycle, reduced build 0.960 (known issue 5)
+     - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
+   * - NDR channel of one host port
+     - one message a cycle
+     - 1.000 messages a cycle, reduced build 0.582 (known issue 5)
+     - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
+   * - Excess of a regulated host over its rate
+     - at most one burst
+     - worst excess below one burst
+     - ``make test TESTS=qos_rate_limit``
+   * - Coherent RdS hits accepted per pipeline
+     - 0.5 lookups a cycle
+     - 0.250 at the last run (known issue 6)
+     - ``make test TESTS=coherent_hit_rate``
+   * - Private delivery of four hosts beside coherent RdS hits of the other
+       four
+     - none in the specification (the test requires 97% of the delivery
+       alone)
+     - 0.719 lines a cycle, 0.724 alone
+     - ``make test TESTS=coherent_private_mix``
 
 Known issues
 ------------
 
-#. After a REQ message sent without a credit is accepted, the port returns a
-   credit for it, and the next REQ that the host sends with that credit waits
-   with ready low. The specification allows ready low only for the message
-   without a credit.
-#. Requests that a host transferred before the MOVE command was written are
-   answered with ``STATUS_ACCESS_ERR``. The specification lets only requests
-   accepted after the block became REVOKING be refused.
-#. ``sanitize_full_block`` writes 4,194,304 lines, which takes at least
-   2,097,152 cycles. The test list caps it at 30,000 cycles (``+max_cycles``)
-   so that the testbench's cycle limit ends it, and it has not run to its
-   end.
+Each item matches an ``xfail:`` line of ``dv/tests.list`` and the reason
+given there.
 
-The following are not covered by the top-level tests: patrol
-scrub, decoder range writes under traffic, the interrupt output, the load class
-beyond the idle check, and the host and tag fields of error records.
+#. In ``private_random_*`` the owner-set checker's ``write_by_owner``
+   assertion fires on host writes that the reference model matches. All five
+   runs pass with the checker left out of the build.
+#. ``sanitize_full_block`` writes 4,194,304 lines, which takes at least
+   2,097,152 cycles. To fit the run limit the full-size model would have to
+   simulate about 1,750 cycles a second, and it simulates 28 to 160. The
+   test list therefore caps the run at 30,000 cycles (``+max_cycles``), so
+   the cycle watchdog ends it, and the test has not run to its end at the
+   top level.
+#. In ``qos_weighted_share`` at full size, with eight hosts saturating at
+   weights 1 to 4, a host of weight 4 gets less than 90% of its weighted
+   share in some 8,192-cycle windows.
+#. In ``qos_min_reserve`` at full size, the grant-stage checker's
+   ``req_outside_reserve`` assertion stops the run when a host below its
+   QOS_MIN minimum is granted a REQ inside the RWD reserve, which Pools and
+   accounting in the Design description allows. Past that assertion, host 6
+   (weight 4) gets 72.9% of its weighted share while host 0 is stopped.
+#. In the reduced build one host port moves 0.971 DRS beats, 0.960 RWD beats
+   and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
+   cover the memory model's 80-cycle latency at one line every two cycles.
+   With ``+latency=40`` all three channels reach 1.000.
+#. RdS hits on held shared lines are accepted at exactly one per four cycles
+   in each pipeline (0.250) at full size and at 0.239 a cycle in the reduced
+   build, below the one lookup per two cycles that the snoop filter is
+   specified for.
+
+The following are not covered by the top-level tests: decoder range writes
+under traffic, scrub reads and sanitize writes sharing a memory port,
+ERROR_OVERFLOW and EVENT_OVERFLOW saturation, BIRSP overrun, the order of
+error records raised in the same cycle, and seeds other than 1 for most
+tests.

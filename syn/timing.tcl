@@ -25,6 +25,51 @@ set setup [sta::time_sta_ui [sta::worst_slack_cmd max]]
 set hold [sta::time_sta_ui [sta::worst_slack_cmd min]]
 puts [format "timing: worst setup slack %.1f ps, worst hold slack %.1f ps" $setup $hold]
 
+# Report the worst path ending in each unit
+# A unit is a module instantiated by the top. The endpoints of every unit are ranked by one
+# search, so the table costs one timing pass.
+set unit_of {}
+foreach cell [get_cells *] {
+  if {![$cell is_leaf]} {
+    dict set unit_of [get_full_name $cell] [get_property $cell ref_name]
+  }
+}
+set worst {}
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+                -unique_paths_to_endpoint -sort_by_slack] {
+  set pin [get_full_name [$path pin]]
+  set slack [$path slack]
+  set unit "slv_top"
+  dict for {name module} $unit_of {
+    if {[string first "$name/" $pin] == 0} {
+      set unit $module
+      break
+    }
+  }
+
+  # Name a flattened unit by its instance
+  if {$unit eq "slv_top"} {
+    foreach part [split $pin "./"] {
+      if {[string match "u_*" $part]} {
+        set unit $part
+        break
+      }
+    }
+  }
+  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+    dict set worst $unit [list $slack $pin]
+  }
+}
+puts "timing: worst setup path of each unit"
+dict for {unit entry} $worst {
+  puts [format "timing: unit %-12s slack %8.1f ps at %s" $unit \
+          [sta::time_sta_ui [lindex $entry 0]] [lindex $entry 1]]
+}
+dict for {unit entry} $worst {
+  puts "timing: worst path of $unit"
+  report_checks -path_delay max -to [get_pins [lindex $entry 1]] -digits 1
+}
+
 # Fail on negative slack where asked
 if {[info exists ::env(CHECK_SLACK)] && $::env(CHECK_SLACK) ne "" && ($setup < 0 || $hold < 0)} {
   puts "timing: FAILED, negative slack"

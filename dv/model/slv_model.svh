@@ -8,6 +8,8 @@ class slv_model;
   slv_model_blocks blocks;
   slv_model_map map;
   slv_model_coherent coherent;
+  slv_model_load load;
+  slv_model_ras ras;
 
   slv_model_line lines[longint];
   slv_model_write pending_mem[longint][$];
@@ -18,6 +20,10 @@ class slv_model;
   dcm_cmd_t commands[$];
   cmd_result_e predicted[$];
   int unsigned serial;
+  slv_model_txn inflight[int unsigned];
+  longint sanitize_first[int];
+  longint sanitize_last[int];
+  int unsigned txn_serial;
 
   int errors;
   int max_errors;
@@ -31,6 +37,8 @@ class slv_model;
     blocks = new(num_hosts, num_mports, block_shift);
     map = new(num_mports, block_shift, blocks);
     coherent = new(this, num_hosts, block_shift);
+    load = new(map, blocks, num_hosts, block_shift);
+    ras = new(this, block_shift);
     serial = 0;
     errors = 0;
     max_errors = 20;
@@ -96,6 +104,7 @@ class slv_model;
     txn.decoded = 1'b0;
     txn.epoch = -1;
     bump("requests");
+    load.on_request(cycle);
 
     op = op_of(txn);
     if (op == OP_BAD) begin
@@ -107,6 +116,8 @@ class slv_model;
       return;
     end
     txn.decoded = 1'b1;
+    txn.id = ++txn_serial;
+    inflight[txn.id] = txn;
     block = txn.block;
     map.to_channel(txn.dpa_line, txn.port, channel_addr);
     txn.mem_line = channel_addr >> LINE_SHIFT;
@@ -133,11 +144,18 @@ class slv_model;
       ok_next = blocks.access_ok(blocks.busy_state[block], blocks.busy_owners[block],
                                  blocks.busy_coherent[block], txn.host, op);
       if (ok_next) begin
-        if (ok_now && blocks.busy_epoch[block] != blocks.epoch[block])
-          error($sformatf("model: %0s is in both owner sets of block %0d during a command",
-                          txn.describe(), block));
-        txn.allowed |= success;
-        txn.epoch = blocks.busy_epoch[block];
+        // A WrBack of a shared-coherent block returns a copy of the old epoch, which the flush
+        // writes before the sanitize, also when the sender is in both owner sets
+        if (ok_now && blocks.busy_epoch[block] != blocks.epoch[block] && op == OP_WRBACK
+            && blocks.coherent[block]) begin
+          txn.allowed |= success;
+        end else begin
+          if (ok_now && blocks.busy_epoch[block] != blocks.epoch[block])
+            error($sformatf("model: %0s is in both owner sets of block %0d during a command",
+                            txn.describe(), block));
+          txn.allowed |= success;
+          txn.epoch = blocks.busy_epoch[block];
+        end
       end else begin
         txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
       end
@@ -148,8 +166,19 @@ class slv_model;
     if (txn.coherent_block && op == OP_WRBACK) txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
     if (txn.coherent_block) coherent.note_request(txn.host, txn.dpa_line, op);
     if ((txn.allowed & success) == 0) return;
+    record_access(txn, success, cycle);
+  endfunction
 
-    // Record the access on its line
+  function int unsigned success_of(slv_model_txn txn);
+    if (!txn.rwd) return 1 << OUTCOME_DRS;
+    return write_error_lines.exists(channel_key(txn.port, txn.mem_line))
+           ? outcome_ndr(STATUS_WRITE_ERR) : outcome_ndr(STATUS_OK);
+  endfunction
+
+  // Record an access that may succeed on its line
+  function void record_access(slv_model_txn txn, int unsigned success, longint cycle);
+    longint key;
+    key = channel_key(txn.port, txn.mem_line);
     txn.maybe_ok = 1'b1;
     if (txn.rwd) begin
       slv_model_write record;
@@ -168,10 +197,41 @@ class slv_model;
     end
   endfunction
 
+  // A request in flight when a command on its block starts may meet either state
+  function void widen_inflight(int block);
+    foreach (inflight[id]) begin
+      slv_model_txn txn;
+      op_e op;
+      int unsigned success;
+      bit ok_next;
+      txn = inflight[id];
+      if (txn.block != block || txn.done || txn.abandoned) continue;
+      op = op_of(txn);
+      success = success_of(txn);
+      txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
+      if (txn.maybe_ok && txn.rwd && !txn.record.mem_written) txn.record.certain = 1'b0;
+      ok_next = blocks.access_ok(blocks.busy_state[block], blocks.busy_owners[block],
+                                 blocks.busy_coherent[block], txn.host, op);
+      if (!ok_next) continue;
+      if (txn.maybe_ok) begin
+        if (txn.epoch != blocks.busy_epoch[block] && !(op == OP_WRBACK && blocks.coherent[block]))
+          error($sformatf("model: %0s is in flight in both owner sets of block %0d", txn.describe(),
+                          block));
+        continue;
+      end
+      if (blocks.busy_coherent[block]) txn.coherent_block = 1'b1;
+      txn.allowed |= success;
+      txn.epoch = blocks.busy_epoch[block];
+      record_access(txn, success, txn.issue_cycle);
+      bump("requests in flight at a command");
+    end
+  endfunction
+
   // Check a response against the prediction
   function void on_response(slv_model_txn txn, bit drs, status_e status, slv_line_t data,
                             bit poison, longint cycle);
     int unsigned seen;
+    if (txn.decoded) inflight.delete(txn.id);
     txn.done = 1'b1;
     txn.resp_cycle = cycle;
     txn.resp_drs = drs;
@@ -180,6 +240,13 @@ class slv_model;
     txn.resp_poison = poison;
     seen = drs ? (1 << OUTCOME_DRS) : outcome_ndr(status);
     bump("responses");
+    begin
+      string load_error;
+      load_error = load.check(txn, drs, cycle);
+      load.on_response(cycle);
+      if (load_error != "") error(load_error);
+      else if (load.enabled) bump("load classes checked");
+    end
     if ((txn.allowed & seen) == 0) begin
       error($sformatf("%0s: expected%0s, got%0s (issued at %0d, answered at %0d)",
                       txn.describe(), outcome_text(txn.allowed), outcome_text(seen),
@@ -274,7 +341,9 @@ class slv_model;
   // A request whose response a reset discarded
   function void on_abandon(slv_model_txn txn, longint settled_cycle);
     txn.abandoned = 1'b1;
+    if (txn.decoded) inflight.delete(txn.id);
     bump("requests abandoned");
+    load.on_abandon(settled_cycle);
     if (!txn.maybe_ok) return;
     if (txn.rwd) begin
       txn.record.certain = 1'b0;
@@ -293,6 +362,7 @@ class slv_model;
       return;
     end
     key = channel_key(port, addr >> LINE_SHIFT);
+    check_quiesced(port, addr, "read", cycle);
     if (reads_seen.exists(key)) reads_seen[key]++;
     else reads_seen[key] = 1;
     if (!reads_allowed.exists(key) || reads_seen[key] > reads_allowed[key]) begin
@@ -312,6 +382,7 @@ class slv_model;
     end
     key = channel_key(port, addr >> LINE_SHIFT);
     check_after_sanitize(port, addr, cycle);
+    check_quiesced(port, addr, "write", cycle);
     if (pending_mem.exists(key)) begin
       foreach (pending_mem[key][i]) begin
         slv_model_write record;
@@ -343,6 +414,18 @@ class slv_model;
                       port, addr, cycle, block));
   endfunction
 
+  // Every request of a block ends before its sanitize starts, and none starts until it ends
+  function void check_quiesced(int port, longint addr, string kind, longint cycle);
+    int block;
+    block = int'(map.to_device(port, addr) >> (block_shift - LINE_SHIFT));
+    if (block >= NUM_BLOCKS || !blocks.sanitize_open[block]) return;
+    if (blocks.sanitize_count[block] == 0 || blocks.sanitize_count[block] >= blocks.lines_per_block)
+      return;
+    error($sformatf("port %0d: host %0s of channel address 0x%0h at cycle %0d while block %0d is being sanitized (%0d of %0d lines written)",
+                    port, kind, addr, cycle, block, blocks.sanitize_count[block],
+                    blocks.lines_per_block));
+  endfunction
+
   function void check_sanitize(int port, longint addr, slv_line_t data, bit poison,
                                longint cycle);
     longint dpa_line;
@@ -362,6 +445,8 @@ class slv_model;
       blocks.sanitize_seen[block][line_index] = 1'b1;
       blocks.sanitize_count[block]++;
     end
+    if (!sanitize_first.exists(block)) sanitize_first[block] = cycle;
+    sanitize_last[block] = cycle;
     bump("sanitize writes");
   endfunction
 
@@ -371,7 +456,14 @@ class slv_model;
     result = blocks.predict(command);
     commands.push_back(command);
     predicted.push_back(result);
-    if (result == CMD_DONE) blocks.start(command);
+    if (result == CMD_DONE) begin
+      blocks.start(command);
+      if (command.opcode != CMD_SET_INTERLEAVE) begin
+        sanitize_first.delete(int'(command.block));
+        sanitize_last.delete(int'(command.block));
+        widen_inflight(int'(command.block));
+      end
+    end
     return result;
   endfunction
 
@@ -443,11 +535,13 @@ class slv_model;
   function void global_reset();
     blocks.reset();
     ranges.clear();
+    load.reset();
     commands.delete();
     predicted.delete();
   endfunction
 
   function void summary();
     foreach (count[name]) $display("  %-28s %0d", name, count[name]);
+    load.summary();
   endfunction
 endclass

@@ -10,7 +10,9 @@ package slv_model_pkg;
   `include "slv_model_ranges.svh"
   `include "slv_model_blocks.svh"
   `include "slv_model_map.svh"
+  `include "slv_model_load.svh"
   `include "slv_model_coherent.svh"
+  `include "slv_model_ras.svh"
   `include "slv_model.svh"
 
 endpackage

@@ -16,6 +16,7 @@ class slv_model_txn;
   bit coherent;
 
   // Prediction
+  int unsigned id;
   int unsigned allowed;
   bit decoded;
   longint dpa_line;

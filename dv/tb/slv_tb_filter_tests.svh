@@ -635,6 +635,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     int modified;
     bit used[longint];
     longint offsets[$];
+    int indexes[$];
     slv_model_txn txn;
     required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
                  "write-backs accepted", "sanitized blocks checked", "refusals checked",
@@ -650,15 +651,19 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       if (used.exists(offset)) continue;
       used[offset] = 1'b1;
       offsets.push_back(offset);
+      indexes.push_back(offsets.size() % 2);
     end
     for (int host = 0; host < num_hosts; host++) begin
       if (!owners[host]) continue;
-      foreach (offsets[i]) caches[host].lines.push_back(shared_line(host, i % 2, offsets[i]));
+      foreach (offsets[i]) caches[host].lines.push_back(shared_line(host, indexes[i], offsets[i]));
     end
     run_coherent(60, 0, 1_000_000);
-    for (int index = 0; index < 4; index++) begin
-      if (!caches[loser].line_busy(shared_line(loser, 0, 500 + index))) own_modified(loser, 0, 500 + index);
-      offsets.push_back(500 + index);
+
+    // Dirty copies in both blocks, of two different hosts
+    for (int index = 0; index < 8; index++) begin
+      own_modified((index < 4) ? loser : 1, index / 4, 500 + index % 4);
+      offsets.push_back(500 + index % 4);
+      indexes.push_back(index / 4);
     end
     wait_quiet(10_000, "before the release");
 
@@ -671,7 +676,8 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       for (int host = 0; host < num_hosts; host++) begin
         forced_before += caches[host].forced_wrbacks;
         foreach (offsets[i])
-          if (model.coherent.copy_of(host, shared_device_line(block_index, offsets[i])) == COPY_MODIFIED)
+          if (indexes[i] == block_index
+              && model.coherent.copy_of(host, shared_device_line(block_index, offsets[i])) == COPY_MODIFIED)
             modified++;
       end
 
@@ -701,8 +707,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
 
       // The gaining host reads zeros, the losing host is refused
       foreach (offsets[i]) begin
-        if (block_index == 0 && i < 12 && i % 2 != 0) continue;
-        if (block_index == 1 && (i >= 12 || i % 2 == 0)) continue;
+        if (indexes[i] != block_index) continue;
         take(gainer, block_index, offsets[i], REQ_RDS, txn);
         expect_data(txn, '0, "gaining host reads a flushed line");
         if (gainer != loser) begin

@@ -153,6 +153,16 @@ module slv_tb_mem
     end else begin
       in_reset = 1'b0;
 
+      // Take the lines a test placed for this port
+      if (mem_ctl.preload.num() > 0) begin
+        longint placed[$];
+        foreach (mem_ctl.preload[key]) if (int'(key >> 40) == PORT) placed.push_back(key);
+        foreach (placed[i]) begin
+          storage[placed[i] & ((longint'(1) << 40) - 1)] = mem_ctl.preload[placed[i]];
+          mem_ctl.preload.delete(placed[i]);
+        end
+      end
+
       // Valid and payload stay until the handshake
       if (ar_was_waiting && (!ar_valid || ar != ar_last)) fail("AR changed before its handshake");
       if (aw_was_waiting && (!aw_valid || aw != aw_last)) fail("AW changed before its handshake");
@@ -186,6 +196,8 @@ module slv_tb_mem
         mem_ctl.last_ar_cycle = cycle;
         mem_ctl.outstanding[PORT]++;
         model.on_mem_read(PORT, entry.addr, ar.id[ID_RAS_BIT], cycle);
+        if (ar.id[ID_RAS_BIT]) model.ras.on_scrub_read(PORT, entry.addr, entry.error_beats != 0, cycle);
+        model.load.on_issue(PORT, ar.id, entry.addr, ar.id[ID_RAS_BIT], 1'b0, cycle);
         reads.push_back(entry);
       end
 
@@ -201,6 +213,7 @@ module slv_tb_mem
         entry.poison = aw.user[0];
         entry.have_data = 1'b0;
         mem_ctl.outstanding[PORT]++;
+        model.load.on_issue(PORT, aw.id, entry.addr, aw.id[ID_RAS_BIT], 1'b1, cycle);
         writes.push_back(entry);
       end
       if (w_valid && w_ready) begin
@@ -237,10 +250,12 @@ module slv_tb_mem
         end
         if (response.id[ID_RAS_BIT]) mem_ctl.sanitize_writes++;
         else mem_ctl.writes[PORT]++;
+        if (response.id[ID_RAS_BIT] && error) model.ras.on_sanitize_error(PORT, response.addr, cycle);
         if (--write_ids[response.id] == 0) write_ids.delete(response.id);
         mem_ctl.outstanding[PORT]--;
         model.on_mem_write(PORT, response.addr, response.data, response.poison, error,
                            response.id[ID_RAS_BIT], cycle);
+        model.load.on_complete(PORT, response.id, 1'b1, cycle);
         b_valid <= 1'b0;
       end
       if (!(b_valid && !b_ready)) begin
@@ -251,7 +266,7 @@ module slv_tb_mem
           b_valid <= 1'b1;
           b <= '{id: response.id,
                  resp: model.write_error_lines.exists(channel_key(PORT, response.addr >> LINE_SHIFT))
-                       ? AXI_RESP_SLVERR : AXI_RESP_OKAY};
+                       ? mem_ctl.error_resp : AXI_RESP_OKAY};
         end else begin
           b_valid <= 1'b0;
         end
@@ -262,6 +277,8 @@ module slv_tb_mem
         if (burst_second) begin
           burst_second = 1'b0;
           if (--read_ids[burst.id] == 0) read_ids.delete(burst.id);
+          if (burst.id[ID_RAS_BIT]) model.ras.on_scrub_done(PORT, cycle);
+          model.load.on_complete(PORT, burst.id, 1'b0, cycle);
           mem_ctl.outstanding[PORT]--;
           mem_ctl.last_r_cycle = cycle;
         end else begin
@@ -278,7 +295,7 @@ module slv_tb_mem
       end else if (burst_second) begin
         r_valid <= 1'b1;
         r <= '{id: burst.id, data: burst.data[2*BEAT_W-1:BEAT_W],
-               resp: burst.error_beats[1] ? AXI_RESP_SLVERR : AXI_RESP_OKAY, last: 1'b1};
+               resp: burst.error_beats[1] ? mem_ctl.error_resp : AXI_RESP_OKAY, last: 1'b1};
         w_ready <= 1'b0;
         bus_to_w = 1'b0;
       end else begin
@@ -294,7 +311,7 @@ module slv_tb_mem
           reads.delete(index);
           r_valid <= 1'b1;
           r <= '{id: burst.id, data: burst.data[BEAT_W-1:0],
-                 resp: burst.error_beats[0] ? AXI_RESP_SLVERR : AXI_RESP_OKAY, last: 1'b0};
+                 resp: burst.error_beats[0] ? mem_ctl.error_resp : AXI_RESP_OKAY, last: 1'b0};
           w_ready <= 1'b0;
           bus_to_w = 1'b0;
         end else begin

@@ -8,6 +8,7 @@ class slv_tb_mem_ctl;
   int w_ready_percent;
   int gap_percent;
   bit keep_on_reset;
+  axi_resp_e error_resp;
 
   // Record of every port
   int reads[MAX_MPORTS];
@@ -20,6 +21,9 @@ class slv_tb_mem_ctl;
   longint last_r_cycle;
   int outstanding[MAX_MPORTS];
 
+  // Lines a test places in memory, by channel key, taken by the port at its next cycle
+  slv_line_t preload[longint];
+
   function new();
     latency = 80;
     in_order = 1'b0;
@@ -28,6 +32,7 @@ class slv_tb_mem_ctl;
     w_ready_percent = 90;
     gap_percent = 20;
     keep_on_reset = 1'b0;
+    error_resp = AXI_RESP_SLVERR;
     read_errors = 0;
     write_errors = 0;
     scrub_reads = 0;

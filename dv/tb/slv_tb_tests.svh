@@ -573,43 +573,104 @@ class slv_tb_tests extends slv_tb_env;
     end
   endtask
 
-  // Move a block from host 0 to host 1 while host 0 streams to it
+  // Move a block from host 0 to host 1 while both send to it and every host runs traffic
   task test_move_mid_traffic();
     int result;
     int block;
-    int refused_before;
+    int first_new;
+    longint written_cycle;
+    longint result_cycle;
+    int in_flight;
+    int in_flight_refused;
+    int late_sent;
+    int window_answers[MAX_HOSTS];
+    int before_answers[MAX_HOSTS];
     slv_model_txn txn;
+    slv_model_txn reads[$];
     required = '{"read data checked", "write completions checked", "refusals checked",
                  "sanitized blocks checked", "directed checks"};
-    min_transactions = 2_000;
-    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 64);
+    min_transactions = 3_000;
+    setup_private(2, 1'b1, WAYS_1, 0, 1'b0, 64);
     block = host_first_block[0];
+
+    // Host 1 reads the block through range 1 and is refused until the move ends
     set_range(1, 1, 1'b1, hpa_block(1, 1), hpa_block(1, 1), block, result);
+    first_new = gens[1].good_lines.size();
+    gens[1].add_block(hpa_block(1, 1), block_shift, 64);
+    for (int index = first_new; index < gens[1].good_lines.size(); index++)
+      gens[1].read_only[gens[1].good_lines[index]] = 1'b1;
+    host_ctl[0].keep_finished = 1'b1;
+    host_ctl[1].keep_finished = 1'b1;
     for (int host = 0; host < num_hosts; host++) begin
       gens[host].limit = -1;
       host_ctl[host].gen = gens[host];
     end
     repeat (3000) @(posedge vif.clk);
 
-    // Move under traffic; the losing host keeps sending
+    // Move under traffic and keep every host sending
+    for (int host = 0; host < num_hosts; host++) before_answers[host] = host_ctl[host].reads_done
+                                                                        + host_ctl[host].writes_done;
+    written_cycle = cycle;
     fm_command(CMD_MOVE, block, 8'b10, 1'b0, WAYS_1, 0, result);
+    result_cycle = cycle;
     model.bump("directed checks");
     if (result != CMD_DONE) model.error($sformatf("MOVE gave result %0d", result));
-    refused_before = model.counted("refusals checked");
+    for (int host = 0; host < num_hosts; host++)
+      window_answers[host] = host_ctl[host].reads_done + host_ctl[host].writes_done
+                             - before_answers[host];
     repeat (2000) @(posedge vif.clk);
     stop_generators();
     wait_idle(50_000);
-    model.bump("directed checks");
-    if (model.counted("refusals checked") == refused_before)
-      model.error("host 0 sent to the moved block after the move and nothing was refused");
 
-    // The gaining host reads zeros, then its own data
+    // Requests of the losing host in flight at the command, and those sent after its result
+    in_flight = 0;
+    in_flight_refused = 0;
+    late_sent = 0;
+    foreach (host_ctl[0].finished[i]) begin
+      txn = host_ctl[0].finished[i];
+      if (!txn.decoded || txn.block != block) continue;
+      if (txn.issue_cycle < written_cycle && txn.resp_cycle > written_cycle) begin
+        in_flight++;
+        if (!txn.resp_drs && txn.resp_status == STATUS_ACCESS_ERR) in_flight_refused++;
+      end
+      if (txn.issue_cycle > result_cycle) begin
+        late_sent++;
+        model.bump("directed checks");
+        if (!txn.done || txn.resp_drs || txn.resp_status != STATUS_ACCESS_ERR)
+          model.error($sformatf("%0s sent at cycle %0d after the MOVE result was not refused",
+                                txn.describe(), txn.issue_cycle));
+      end
+    end
+    $display("losing host: %0d requests in flight at the command (%0d refused), %0d sent after its result",
+             in_flight, in_flight_refused, late_sent);
+    notes.push_back($sformatf("%0d requests of the losing host in flight at the MOVE, %0d of them refused, %0d sent after the result",
+                              in_flight, in_flight_refused, late_sent));
+    model.bump("directed checks");
+    if (in_flight == 0) model.error("no request of the losing host was in flight at the MOVE");
+    if (late_sent == 0) model.error("the losing host sent nothing to the block after the MOVE result");
+
+    // Other blocks kept going during the command
+    for (int host = 0; host < num_hosts; host++) begin
+      model.bump("directed checks");
+      if (window_answers[host] == 0)
+        model.error($sformatf("host %0d completed nothing while the MOVE ran", host));
+    end
+
+    // The gaining host reads zeros from every line, then its own data
+    host_ctl[0].keep_finished = 1'b0;
+    host_ctl[1].keep_finished = 1'b0;
+    host_ctl[0].finished.delete();
+    host_ctl[1].finished.delete();
+    for (longint offset = 0; offset < (longint'(1) << lines_shift); offset++)
+      reads.push_back(host_ctl[1].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(1, 1), offset))));
+    foreach (reads[i]) begin
+      wait_txn(reads[i], 100_000);
+      expect_data(reads[i], '0, "gaining host reads a moved line");
+    end
     for (int index = 0; index < 48; index++) begin
       longint offset;
       slv_line_t data;
       offset = longint'(index * 7);
-      do_request(1, 1'b0, REQ_RDS, line_addr(hpa_block(1, 1), offset), '0, txn);
-      expect_data(txn, '0, "gaining host reads a moved line");
       data = rng.line();
       do_request(1, 1'b1, RWD_WRNC, line_addr(hpa_block(1, 1), offset), data, txn);
       do_request(1, 1'b0, REQ_RDNC, line_addr(hpa_block(1, 1), offset), '0, txn);
@@ -837,26 +898,63 @@ class slv_tb_tests extends slv_tb_env;
     check_logs();
   endtask
 
-  // Sanitize of one full-size block
+  // Sanitize of one full-size block, to its last line
   task test_sanitize_full_block();
     int result;
     int block;
-    slv_model_txn txn;
-    required = '{"sanitized blocks checked", "sanitize writes", "read data checked"};
-    min_transactions = 64;
+    int lines;
+    int writes_before;
+    longint started;
+    longint offsets[$];
+    slv_model_txn reads[$];
+    required = '{"sanitized blocks checked", "sanitize writes", "read data checked",
+                 "directed checks"};
+    min_transactions = 256;
     cmd_timeout = 40_000_000;
     max_cycles = 60_000_000;
     mem_ctl.quiet();
     wait_init();
     block = first_block;
+    lines = 1 << lines_shift;
     set_interleave(block, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0);
     set_range(0, 0, 1'b1, hpa_block(0, 0), hpa_block(0, 0), block, result);
+
+    // Old data on lines over the whole block, the first and last granules of every port among them
+    for (int offset = 0; offset < 32; offset++) begin
+      offsets.push_back(longint'(offset));
+      offsets.push_back(longint'(lines - 32 + offset));
+    end
+    while (offsets.size() < 256) offsets.push_back(longint'(rng.below(lines)));
+    foreach (offsets[i]) begin
+      int port;
+      longint channel_addr;
+      model.map.to_channel((longint'(block) << lines_shift) | offsets[i], port, channel_addr);
+      mem_ctl.preload[channel_key(port, channel_addr >> LINE_SHIFT)] = rng.line() | 1;
+    end
+    repeat (4) @(posedge vif.clk);
+    model.bump("directed checks");
+    if (mem_ctl.preload.num() != 0) model.error("the memory models did not take the old data");
+
+    // ADD after reset sanitizes the whole block
+    writes_before = mem_ctl.sanitize_writes;
+    started = cycle;
+    $display("cycle %0d: sanitizing block %0d, %0d lines", cycle, block, lines);
     add_block(block, 8'b1);
-    for (int index = 0; index < 64; index++) begin
-      longint offset;
-      offset = longint'(rng.below(1 << lines_shift));
-      do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), offset), '0, txn);
-      expect_data(txn, '0, "read of a sanitized line");
+    $display("cycle %0d: ADD done after %0d cycles, %0d sanitize writes", cycle, cycle - started,
+             mem_ctl.sanitize_writes - writes_before);
+    notes.push_back($sformatf("ADD of a %0d-line block took %0d cycles, floor %0d", lines,
+                              cycle - started, lines * 2 / num_mports));
+    model.bump("directed checks");
+    if (mem_ctl.sanitize_writes - writes_before != lines)
+      model.error($sformatf("%0d sanitize write responses for a block of %0d lines",
+                            mem_ctl.sanitize_writes - writes_before, lines));
+
+    // Every sampled line reads as zeros
+    foreach (offsets[i])
+      reads.push_back(host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(0, 0), offsets[i]))));
+    foreach (reads[i]) begin
+      wait_txn(reads[i], 100_000);
+      expect_data(reads[i], '0, "read of a sanitized line");
     end
     check_logs();
   endtask

@@ -1,0 +1,287 @@
+// Top-level tests of coherent lookup throughput
+
+// Caching host that reads its shared lines again with RdS, each after a silent drop
+class slv_tb_hit_gen extends slv_tb_cache;
+  int pipe[longint];
+  int next_index;
+  bit looping;
+  longint window_start;
+  longint window_end;
+  int accepted[2];
+  int misses;
+
+  function new(int host, longint seed);
+    super.new(host, seed);
+    next_index = 0;
+    looping = 1'b0;
+    window_start = -1;
+    window_end = -1;
+    accepted = '{0, 0};
+    misses = 0;
+  endfunction
+
+  function void add_line(longint line, int line_pipe);
+    lines.push_back(line);
+    pipe[line] = line_pipe;
+  endfunction
+
+  virtual function slv_model_txn next(int host, bit rwd);
+    if (rwd || request_queue.size() > 0 || !looping) return super.next(host, rwd);
+    if (reading.size() >= max_reads) return null;
+
+    // Take the next line in turn that is held and idle
+    for (int attempt = 0; attempt < lines.size(); attempt++) begin
+      longint line;
+      line = lines[next_index];
+      next_index = (next_index + 1) % lines.size();
+      if (line_busy(line)) continue;
+      if (state_of(line) != COPY_SHARED) begin
+        misses++;
+        continue;
+      end
+      drop(line);
+      issued++;
+      reading[line] = make_read(line, REQ_RDS);
+      return reading[line];
+    end
+    return null;
+  endfunction
+
+  // Count the reads transferred inside the window, by pipeline
+  virtual function void finished(slv_model_txn txn);
+    longint line;
+    line = longint'(txn.addr);
+    if (txn.coherent && !txn.rwd && txn.issued && txn.resp_drs && pipe.exists(line)
+        && txn.issue_cycle >= window_start && txn.issue_cycle < window_end)
+      accepted[pipe[line]]++;
+    super.finished(txn);
+  endfunction
+endclass
+
+class slv_tb_perf_tests extends slv_tb_port_tests;
+  slv_tb_hit_gen hits[MAX_HOSTS];
+
+  function new(virtual slv_tb_ctrl_if vif, int num_hosts, int num_mports, int block_shift);
+    super.new(vif, num_hosts, num_mports, block_shift);
+  endfunction
+
+  task run_test(string name);
+    case (name)
+      "coherent_hit_rate": test_coherent_hit_rate();
+      "coherent_private_mix": test_coherent_private_mix();
+      default: super.run_test(name);
+    endcase
+  endtask
+
+  // Give each looping host its own lines, half in each pipeline, each held shared by that host
+  // and by its sharer
+  task warm_hits(input int hosts[$], input int sharers[$], input int per_host);
+    slv_model_txn txns[$];
+    longint offset;
+    foreach (hosts[i]) begin
+      int host;
+      host = hosts[i];
+      hits[host] = new(host, seed);
+      hits[host].private_gen = caches[host].private_gen;
+      hits[host].max_reads = per_host;
+      caches[host] = hits[host];
+      host_ctl[host].cache = hits[host];
+      host_ctl[host].gen = hits[host];
+    end
+
+    // Lines at consecutive offsets sit in different sets, so no set fills
+    offset = 0;
+    foreach (hosts[i]) begin
+      int taken[2];
+      taken = '{0, 0};
+      while (taken[0] + taken[1] < per_host) begin
+        int line_pipe;
+        line_pipe = pipe_of(offset);
+        if (taken[line_pipe] < per_host / 2) begin
+          hits[hosts[i]].add_line(shared_line(hosts[i], 0, offset), line_pipe);
+          txns.push_back(caches[hosts[i]].request(shared_line(hosts[i], 0, offset), REQ_RDS));
+          txns.push_back(caches[sharers[i]].request(shared_line(sharers[i], 0, offset), REQ_RDS));
+          taken[line_pipe]++;
+        end
+        offset++;
+      end
+    end
+    wait_all(txns, 200_000);
+    wait_quiet(20_000, "warm-up");
+    foreach (txns[i]) begin
+      model.bump("directed checks");
+      if (!txns[i].resp_drs) model.error($sformatf("%0s: warm-up RdS got no data", txns[i].describe()));
+    end
+    $display("cycle %0d: %0d lines held shared, %0d per looping host", cycle, txns.size() / 2,
+             per_host);
+  endtask
+
+  // Open a measurement window on the looping hosts, then run it
+  task hit_window(input int hosts[$], input longint settle, input longint window,
+                  output int accepted[2], output int snoops);
+    int snoops_start;
+    longint started;
+    bit busy;
+    snoops_start = 0;
+    foreach (hosts[i]) begin
+      hits[hosts[i]].window_start = cycle + settle;
+      hits[hosts[i]].window_end = cycle + settle + window;
+      hits[hosts[i]].accepted = '{0, 0};
+      hits[hosts[i]].looping = 1'b1;
+    end
+    repeat (settle) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) snoops_start += caches[host].snoops_seen;
+    repeat (window) @(posedge vif.clk);
+    snoops = -snoops_start;
+    for (int host = 0; host < num_hosts; host++) snoops += caches[host].snoops_seen;
+    foreach (hosts[i]) hits[hosts[i]].looping = 1'b0;
+
+    // Let the looping hosts finish their reads, which may end after the window
+    started = cycle;
+    do begin
+      repeat (8) @(posedge vif.clk);
+      busy = 1'b0;
+      foreach (hosts[i]) if (host_busy(hosts[i])) busy = 1'b1;
+      if (cycle - started > 50_000) fail_now($sformatf("looping hosts still busy%0s", cache_text()));
+    end while (busy);
+    accepted = '{0, 0};
+    foreach (hosts[i]) begin
+      accepted[0] += hits[hosts[i]].accepted[0];
+      accepted[1] += hits[hosts[i]].accepted[1];
+    end
+  endtask
+
+  // RdS hits from every host: each pipeline accepts one coherent request every two cycles
+  task test_coherent_hit_rate();
+    int hosts[$];
+    int sharers[$];
+    int accepted[2];
+    int snoops;
+    int misses;
+    longint window;
+    required = '{"coherent fills checked", "directed checks", "hit rate measured"};
+    window = 10_000;
+    min_transactions = int'(window) / 4;
+    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b0);
+    for (int host = 0; host < num_hosts; host++) begin
+      hosts.push_back(host);
+      sharers.push_back((host + 1) % num_hosts);
+    end
+    warm_hits(hosts, sharers, (num_hosts >= 8) ? 32 : 64);
+    hit_window(hosts, 2_000, window, accepted, snoops);
+
+    // A pipeline at exactly one lookup per two cycles accepts window / 2 requests, give or
+    // take the one that straddles the window's edge.
+    misses = 0;
+    foreach (hosts[i]) misses += hits[hosts[i]].misses;
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      real rate;
+      rate = real'(accepted[pipe]) / real'(window);
+      $display("coherent RdS hits, pipeline %0d: %0d accepted in %0d cycles, %0.3f per cycle (target at least 0.5)",
+               pipe, accepted[pipe], window, rate);
+      notes.push_back($sformatf("pipeline %0d: %0.3f RdS hits accepted per cycle, target 0.5", pipe,
+                                rate));
+      if (2 * accepted[pipe] + 2 < window)
+        model.error($sformatf("pipeline %0d accepted %0.3f coherent RdS hits per cycle, below the target of 0.5",
+                              pipe, rate));
+    end
+    model.bump("directed checks");
+    if (snoops != 0) model.error($sformatf("%0d BIInvs during a window of RdS hits on shared lines", snoops));
+    if (misses != 0) model.error($sformatf("%0d lines were found not held during the window", misses));
+    model.bump("hit rate measured");
+    check_logs();
+  endtask
+
+  // Private delivery of some hosts, alone and beside coherent RdS hits of the others
+  task test_coherent_private_mix();
+    int private_hosts[$];
+    int hit_hosts[$];
+    int sharers[$];
+    int accepted[2];
+    int snoops;
+    int lines_start;
+    int issue_percent;
+    int value;
+    longint settle;
+    longint window;
+    real alone;
+    real mixed;
+    real coherent;
+    required = '{"coherent fills checked", "directed checks", "read data checked",
+                 "write completions checked", "private delivery compared"};
+    settle = 3_000;
+    window = 12_000;
+    min_transactions = int'(window) / 4;
+    issue_percent = 12;
+    if ($value$plusargs("private_issue=%d", value)) issue_percent = value;
+    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b1);
+    for (int host = 0; host < num_hosts; host++) begin
+      if (host < num_hosts / 2) private_hosts.push_back(host);
+      else hit_hosts.push_back(host);
+    end
+    foreach (hit_hosts[i]) sharers.push_back(private_hosts[i % private_hosts.size()]);
+    warm_hits(hit_hosts, sharers, (num_hosts >= 8) ? 32 : 64);
+
+    // Keep the private traffic below the memory ports' rate, so that the coherent reads fit
+    // beside it and the comparison shows the pipelines rather than memory sharing.
+    foreach (private_hosts[i]) begin
+      int host;
+      host = private_hosts[i];
+      caches[host].private_percent = 100;
+      gens[host].limit = -1;
+      host_ctl[host].issue_percent = issue_percent;
+    end
+    repeat (settle) @(posedge vif.clk);
+    lines_start = 0;
+    foreach (private_hosts[i]) lines_start -= host_ctl[private_hosts[i]].lines_delivered;
+    repeat (window) @(posedge vif.clk);
+    foreach (private_hosts[i]) lines_start += host_ctl[private_hosts[i]].lines_delivered;
+    alone = real'(lines_start) / real'(window);
+    $display("cycle %0d: private delivery of %0d hosts alone: %0.3f lines per cycle", cycle,
+             private_hosts.size(), alone);
+
+    // The same private traffic with the other hosts looping on RdS hits
+    fork
+      hit_window(hit_hosts, settle, window, accepted, snoops);
+      begin
+        repeat (settle) @(posedge vif.clk);
+        lines_start = 0;
+        foreach (private_hosts[i]) lines_start -= host_ctl[private_hosts[i]].lines_delivered;
+        repeat (window) @(posedge vif.clk);
+        foreach (private_hosts[i]) lines_start += host_ctl[private_hosts[i]].lines_delivered;
+        mixed = real'(lines_start) / real'(window);
+      end
+    join
+    coherent = real'(accepted[0] + accepted[1]) / real'(window);
+    $display("private delivery of %0d hosts beside coherent traffic: %0.3f lines per cycle (alone %0.3f, at least %0.3f needed)",
+             private_hosts.size(), mixed, alone, 0.97 * alone);
+    $display("coherent RdS hits of %0d hosts meanwhile: %0.3f and %0.3f per cycle in pipelines 0 and 1",
+             hit_hosts.size(), real'(accepted[0]) / real'(window), real'(accepted[1]) / real'(window));
+    notes.push_back($sformatf("private delivery %0.3f lines per cycle alone, %0.3f beside %0.3f coherent reads per cycle",
+                              alone, mixed, coherent));
+
+    // The interface specification gives no figure for mixed traffic, so the private hosts must
+    // keep their own rate within 3 percent.
+    model.bump("directed checks");
+    if (mixed < 0.97 * alone)
+      model.error($sformatf("private delivery fell from %0.3f to %0.3f lines per cycle beside coherent traffic",
+                            alone, mixed));
+    if (snoops != 0) model.error($sformatf("%0d BIInvs during a window of RdS hits on shared lines", snoops));
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (16 * accepted[pipe] < window)
+        model.error($sformatf("pipeline %0d took %0d coherent reads, too few to load its filter",
+                              pipe, accepted[pipe]));
+    end
+    model.bump("private delivery compared");
+
+    // Stop the private hosts and drain
+    foreach (private_hosts[i]) begin
+      gens[private_hosts[i]].limit = gens[private_hosts[i]].reads_issued
+          + gens[private_hosts[i]].writes_issued;
+      host_ctl[private_hosts[i]].issue_percent = 100;
+    end
+    wait_quiet(50_000, "drain");
+    check_logs();
+  endtask
+
+endclass
