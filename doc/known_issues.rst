@@ -55,7 +55,28 @@ Failing tests
        memory model's 80-cycle latency at one line every two cycles, so the
        port measures 0.971, 0.960 and 0.582 a cycle. With ``+latency=40`` all
        three reach 1.000. The full build measures 1.000 on each channel.
-@FAILING@
+   * - ``qos_min_reserve``
+     - With host 0 stopped, the pools full at a memory latency of 500 cycles
+       and per-host minimums set, host 6 (weight 4) gets 69.9% of its
+       weighted share against 90%. A minimum reserves pool room, not grant
+       bandwidth, so a host below its minimum is granted while heavier hosts
+       wait. The specification does not say whether minimums may shift
+       shares.
+   * - ``qos_full_supply_pool``, ``qos_full_supply_loop``
+     - Grant-stage unit tests. With the pools full, or with a credit loop of
+       16 cycles for REQ and 28 for RWD, a host of weight 4 falls to 88.2% and
+       87.0% of its weighted share. A new round carries at most one round of
+       unused grants over, and a cap of four rounds reached about 90% in a
+       model of the arbiter. The top-level test ``qos_weighted_share`` passes
+       (worst host 92.3%).
+   * - ``coherent_hit_rate``
+     - RdS hits are accepted at 0.4998 and 0.5001 a cycle in the two
+       pipelines, against one lookup per two cycles, which is also the
+       filter's peak. The test allows a shortfall of one request in 5,000.
+   * - ``coherent_hit_rate_reduced``
+     - RdS hits are accepted at 0.239 a cycle per pipeline. No coherent read
+       waits in the tracker meanwhile, so the limit lies before the lookup
+       path, and it has not been found.
 
 Missed targets
 --------------
@@ -66,7 +87,12 @@ Missed targets
 
    * - Target
      - Best figure and reason
-@CLOCK@
+   * - 450 MHz clock (``make synth``, slow corner, before placement)
+     - Worst setup slack of data paths -535.6 ps in the first attempt, whose
+       worst path ran from the data buffer's DRS pick through the host port's
+       take into the bank read arbitration. The device-to-host channels are
+       now registered. The second attempt, with the snoop filter, had not
+       finished when this list was written, so the target stays missed.
    * - Ten minutes for lint, elaboration and tests on a clean checkout
        (``.ci/run``)
      - Best figure 876 seconds, after the builds were shared between tests
@@ -93,7 +119,11 @@ Not run
        routed, DRC-clean result, so the layout target is missed after two
        attempts. The gate-level reset check also needs a testbench in
        ``dv/gate/``, which is not written.
-@SYNTH@
+   * - ``make synth``
+     - The run with the snoop filter and this list's RTL had not finished, so
+       the flip-flop count and the timing figure in the README are of the
+       design before the filter. ``make synth`` now also prints the worst
+       path of each unit.
    * - ``make coverage``
      - Not run, and it does not yet read the test plan's cover points.
    * - ``make formal`` and ``make model`` in CI
@@ -140,6 +170,13 @@ Weaknesses found by reading
    * - ``slv_trk``
      - The order proof ties every filter lookup to ``SF_PROCEED``, so the
        eviction path is covered by the unit and top-level tests only.
+   * - ``slv_trk``
+     - The filter's ready reaches the payload RAM's read arbiter and address
+       through the lookup register's refill in the same cycle. This path has
+       not been timed.
+   * - ``slv_sf``
+     - Not timed yet. The decide stage (way select, decision and new set in
+       one cycle) is the likely critical path.
    * - ``slv_dbuf``
      - A second write to a beat that is already written is not refused in the
        RTL. Only the bound checker catches it.

@@ -30,7 +30,8 @@ subchannel controllers, and the fabric manager assigns capacity to hosts in
 - Weighted round-robin grants, per-host token buckets, per-host minimum
   entries and slots, and a load class in every response.
 - Poison from memory to the reader and from host writes to memory, patrol
-  scrub, and an error record queue.
+  scrub, an error record queue, and saturating protocol error counters per
+  host port.
 - An inclusive snoop filter of 16K lines (8 ways, one half per pipeline) over
   shared-coherent blocks, with a back-invalidate table, filter evictions,
   write-backs that cross a back-invalidate, and walkers for port reset, block
@@ -83,15 +84,19 @@ its target is listed in Known issues.
 | Worst setup slack of data paths at 450 MHz, slow corner, before placement, before the snoop filter landed | 0 ps or more | -535.6 ps (missed) | `make synth` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
-| DRS, NDR and RWD channels of one host port in steady state | one transfer a cycle | 1.000, 1.000 and 0.667 (RWD missed) | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
+| DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
+| DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
+| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 92.3% | `make test` (`qos_weighted_share`) |
+| Coherent RdS hits accepted per pipeline, full build | one per two cycles | 0.4998 and 0.5001 a cycle (test allows one request short, listed) | `make test` (`coherent_hit_rate`) |
+| Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
 | Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress | all pass | 4 of 4 jobs pass, two of them bounded (depths 16 and 10); the filter inclusion job has not been run to a result | `make formal` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, filter inclusion, owner sets | all pass | 6 of 6 jobs pass when run one by one, four of them bounded (depths 16, 10, 20 and 31) | `make formal` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
 `make test` prints the delivery and latency figures each time it runs
-`private_accept`. `make synth` has not been run since the snoop filter
+`private_accept`. `make synth` has not finished a run since the snoop filter
 landed. The reduced build has 162,119 cells, so `make pnr` takes it unit by
 unit, and no unit has finished layout yet (see Known issues).
 
@@ -100,11 +105,13 @@ unit, and no unit has finished layout yet (see Known issues).
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
 - The 450 MHz clock misses its target (worst setup slack -535.6 ps before
-  placement).
-- The random private-traffic tests fail after a deliberate credit overrun,
-  and a few other tests are listed as known issues (`xfail:` in the test
-  lists).
-- The RWD channel of a host port moves 0.667 beats a cycle, below one.
-- `make pnr` has not finished a unit, `make synth` has not been run on the
-  design with the snoop filter, and `make coverage` has not been run.
-- The snoop filter inclusion proof has not yet been run to a result.
+  placement in the last finished run, which predates the snoop filter).
+- `make pnr` has not finished a unit, and `make coverage` has not been run.
+- `.ci/run` takes longer than the ten minutes aimed at (best 876 seconds).
+- A few tests are listed as known issues (`xfail:` in the test lists): the
+  top-level full-block sanitize, which cannot finish in its time limit (unit
+  tests sanitize a whole block instead), three port-rate tests of the reduced
+  build, two weighted-share cases with full pools or minimums set, and the
+  coherent hit-rate tests.
+- The filter inclusion and owner-set proofs are bounded, and the owner-set
+  proof does not reach a read by the gaining host after a MOVE.
