@@ -197,13 +197,15 @@ a machine shared with other jobs and about three times slower than when idle:
      - prove 388 s, cover 7 s
    * - ``slv_trk_order``
      - prove, cover
-     - prove 91 s, cover 2 s
+     - prove 91 s, cover 2 s; with the split tracker and its lookup refill,
+       prove 1,428 s on the shared machine
    * - ``slv_dbuf_slots``
      - prove, cover
      - prove 5 s, cover 3 s
    * - ``slv_qos_progress``
      - reserve, progress, cover
-     - reserve 12 s, progress 199 s, cover 2 s
+     - reserve 12 s, progress 199 s, cover 2 s; with the round-robin
+       carry-over, progress 1,753 s on the shared machine
    * - ``slv_sf_inclusion``
      - prove, cover
      - prove 520 s, cover 726 s, run side by side in 728 s
