@@ -17,12 +17,12 @@ Features not built
      - Reason and effect
    * - Tests that kill some mutants
      - These deliberate test bugs survive the unit tests named in their rows
-       of the mutant table: M045, M046 and M048. They are listed with their
+       of the mutant table: M045, M048 and M054. They are listed with their
        reasons in ``dv/mutants/known_survivors.tsv``, and ``make mutants``
        reports them without failing. M045 changes a reset value that is
        overwritten before any reader can see it, M048 changes a payload only
-       while its valid is low, and M046 would need the share check that
-       ``qos_full_random`` runs without.
+       while its valid is low, and M054 sizes an arbiter for a fourth
+       requester that never requests.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) is bounded at depth 31.
        Its covers reach an ADD, a host write and a losing host's read handed
