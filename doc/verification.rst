@@ -274,7 +274,7 @@ twin share a row, and so do the seeds of one test.
        tags reused last freed first, full and reduced builds
      - Every response, memory access, event and error record, and that every
        injected error happened
-     - fails (known issue 1)
+     - passes
    * - ``tag_reuse``
      - Tag reused in the cycle after its response, on REQ and RWD and across
        them, then random traffic that reuses the last freed tag
@@ -482,7 +482,7 @@ the result.
        ``ras_sanitize_full_block_1way`` in ``dv/unit/ras`` write a whole
        256 MB block at the unit's own ports and check that every line is
        written once.
-     - fails (known issue 2)
+     - fails (known issue 1); the unit tests pass
 
 QoS and load class
 ~~~~~~~~~~~~~~~~~~
@@ -503,7 +503,7 @@ from the credits each host has received.
        reduced build), 2:1 reads to writes
      - Each host gets at least 90% of its weighted share in every 8,192-cycle
        window over 40,960 cycles
-     - fails at full size (known issue 3), passes reduced
+     - passes
    * - ``qos_rate_limit``, ``_reduced``
      - Regulated hosts at several rates and bursts, reads only or mixed, whose
        traffic is switched on and off, among saturating unregulated hosts, in
@@ -520,7 +520,7 @@ from the credits each host has received.
        500-cycle memory latency
      - The others keep 90% of their weighted share (full size), and each
        reaches its minimum of bursts in memory in every pipeline
-     - fails at full size (known issue 4), passes reduced
+     - fails at full size (known issue 2), passes reduced
    * - ``qos_min_refused``, ``_reduced``
      - QOS_MIN writes that fill both pools exactly, pass them by an entry, a
        slot or both, and lower and raise single hosts
@@ -703,7 +703,7 @@ Host port rates and error counts
        (NDR)
      - At least one beat or message a cycle over 4,000 cycles after 2,000
        cycles of warm-up
-     - passes at full size, fails reduced (known issue 5)
+     - passes at full size, fails reduced (known issue 3)
    * - ``port_error_counts``, ``_reduced``
      - Duplicate tags, bad BIRSPs and REQ and RWD overruns on hosts 0 and 1,
        300 REQ duplicates on host 0, single counters cleared, a link port
@@ -730,7 +730,7 @@ is a filter hit without a back-invalidate.
      - RdS hits from every host, half of the lines in each pipeline
      - Each pipeline accepts at least one RdS hit every two cycles over
        10,000 cycles, with no BIInv and no line found not held
-     - fails (known issue 6)
+     - fails (known issue 4)
    * - ``coherent_private_mix``, ``_reduced``
      - Half of the hosts send private traffic below the memory ports' rate,
        first alone and then beside RdS hits of the other half
@@ -761,15 +761,15 @@ Each figure below is printed by the test named beside it every time
      - ``make test TESTS=private_accept``
    * - DRS channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.971 (known issue 5)
+     - 1.000 beats a cycle, reduced build 0.971 (known issue 3)
      - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
    * - RWD channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.960 (known issue 5)
+     - 1.000 beats a cycle, reduced build 0.960 (known issue 3)
      - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
    * - NDR channel of one host port
      - one message a cycle
-     - 1.000 messages a cycle, reduced build 0.582 (known issue 5)
+     - 1.000 messages a cycle, reduced build 0.582 (known issue 3)
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
      - at most one burst
@@ -777,7 +777,7 @@ Each figure below is printed by the test named beside it every time
      - ``make test TESTS=qos_rate_limit``
    * - Coherent RdS hits accepted per pipeline
      - 0.5 lookups a cycle
-     - 0.250 at the last run (known issue 6)
+     - 0.4998 and 0.5001 a cycle, reduced build 0.239 (known issue 4)
      - ``make test TESTS=coherent_hit_rate``
    * - Private delivery of four hosts beside coherent RdS hits of the other
        four
@@ -792,31 +792,25 @@ Known issues
 Each item matches an ``xfail:`` line of ``dv/tests.list`` and the reason
 given there.
 
-#. In ``private_random_*`` the owner-set checker's ``write_by_owner``
-   assertion fires on host writes that the reference model matches. All five
-   runs pass with the checker left out of the build.
 #. ``sanitize_full_block`` writes 4,194,304 lines, which takes at least
    2,097,152 cycles. To fit the run limit the full-size model would have to
    simulate about 1,750 cycles a second, and it simulates 28 to 160. The
    test list therefore caps the run at 30,000 cycles (``+max_cycles``), so
-   the cycle watchdog ends it, and the test has not run to its end at the
-   top level.
-#. In ``qos_weighted_share`` at full size, with eight hosts saturating at
-   weights 1 to 4, a host of weight 4 gets less than 90% of its weighted
-   share in some 8,192-cycle windows.
-#. In ``qos_min_reserve`` at full size, the grant-stage checker's
-   ``req_outside_reserve`` assertion stops the run when a host below its
-   QOS_MIN minimum is granted a REQ inside the RWD reserve, which Pools and
-   accounting in the Design description allows. Past that assertion, host 6
-   (weight 4) gets 72.9% of its weighted share while host 0 is stopped.
+   the cycle watchdog ends it. The unit tests ``ras_sanitize_full_block`` and
+   ``ras_sanitize_full_block_1way`` sanitize a whole block instead.
+#. In ``qos_min_reserve`` at full size, with host 0 stopped, the pools full at
+   a 500-cycle memory latency and per-host minimums set, host 6 (weight 4)
+   gets 69.9% of its weighted share. The specification does not say whether
+   minimums may shift shares.
 #. In the reduced build one host port moves 0.971 DRS beats, 0.960 RWD beats
    and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
    cover the memory model's 80-cycle latency at one line every two cycles.
    With ``+latency=40`` all three channels reach 1.000.
-#. RdS hits on held shared lines are accepted at exactly one per four cycles
-   in each pipeline (0.250) at full size and at 0.239 a cycle in the reduced
-   build, below the one lookup per two cycles that the snoop filter is
-   specified for.
+#. RdS hits are accepted at 0.4998 and 0.5001 a cycle in the two pipelines at
+   full size, and the test allows a shortfall of one request against one per
+   two cycles, which is also the filter's peak. The reduced build accepts
+   0.239 a cycle per pipeline with no coherent read waiting in the tracker,
+   so the limit lies before the lookup path.
 
 The following are not covered by the top-level tests: decoder range writes
 under traffic, scrub reads and sanitize writes sharing a memory port,
