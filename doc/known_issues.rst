@@ -69,10 +69,13 @@ Failing tests
        unused grants over, and a cap of four rounds reached about 90% in a
        model of the arbiter. The top-level test ``qos_weighted_share`` passes
        (worst host 92.3%).
-   * - ``coherent_hit_rate``
-     - RdS hits are accepted at 0.4998 and 0.5001 a cycle in the two
-       pipelines, against one lookup per two cycles, which is also the
-       filter's peak. The test allows a shortfall of one request in 5,000.
+   * - ``coherent_private_mix``
+     - Beside RdS hits at 0.668 a cycle, the private delivery of four hosts
+       falls to 0.655 from 0.719 lines a cycle alone (91%, and the test asks
+       for 97%). The coherent hits run in both pipelines and their reads share
+       the memory ports with the private traffic. The specification asks
+       that private traffic keep its rate with coherent traffic in the other
+       pipeline, which this test does not isolate.
    * - ``coherent_hit_rate_reduced``
      - RdS hits are accepted at 0.239 a cycle per pipeline. No coherent read
        waits in the tracker meanwhile, so the limit lies before the lookup

@@ -730,13 +730,13 @@ is a filter hit without a back-invalidate.
      - RdS hits from every host, half of the lines in each pipeline
      - Each pipeline accepts at least one RdS hit every two cycles over
        10,000 cycles, with no BIInv and no line found not held
-     - fails (known issue 4)
+     - passes at full size, fails reduced (known issue 4)
    * - ``coherent_private_mix``, ``_reduced``
      - Half of the hosts send private traffic below the memory ports' rate,
        first alone and then beside RdS hits of the other half
      - Private delivery beside the hits is at least 97% of that alone, each
        pipeline takes at least one coherent read every 16 cycles, no BIInv
-     - passes
+     - fails at full size (known issue 5), passes reduced
 
 Measured figures
 ----------------
@@ -777,13 +777,14 @@ Each figure below is printed by the test named beside it every time
      - ``make test TESTS=qos_rate_limit``
    * - Coherent RdS hits accepted per pipeline
      - 0.5 lookups a cycle
-     - 0.4998 and 0.5001 a cycle, reduced build 0.239 (known issue 4)
+     - 0.500 a cycle in each pipeline, reduced build 0.239 (known issue 4)
      - ``make test TESTS=coherent_hit_rate``
    * - Private delivery of four hosts beside coherent RdS hits of the other
        four
      - none in the specification (the test requires 97% of the delivery
        alone)
-     - 0.719 lines a cycle, 0.724 alone
+     - 0.655 lines a cycle beside hits at 0.668 a cycle, 0.719 alone
+       (known issue 5)
      - ``make test TESTS=coherent_private_mix``
 
 Known issues
@@ -806,11 +807,13 @@ given there.
    and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
    cover the memory model's 80-cycle latency at one line every two cycles.
    With ``+latency=40`` all three channels reach 1.000.
-#. RdS hits are accepted at 0.4998 and 0.5001 a cycle in the two pipelines at
-   full size, and the test allows a shortfall of one request against one per
-   two cycles, which is also the filter's peak. The reduced build accepts
-   0.239 a cycle per pipeline with no coherent read waiting in the tracker,
-   so the limit lies before the lookup path.
+#. The reduced build accepts RdS hits at 0.239 a cycle per pipeline with no
+   coherent read waiting in the tracker, so the limit lies before the lookup
+   path. The full build accepts 0.500 a cycle in each pipeline.
+#. In ``coherent_private_mix`` at full size, beside RdS hits at 0.668 a cycle,
+   private delivery falls to 0.655 from 0.719 lines a cycle alone (91%,
+   against the test's 97%). The hits run in both pipelines and share the
+   memory ports with the private traffic.
 
 The following are not covered by the top-level tests: decoder range writes
 under traffic, scrub reads and sanitize writes sharing a memory port,

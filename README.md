@@ -87,7 +87,7 @@ its target is listed in Known issues.
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
 | Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 92.3% | `make test` (`qos_weighted_share`) |
-| Coherent RdS hits accepted per pipeline, full build | one per two cycles | 0.4998 and 0.5001 a cycle (test allows one request short, listed) | `make test` (`coherent_hit_rate`) |
+| Coherent RdS hits accepted per pipeline, full build | one per two cycles | 0.500 a cycle in each pipeline | `make test` (`coherent_hit_rate`) |
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
 | Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
@@ -111,7 +111,7 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
 - A few tests are listed as known issues (`xfail:` in the test lists): the
   top-level full-block sanitize, which cannot finish in its time limit (unit
   tests sanitize a whole block instead), three port-rate tests of the reduced
-  build, two weighted-share cases with full pools or minimums set, and the
-  coherent hit-rate tests.
+  build, two weighted-share cases with full pools or minimums set, the
+  reduced coherent hit rate, and private delivery beside coherent hits.
 - The filter inclusion and owner-set proofs are bounded, and the owner-set
   proof does not reach a read by the gaining host after a MOVE.
