@@ -17,3 +17,4 @@ dv/chk/slv_common_binds.sv
 dv/chk/slv_dcm_chk.sv
 dv/chk/slv_dcm_binds.sv
 dv/unit/dcm/slv_dcm_smoke_tb.sv
+dv/unit/dcm/slv_dcm_queue_tb.sv

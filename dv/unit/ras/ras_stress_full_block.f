@@ -1,25 +1,2 @@
 -GBLOCK_SHIFT=28
-rtl/slv_pkg.sv
-rtl/common/slv_ram_1p.sv
-rtl/common/slv_ram_1r1w.sv
-rtl/common/slv_fifo.sv
-rtl/common/slv_rr_arb.sv
-rtl/common/slv_ffs.sv
-rtl/common/slv_credit_rx.sv
-rtl/common/slv_credit_tx.sv
-rtl/common/slv_record_queue.sv
-rtl/ras/slv_ras_scrub.sv
-rtl/ras/slv_ras_sanitize.sv
-rtl/ras/slv_ras_port.sv
-rtl/ras/slv_ras.sv
-dv/chk/slv_fifo_chk.sv
-dv/chk/slv_rr_arb_chk.sv
-dv/chk/slv_credit_rx_chk.sv
-dv/chk/slv_credit_tx_chk.sv
-dv/chk/slv_ram_1p_chk.sv
-dv/chk/slv_ram_1r1w_chk.sv
-dv/chk/slv_common_binds.sv
-dv/chk/slv_ras_chk.sv
-dv/chk/slv_record_queue_chk.sv
-dv/chk/slv_ras_binds.sv
-dv/unit/ras/slv_ras_stress_tb.sv
+-f dv/unit/ras/ras_stress.f
