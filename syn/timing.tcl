@@ -26,48 +26,33 @@ set hold [sta::time_sta_ui [sta::worst_slack_cmd min]]
 puts [format "timing: worst setup slack %.1f ps, worst hold slack %.1f ps" $setup $hold]
 
 # Report the worst path ending in each unit
-# A unit is a module instantiated by the top. The endpoints of every unit are ranked by one
-# search, so the table costs one timing pass.
-set unit_of {}
-foreach cell [get_cells *] {
-  if {![$cell is_leaf]} {
-    dict set unit_of [get_full_name $cell] [get_property $cell ref_name]
-  }
-}
+# A unit is named by its instance under the top (u_dbuf is slv_dbuf, g_mport[2].u_mport is
+# slv_mport), so the instances of one unit share a row. One search ranks every endpoint.
 set worst {}
 foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
                 -unique_paths_to_endpoint -sort_by_slack] {
-  set pin [get_full_name [$path pin]]
+  set pin [$path pin]
+  set name [get_full_name $pin]
   set slack [$path slack]
   set unit "slv_top"
-  dict for {name module} $unit_of {
-    if {[string first "$name/" $pin] == 0} {
-      set unit $module
+  foreach part [split $name "./"] {
+    if {[string match "u_*" $part]} {
+      set unit "slv_[string range $part 2 end]"
       break
     }
   }
-
-  # Name a flattened unit by its instance
-  if {$unit eq "slv_top"} {
-    foreach part [split $pin "./"] {
-      if {[string match "u_*" $part]} {
-        set unit $part
-        break
-      }
-    }
-  }
   if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
-    dict set worst $unit [list $slack $pin]
+    dict set worst $unit [list $slack $pin $name]
   }
 }
 puts "timing: worst setup path of each unit"
 dict for {unit entry} $worst {
   puts [format "timing: unit %-12s slack %8.1f ps at %s" $unit \
-          [sta::time_sta_ui [lindex $entry 0]] [lindex $entry 1]]
+          [sta::time_sta_ui [lindex $entry 0]] [lindex $entry 2]]
 }
 dict for {unit entry} $worst {
   puts "timing: worst path of $unit"
-  report_checks -path_delay max -to [get_pins [lindex $entry 1]] -digits 1
+  report_checks -path_delay max -to [lindex $entry 1] -digits 1
 }
 
 # Fail on negative slack where asked
