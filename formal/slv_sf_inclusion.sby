@@ -14,8 +14,8 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top slv_sf_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1p.sv slv_sf_lookup.sv slv_sf_decide.sv slv_sf_table.sv slv_sf_bisnp.sv slv_sf_evict.sv slv_sf_walk.sv slv_sf.sv slv_sf_formal.sv
-cover: read_slang -D SLV_SF_FORMAL_COVER --top slv_sf_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1p.sv slv_sf_lookup.sv slv_sf_decide.sv slv_sf_table.sv slv_sf_bisnp.sv slv_sf_evict.sv slv_sf_walk.sv slv_sf.sv slv_sf_formal.sv
+prove: read_slang --top slv_sf_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1p.sv slv_sf_pkg.sv slv_sf_lookup.sv slv_sf_decide.sv slv_sf_table.sv slv_sf_bisnp.sv slv_sf_evict.sv slv_sf_walk.sv slv_sf.sv slv_sf_formal.sv
+cover: read_slang -D SLV_SF_FORMAL_COVER --top slv_sf_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1p.sv slv_sf_pkg.sv slv_sf_lookup.sv slv_sf_decide.sv slv_sf_table.sv slv_sf_bisnp.sv slv_sf_evict.sv slv_sf_walk.sv slv_sf.sv slv_sf_formal.sv
 prep -flatten -top slv_sf_formal
 memory_map
 opt -fast
@@ -26,6 +26,7 @@ rtl/slv_pkg.sv
 rtl/common/slv_ffs.sv
 rtl/common/slv_rr_arb.sv
 rtl/common/slv_ram_1p.sv
+rtl/sf/slv_sf_pkg.sv
 rtl/sf/slv_sf_lookup.sv
 rtl/sf/slv_sf_decide.sv
 rtl/sf/slv_sf_table.sv

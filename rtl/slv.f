@@ -34,6 +34,7 @@ rtl/trk/slv_trk_event.sv
 rtl/trk/slv_trk_table.sv
 rtl/trk/slv_trk_payload.sv
 rtl/trk/slv_trk.sv
+rtl/sf/slv_sf_pkg.sv
 rtl/sf/slv_sf_lookup.sv
 rtl/sf/slv_sf_decide.sv
 rtl/sf/slv_sf_evict.sv

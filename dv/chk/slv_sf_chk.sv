@@ -49,18 +49,18 @@ module slv_sf_chk
     // Table actions and states
     input logic [  BIT_ENTRIES-1:0][1:0] table_state,
     input logic [EVICT_RESERVE-1:0][1:0] evict_state,
-    input logic                          lookup_table_reserve,
-    input logic [  TABLE_IDX_W-1:0]      table_free_index,
-    input logic                          lookup_table_release,
-    input logic [  TABLE_IDX_W-1:0]      lookup_table_release_index,
-    input logic                          lookup_table_start,
-    input logic [  TABLE_IDX_W-1:0]      lookup_table_start_index,
+    input logic                          lookup_table_reserve_s0,
+    input logic [  TABLE_IDX_W-1:0]      table_free_index_s0,
+    input logic                          lookup_table_release_s3,
+    input logic [  TABLE_IDX_W-1:0]      lookup_table_release_index_s3,
+    input logic                          lookup_table_start_s3,
+    input logic [  TABLE_IDX_W-1:0]      lookup_table_start_index_s3,
 
     // Set pipeline
     input logic                       ram_read,
     input logic                       ram_write,
-    input logic                       decide_result_valid,
-    input logic                       decide_evict_open,
+    input logic                       decide_result_valid_s3,
+    input logic                       decide_evict_open_s3,
     input logic [WAYS-1:0]            hit_s3,
     input logic [WAYS-1:0]            victim_s3,
     input logic [WAYS-1:0][WAY_W-1:0] row_s3
@@ -108,8 +108,8 @@ module slv_sf_chk
   else $error("lookup port ready before the filter is cleared");
 
   read_ready_with_table :
-  assert property (sf_trk_read_ready |-> (32'(table_free_index) < BIT_ENTRIES)
-                   && (table_state[table_free_index] == ENTRY_FREE))
+  assert property (sf_trk_read_ready |-> (32'(table_free_index_s0) < BIT_ENTRIES)
+                   && (table_state[table_free_index_s0] == ENTRY_FREE))
   else $error("read ready without a free table entry");
 
   // Track lookups, outcomes and completions per entry
@@ -246,26 +246,26 @@ module slv_sf_chk
     if (!rst_n) begin
       reserved_q <= '0;
     end else begin
-      reserved_q <= reserved_q + TABLE_COUNT_W'(lookup_table_reserve)
-          - TABLE_COUNT_W'(lookup_table_release) - TABLE_COUNT_W'(lookup_table_start);
+      reserved_q <= reserved_q + TABLE_COUNT_W'(lookup_table_reserve_s0)
+          - TABLE_COUNT_W'(lookup_table_release_s3) - TABLE_COUNT_W'(lookup_table_start_s3);
     end
   end
 
   reserve_free_entry :
-  assert property (lookup_table_reserve |-> (table_state[table_free_index] == ENTRY_FREE))
-  else $error("table entry %0d reserved while in use", table_free_index);
+  assert property (lookup_table_reserve_s0 |-> (table_state[table_free_index_s0] == ENTRY_FREE))
+  else $error("table entry %0d reserved while in use", table_free_index_s0);
 
   release_reserved_entry :
-  assert property (lookup_table_release
-                   |-> (table_state[lookup_table_release_index] == ENTRY_RESERVED))
-  else $error("table entry %0d released without a reservation", lookup_table_release_index);
+  assert property (lookup_table_release_s3
+                   |-> (table_state[lookup_table_release_index_s3] == ENTRY_RESERVED))
+  else $error("table entry %0d released without a reservation", lookup_table_release_index_s3);
 
   start_reserved_entry :
-  assert property (lookup_table_start |-> (table_state[lookup_table_start_index] == ENTRY_RESERVED))
-  else $error("table entry %0d started without a reservation", lookup_table_start_index);
+  assert property (lookup_table_start_s3 |-> (table_state[lookup_table_start_index_s3] == ENTRY_RESERVED))
+  else $error("table entry %0d started without a reservation", lookup_table_start_index_s3);
 
   one_table_action :
-  assert property (!(lookup_table_release && lookup_table_start))
+  assert property (!(lookup_table_release_s3 && lookup_table_start_s3))
   else $error("table entry released and started in one cycle");
 
   reserved_count_matches :
@@ -370,11 +370,11 @@ module slv_sf_chk
   else $error("set read and write in one cycle");
 
   line_in_one_way :
-  assert property (decide_result_valid |-> $onehot0(hit_s3))
+  assert property (decide_result_valid_s3 |-> $onehot0(hit_s3))
   else $error("line held by ways %b of one set", hit_s3);
 
   victim_unmarked :
-  assert property (decide_evict_open |-> $onehot(victim_s3) && (victim_marks == '0))
+  assert property (decide_evict_open_s3 |-> $onehot(victim_s3) && (victim_marks == '0))
   else $error("marked way chosen as victim");
 
   // Walkers and init

@@ -58,13 +58,13 @@ module slv_sf
 
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
   localparam int unsigned TABLE_IDX_W = (BIT_ENTRIES > 1) ? $clog2(BIT_ENTRIES) : 1;
-  localparam int unsigned BLOCK_LINES_SHIFT = BLOCK_SHIFT - LINE_SHIFT;
-  localparam int unsigned PIPE_DROP = ((NUM_PIPES > 1) && (SET_W < BLOCK_LINES_SHIFT)) ? 1 : 0;
-  localparam int unsigned WAY_USED_W = BLOCK_IDX_W + BLOCK_LINES_SHIFT - SET_W - PIPE_DROP
-      + NUM_HOSTS + 2;
-  // The bound checker reads the way width
+
+  // The bound checker reads the way widths
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned WAY_W = (WAY_USED_W > 32) ? WAY_USED_W : 32;
+  localparam int unsigned WAY_USED_W = slv_sf_pkg::way_used_width(
+      NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT
+  );
+  localparam int unsigned WAY_W = slv_sf_pkg::way_width(NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT);
   /* verilator lint_on UNUSEDPARAM */
 
   // Refuse sizes the tags or the indices cannot hold
@@ -89,36 +89,36 @@ module slv_sf
   // Walker signals
   logic walk_init_active;
   logic [SET_W-1:0] walk_init_set;
-  logic walk_valid;
-  logic walk_flush;
-  logic [SET_W-1:0] walk_set;
-  logic [NUM_HOSTS-1:0] walk_hosts;
+  logic walk_valid_s0;
+  logic walk_flush_s0;
+  logic [SET_W-1:0] walk_set_s0;
+  logic [NUM_HOSTS-1:0] walk_hosts_s0;
   logic [BLOCK_IDX_W-1:0] walk_block;
-  logic lookup_walk_grant;
-  logic lookup_walk_more_valid;
-  logic [SET_W-1:0] lookup_walk_more_set;
+  logic lookup_walk_grant_s0;
+  logic lookup_walk_more_valid_s3;
+  logic [SET_W-1:0] lookup_walk_more_set_s3;
   logic lookup_reset_busy;
   logic lookup_flush_busy;
   logic lookup_walk_block_busy;
   logic table_walk_block_busy;
 
   // Table signals
-  logic table_free;
-  logic [TABLE_IDX_W-1:0] table_free_index;
-  logic lookup_table_reserve;
-  logic lookup_table_release;
-  logic [TABLE_IDX_W-1:0] lookup_table_release_index;
-  logic lookup_table_start;
-  logic [TABLE_IDX_W-1:0] lookup_table_start_index;
-  logic [DPA_LINE_W-1:0] lookup_table_start_line;
-  logic [NUM_HOSTS-1:0] lookup_table_start_hosts;
-  logic lookup_table_start_owner_valid;
-  logic [HOST_W-1:0] lookup_table_start_owner;
-  logic lookup_table_start_tracked;
-  logic [TRK_IDX_W-1:0] lookup_table_start_entry;
-  logic [DPA_LINE_W-1:0] lookup_table_check_line;
-  logic [HOST_W-1:0] lookup_table_check_host;
-  logic table_lookup_owner_match;
+  logic table_free_s0;
+  logic [TABLE_IDX_W-1:0] table_free_index_s0;
+  logic lookup_table_reserve_s0;
+  logic lookup_table_release_s3;
+  logic [TABLE_IDX_W-1:0] lookup_table_release_index_s3;
+  logic lookup_table_start_s3;
+  logic [TABLE_IDX_W-1:0] lookup_table_start_index_s3;
+  logic [DPA_LINE_W-1:0] lookup_table_start_line_s3;
+  logic [NUM_HOSTS-1:0] lookup_table_start_hosts_s3;
+  logic lookup_table_start_owner_valid_s3;
+  logic [HOST_W-1:0] lookup_table_start_owner_s3;
+  logic lookup_table_start_tracked_s3;
+  logic [TRK_IDX_W-1:0] lookup_table_start_entry_s3;
+  logic [DPA_LINE_W-1:0] lookup_table_check_line_s2;
+  logic [HOST_W-1:0] lookup_table_check_host_s2;
+  logic table_lookup_owner_match_s2;
 
   // The bound checker reads the table and record states
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,30 +130,30 @@ module slv_sf
       .NUM_HOSTS(NUM_HOSTS),
       .SETS     (SETS)
   ) u_walk (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .walk_init_active      (walk_init_active),
-      .walk_init_set         (walk_init_set),
-      .sf_init_done          (sf_init_done),
-      .hport_sf_reset_active (hport_sf_reset_active),
-      .trk_sf_host_busy      (trk_sf_host_busy),
-      .sf_hport_busy         (sf_hport_busy),
-      .dcm_sf_flush_valid    (dcm_sf_flush_valid),
-      .dcm_sf_flush_block    (dcm_sf_flush_block),
-      .sf_dcm_flush_done     (sf_dcm_flush_done),
-      .table_free            (table_free),
-      .walk_valid            (walk_valid),
-      .walk_flush            (walk_flush),
-      .walk_set              (walk_set),
-      .walk_hosts            (walk_hosts),
-      .walk_block            (walk_block),
-      .lookup_walk_grant     (lookup_walk_grant),
-      .lookup_walk_more_valid(lookup_walk_more_valid),
-      .lookup_walk_more_set  (lookup_walk_more_set),
-      .lookup_reset_busy     (lookup_reset_busy),
-      .lookup_flush_busy     (lookup_flush_busy),
-      .lookup_walk_block_busy(lookup_walk_block_busy),
-      .table_walk_block_busy (table_walk_block_busy)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .walk_init_active         (walk_init_active),
+      .walk_init_set            (walk_init_set),
+      .sf_init_done             (sf_init_done),
+      .hport_sf_reset_active    (hport_sf_reset_active),
+      .trk_sf_host_busy         (trk_sf_host_busy),
+      .sf_hport_busy            (sf_hport_busy),
+      .dcm_sf_flush_valid       (dcm_sf_flush_valid),
+      .dcm_sf_flush_block       (dcm_sf_flush_block),
+      .sf_dcm_flush_done        (sf_dcm_flush_done),
+      .table_free_s0            (table_free_s0),
+      .walk_valid_s0            (walk_valid_s0),
+      .walk_flush_s0            (walk_flush_s0),
+      .walk_set_s0              (walk_set_s0),
+      .walk_hosts_s0            (walk_hosts_s0),
+      .walk_block               (walk_block),
+      .lookup_walk_grant_s0     (lookup_walk_grant_s0),
+      .lookup_walk_more_valid_s3(lookup_walk_more_valid_s3),
+      .lookup_walk_more_set_s3  (lookup_walk_more_set_s3),
+      .lookup_reset_busy        (lookup_reset_busy),
+      .lookup_flush_busy        (lookup_flush_busy),
+      .lookup_walk_block_busy   (lookup_walk_block_busy),
+      .table_walk_block_busy    (table_walk_block_busy)
   );
 
   slv_sf_lookup #(
@@ -166,48 +166,48 @@ module slv_sf
       .EVICT_RESERVE(EVICT_RESERVE),
       .BLOCK_SHIFT  (BLOCK_SHIFT)
   ) u_lookup (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .trk_sf_lookup_valid           (trk_sf_lookup_valid),
-      .trk_sf_lookup                 (trk_sf_lookup),
-      .sf_trk_read_ready             (sf_trk_read_ready),
-      .sf_trk_wrback_ready           (sf_trk_wrback_ready),
-      .sf_trk_result_valid           (sf_trk_result_valid),
-      .sf_trk_result                 (sf_trk_result),
-      .trk_sf_evict_valid            (trk_sf_evict_valid),
-      .trk_sf_evict_entry            (trk_sf_evict_entry),
-      .walk_init_active              (walk_init_active),
-      .walk_init_set                 (walk_init_set),
-      .walk_valid                    (walk_valid),
-      .walk_flush                    (walk_flush),
-      .walk_set                      (walk_set),
-      .walk_hosts                    (walk_hosts),
-      .walk_block                    (walk_block),
-      .lookup_walk_grant             (lookup_walk_grant),
-      .lookup_walk_more_valid        (lookup_walk_more_valid),
-      .lookup_walk_more_set          (lookup_walk_more_set),
-      .lookup_reset_busy             (lookup_reset_busy),
-      .lookup_flush_busy             (lookup_flush_busy),
-      .lookup_walk_block_busy        (lookup_walk_block_busy),
-      .table_free                    (table_free),
-      .table_free_index              (table_free_index),
-      .lookup_table_reserve          (lookup_table_reserve),
-      .lookup_table_release          (lookup_table_release),
-      .lookup_table_release_index    (lookup_table_release_index),
-      .lookup_table_start            (lookup_table_start),
-      .lookup_table_start_index      (lookup_table_start_index),
-      .lookup_table_start_line       (lookup_table_start_line),
-      .lookup_table_start_hosts      (lookup_table_start_hosts),
-      .lookup_table_start_owner_valid(lookup_table_start_owner_valid),
-      .lookup_table_start_owner      (lookup_table_start_owner),
-      .lookup_table_start_tracked    (lookup_table_start_tracked),
-      .lookup_table_start_entry      (lookup_table_start_entry),
-      .lookup_table_check_line       (lookup_table_check_line),
-      .lookup_table_check_host       (lookup_table_check_host),
-      .table_lookup_owner_match      (table_lookup_owner_match),
-      .table_lookup_done_valid       (sf_trk_bi_done_valid),
-      .table_lookup_done_entry       (sf_trk_bi_done_entry),
-      .evict_state                   (evict_state)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .trk_sf_lookup_valid              (trk_sf_lookup_valid),
+      .trk_sf_lookup                    (trk_sf_lookup),
+      .sf_trk_read_ready                (sf_trk_read_ready),
+      .sf_trk_wrback_ready              (sf_trk_wrback_ready),
+      .sf_trk_result_valid              (sf_trk_result_valid),
+      .sf_trk_result                    (sf_trk_result),
+      .trk_sf_evict_valid               (trk_sf_evict_valid),
+      .trk_sf_evict_entry               (trk_sf_evict_entry),
+      .walk_init_active                 (walk_init_active),
+      .walk_init_set                    (walk_init_set),
+      .walk_valid_s0                    (walk_valid_s0),
+      .walk_flush_s0                    (walk_flush_s0),
+      .walk_set_s0                      (walk_set_s0),
+      .walk_hosts_s0                    (walk_hosts_s0),
+      .walk_block                       (walk_block),
+      .lookup_walk_grant_s0             (lookup_walk_grant_s0),
+      .lookup_walk_more_valid_s3        (lookup_walk_more_valid_s3),
+      .lookup_walk_more_set_s3          (lookup_walk_more_set_s3),
+      .lookup_reset_busy                (lookup_reset_busy),
+      .lookup_flush_busy                (lookup_flush_busy),
+      .lookup_walk_block_busy           (lookup_walk_block_busy),
+      .table_free_s0                    (table_free_s0),
+      .table_free_index_s0              (table_free_index_s0),
+      .lookup_table_reserve_s0          (lookup_table_reserve_s0),
+      .lookup_table_release_s3          (lookup_table_release_s3),
+      .lookup_table_release_index_s3    (lookup_table_release_index_s3),
+      .lookup_table_start_s3            (lookup_table_start_s3),
+      .lookup_table_start_index_s3      (lookup_table_start_index_s3),
+      .lookup_table_start_line_s3       (lookup_table_start_line_s3),
+      .lookup_table_start_hosts_s3      (lookup_table_start_hosts_s3),
+      .lookup_table_start_owner_valid_s3(lookup_table_start_owner_valid_s3),
+      .lookup_table_start_owner_s3      (lookup_table_start_owner_s3),
+      .lookup_table_start_tracked_s3    (lookup_table_start_tracked_s3),
+      .lookup_table_start_entry_s3      (lookup_table_start_entry_s3),
+      .lookup_table_check_line_s2       (lookup_table_check_line_s2),
+      .lookup_table_check_host_s2       (lookup_table_check_host_s2),
+      .table_lookup_owner_match_s2      (table_lookup_owner_match_s2),
+      .table_lookup_done_valid          (sf_trk_bi_done_valid),
+      .table_lookup_done_entry          (sf_trk_bi_done_entry),
+      .evict_state                      (evict_state)
   );
 
   slv_sf_table #(
@@ -217,35 +217,35 @@ module slv_sf
       .BIT_ENTRIES(BIT_ENTRIES),
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_table (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .table_free                    (table_free),
-      .table_free_index              (table_free_index),
-      .lookup_table_reserve          (lookup_table_reserve),
-      .lookup_table_release          (lookup_table_release),
-      .lookup_table_release_index    (lookup_table_release_index),
-      .lookup_table_start            (lookup_table_start),
-      .lookup_table_start_index      (lookup_table_start_index),
-      .lookup_table_start_line       (lookup_table_start_line),
-      .lookup_table_start_hosts      (lookup_table_start_hosts),
-      .lookup_table_start_owner_valid(lookup_table_start_owner_valid),
-      .lookup_table_start_owner      (lookup_table_start_owner),
-      .lookup_table_start_tracked    (lookup_table_start_tracked),
-      .lookup_table_start_entry      (lookup_table_start_entry),
-      .lookup_table_check_line       (lookup_table_check_line),
-      .lookup_table_check_host       (lookup_table_check_host),
-      .table_lookup_owner_match      (table_lookup_owner_match),
-      .walk_table_block              (walk_block),
-      .table_walk_block_busy         (table_walk_block_busy),
-      .sf_hport_bisnp_valid          (sf_hport_bisnp_valid),
-      .sf_hport_bisnp                (sf_hport_bisnp),
-      .hport_sf_bisnp_take           (hport_sf_bisnp_take),
-      .hport_sf_birsp_valid          (hport_sf_birsp_valid),
-      .hport_sf_birsp_tag            (hport_sf_birsp_tag),
-      .csr_sf_range                  (csr_sf_range),
-      .sf_trk_bi_done_valid          (sf_trk_bi_done_valid),
-      .sf_trk_bi_done_entry          (sf_trk_bi_done_entry),
-      .table_state                   (table_state)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .table_free_s0                    (table_free_s0),
+      .table_free_index_s0              (table_free_index_s0),
+      .lookup_table_reserve_s0          (lookup_table_reserve_s0),
+      .lookup_table_release_s3          (lookup_table_release_s3),
+      .lookup_table_release_index_s3    (lookup_table_release_index_s3),
+      .lookup_table_start_s3            (lookup_table_start_s3),
+      .lookup_table_start_index_s3      (lookup_table_start_index_s3),
+      .lookup_table_start_line_s3       (lookup_table_start_line_s3),
+      .lookup_table_start_hosts_s3      (lookup_table_start_hosts_s3),
+      .lookup_table_start_owner_valid_s3(lookup_table_start_owner_valid_s3),
+      .lookup_table_start_owner_s3      (lookup_table_start_owner_s3),
+      .lookup_table_start_tracked_s3    (lookup_table_start_tracked_s3),
+      .lookup_table_start_entry_s3      (lookup_table_start_entry_s3),
+      .lookup_table_check_line_s2       (lookup_table_check_line_s2),
+      .lookup_table_check_host_s2       (lookup_table_check_host_s2),
+      .table_lookup_owner_match_s2      (table_lookup_owner_match_s2),
+      .walk_table_block                 (walk_block),
+      .table_walk_block_busy            (table_walk_block_busy),
+      .sf_hport_bisnp_valid             (sf_hport_bisnp_valid),
+      .sf_hport_bisnp                   (sf_hport_bisnp),
+      .hport_sf_bisnp_take              (hport_sf_bisnp_take),
+      .hport_sf_birsp_valid             (hport_sf_birsp_valid),
+      .hport_sf_birsp_tag               (hport_sf_birsp_tag),
+      .csr_sf_range                     (csr_sf_range),
+      .sf_trk_bi_done_valid             (sf_trk_bi_done_valid),
+      .sf_trk_bi_done_entry             (sf_trk_bi_done_entry),
+      .table_state                      (table_state)
   );
 
 endmodule

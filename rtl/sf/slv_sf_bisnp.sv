@@ -13,15 +13,15 @@ module slv_sf_bisnp
     input logic rst_n,
 
     // Table entries still to send to this host
-    input logic [BIT_ENTRIES-1:0]                 table_unsent,
+    input logic [BIT_ENTRIES-1:0]                 table_unsent_b0,
     input logic [BIT_ENTRIES-1:0][DPA_LINE_W-1:0] table_line,
 
     // Decoder ranges of this host
     input range_t [RANGES_PER_HOST-1:0] csr_sf_range,
 
     // Entry taken into the pipeline
-    output logic                   bisnp_pick_valid,
-    output logic [TABLE_IDX_W-1:0] bisnp_pick_index,
+    output logic                   bisnp_pick_valid_b0,
+    output logic [TABLE_IDX_W-1:0] bisnp_pick_index_b0,
 
     // Host port
     output logic       sf_hport_bisnp_valid,
@@ -34,34 +34,34 @@ module slv_sf_bisnp
   localparam logic PIPE_BIT = (NUM_PIPES > 1) ? PIPE[0] : 1'b0;
 
   // Hold every stage while the host port has not taken the output
-  logic advance;
-  logic pick_valid;
-  logic [TABLE_IDX_W-1:0] pick_index;
+  logic advance_b3;
+  logic pick_valid_b0;
+  logic [TABLE_IDX_W-1:0] pick_index_b0;
   /* verilator lint_off UNUSEDSIGNAL */  // The pick needs the grant index only.
-  logic [BIT_ENTRIES-1:0] pick_grant;
+  logic [BIT_ENTRIES-1:0] pick_grant_b0;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic valid_b3;
 
-  assign advance = !valid_b3 || hport_sf_bisnp_take;
+  assign advance_b3 = !valid_b3 || hport_sf_bisnp_take;
 
-  // Pick an entry round-robin
+  // B0: pick an entry round-robin
   slv_rr_arb #(
       .N(BIT_ENTRIES)
   ) u_pick_arb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .arb_req        (table_unsent),
-      .arb_advance    (advance),
-      .arb_grant      (pick_grant),
-      .arb_grant_idx  (pick_index),
-      .arb_grant_valid(pick_valid)
+      .arb_req        (table_unsent_b0),
+      .arb_advance    (advance_b3),
+      .arb_grant      (pick_grant_b0),
+      .arb_grant_idx  (pick_index_b0),
+      .arb_grant_valid(pick_valid_b0)
   );
 
-  assign bisnp_pick_valid = advance && pick_valid;
-  assign bisnp_pick_index = pick_index;
+  assign bisnp_pick_valid_b0 = advance_b3 && pick_valid_b0;
+  assign bisnp_pick_index_b0 = pick_index_b0;
 
-  // B1: offset of the block from each range base, and the span of each range
+  // B0: offset of the block from each range base, and the span of each range
   logic valid_b1;
   logic [TABLE_IDX_W-1:0] index_b1;
   logic [BLOCK_LINES_SHIFT-1:0] offset_b1;
@@ -73,21 +73,21 @@ module slv_sf_bisnp
   logic [RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] span_low_b1;
   logic [RANGES_PER_HOST-1:0][HPA_BLOCK_USED_W-1:0] base_b1;
 
-  logic [DPA_LINE_W-1:0] pick_line;
-  logic [BLOCK_IDX_W-1:0] pick_block;
-  logic [RANGES_PER_HOST-1:0] range_below;
-  logic [RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] range_distance;
-  logic [RANGES_PER_HOST-1:0] range_span_negative;
-  logic [RANGES_PER_HOST-1:0][HPA_BLOCK_W-1:0] range_span;
+  logic [DPA_LINE_W-1:0] pick_line_b0;
+  logic [BLOCK_IDX_W-1:0] pick_block_b0;
+  logic [RANGES_PER_HOST-1:0] range_below_b0;
+  logic [RANGES_PER_HOST-1:0][BLOCK_IDX_W-1:0] range_distance_b0;
+  logic [RANGES_PER_HOST-1:0] range_span_negative_b0;
+  logic [RANGES_PER_HOST-1:0][HPA_BLOCK_W-1:0] range_span_b0;
 
-  assign pick_line  = table_line[pick_index];
-  assign pick_block = BLOCK_IDX_W'(pick_line >> BLOCK_LINES_SHIFT);
+  assign pick_line_b0  = table_line[pick_index_b0];
+  assign pick_block_b0 = BLOCK_IDX_W'(pick_line_b0 >> BLOCK_LINES_SHIFT);
 
   always_comb begin
     for (int unsigned range = 0; range < RANGES_PER_HOST; range++) begin
-      {range_below[range], range_distance[range]} = {1'b0, pick_block}
+      {range_below_b0[range], range_distance_b0[range]} = {1'b0, pick_block_b0}
           - {1'b0, csr_sf_range[range].dpa_base};
-      {range_span_negative[range], range_span[range]} = {1'b0, csr_sf_range[range].hpa_limit}
+      {range_span_negative_b0[range], range_span_b0[range]} = {1'b0, csr_sf_range[range].hpa_limit}
           - {1'b0, csr_sf_range[range].hpa_base};
     end
   end
@@ -95,28 +95,28 @@ module slv_sf_bisnp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b1 <= 1'b0;
-    end else if (advance) begin
-      valid_b1 <= pick_valid;
+    end else if (advance_b3) begin
+      valid_b1 <= pick_valid_b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && pick_valid) begin
-      index_b1  <= pick_index;
-      offset_b1 <= pick_line[BLOCK_LINES_SHIFT-1:0];
+    if (advance_b3 && pick_valid_b0) begin
+      index_b1  <= pick_index_b0;
+      offset_b1 <= pick_line_b0[BLOCK_LINES_SHIFT-1:0];
       for (int unsigned range = 0; range < RANGES_PER_HOST; range++) begin
         enable_b1[range] <= csr_sf_range[range].enable;
-        below_b1[range] <= range_below[range];
-        distance_b1[range] <= range_distance[range];
-        span_negative_b1[range] <= range_span_negative[range];
-        span_wide_b1[range] <= |range_span[range][HPA_BLOCK_W-1:BLOCK_IDX_W];
-        span_low_b1[range] <= range_span[range][BLOCK_IDX_W-1:0];
+        below_b1[range] <= range_below_b0[range];
+        distance_b1[range] <= range_distance_b0[range];
+        span_negative_b1[range] <= range_span_negative_b0[range];
+        span_wide_b1[range] <= |range_span_b0[range][HPA_BLOCK_W-1:BLOCK_IDX_W];
+        span_low_b1[range] <= range_span_b0[range][BLOCK_IDX_W-1:0];
         base_b1[range] <= csr_sf_range[range].hpa_base[HPA_BLOCK_USED_W-1:0];
       end
     end
   end
 
-  // B2: take the range that holds the block
+  // B1: take the range that holds the block
   // Ranges of one host never overlap in device blocks, so the lowest hit is the only one.
   logic valid_b2;
   logic [TABLE_IDX_W-1:0] index_b2;
@@ -124,21 +124,21 @@ module slv_sf_bisnp
   logic [HPA_BLOCK_USED_W-1:0] base_b2;
   logic [BLOCK_IDX_W-1:0] distance_b2;
 
-  logic [RANGES_PER_HOST-1:0] range_hit;
-  logic [HPA_BLOCK_USED_W-1:0] hit_base;
-  logic [BLOCK_IDX_W-1:0] hit_distance;
+  logic [RANGES_PER_HOST-1:0] range_hit_b1;
+  logic [HPA_BLOCK_USED_W-1:0] hit_base_b1;
+  logic [BLOCK_IDX_W-1:0] hit_distance_b1;
 
   always_comb begin
-    hit_base = '0;
-    hit_distance = '0;
+    hit_base_b1 = '0;
+    hit_distance_b1 = '0;
     for (int unsigned range = 0; range < RANGES_PER_HOST; range++) begin
-      range_hit[range] = enable_b1[range] && !below_b1[range] && !span_negative_b1[range]
+      range_hit_b1[range] = enable_b1[range] && !below_b1[range] && !span_negative_b1[range]
           && (span_wide_b1[range] || (distance_b1[range] <= span_low_b1[range]));
     end
     for (int range = RANGES_PER_HOST - 1; range >= 0; range--) begin
-      if (range_hit[range]) begin
-        hit_base = base_b1[range];
-        hit_distance = distance_b1[range];
+      if (range_hit_b1[range]) begin
+        hit_base_b1 = base_b1[range];
+        hit_distance_b1 = distance_b1[range];
       end
     end
   end
@@ -146,44 +146,45 @@ module slv_sf_bisnp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b2 <= 1'b0;
-    end else if (advance) begin
+    end else if (advance_b3) begin
       valid_b2 <= valid_b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_b1) begin
+    if (advance_b3 && valid_b1) begin
       index_b2 <= index_b1;
       offset_b2 <= offset_b1;
-      base_b2 <= hit_base;
-      distance_b2 <= hit_distance;
+      base_b2 <= hit_base_b1;
+      distance_b2 <= hit_distance_b1;
     end
   end
 
-  // B3: add the host block and hold the message for the host port
+  // B2: add the host block
   bisnp_msg_t message_b3;
-  bisnp_msg_t message_next;
-  logic [HPA_BLOCK_USED_W-1:0] host_block;
+  bisnp_msg_t message_b2;
+  logic [HPA_BLOCK_USED_W-1:0] host_block_b2;
 
-  assign host_block = base_b2 + HPA_BLOCK_USED_W'(distance_b2);
+  assign host_block_b2 = base_b2 + HPA_BLOCK_USED_W'(distance_b2);
 
   always_comb begin
-    message_next.tag = TAG_W'({PIPE_BIT, BI_LOCAL_W'(index_b2)});
-    message_next.opcode = BISNP_BIINV;
-    message_next.addr = {host_block, offset_b2};
+    message_b2.tag = TAG_W'({PIPE_BIT, BI_LOCAL_W'(index_b2)});
+    message_b2.opcode = BISNP_BIINV;
+    message_b2.addr = {host_block_b2, offset_b2};
   end
 
+  // B3: hold the message for the host port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b3 <= 1'b0;
-    end else if (advance) begin
+    end else if (advance_b3) begin
       valid_b3 <= valid_b2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_b2) begin
-      message_b3 <= message_next;
+    if (advance_b3 && valid_b2) begin
+      message_b3 <= message_b2;
     end
   end
 

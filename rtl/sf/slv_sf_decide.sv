@@ -13,93 +13,78 @@ module slv_sf_decide
     localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1,
     localparam int unsigned WAY_IDX_W = (WAYS > 1) ? $clog2(WAYS) : 1,
     localparam int unsigned TABLE_IDX_W = (BIT_ENTRIES > 1) ? $clog2(BIT_ENTRIES) : 1,
-    localparam int unsigned BLOCK_LINES_SHIFT = BLOCK_SHIFT - LINE_SHIFT,
-    localparam int unsigned LINE_USED_W = BLOCK_IDX_W + BLOCK_LINES_SHIFT,
-    localparam int unsigned PIPE_DROP = ((NUM_PIPES > 1) && (SET_W < BLOCK_LINES_SHIFT)) ? 1 : 0,
-    localparam int unsigned WAY_TAG_W = LINE_USED_W - SET_W - PIPE_DROP,
-    localparam int unsigned WAY_USED_W = WAY_TAG_W + NUM_HOSTS + 2,
-    localparam int unsigned WAY_W = (WAY_USED_W > 32) ? WAY_USED_W : 32
+    localparam int unsigned WAY_W = slv_sf_pkg::way_width(NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT)
 ) (
     // Operation in the decide stage
-    input logic                                    decide_valid,
-    input logic                                    decide_reset,
-    input logic                                    decide_flush,
-    input sf_lookup_t                              decide_lookup,
-    input logic       [      SET_W-1:0]            decide_set,
-    input logic       [  NUM_HOSTS-1:0]            decide_hosts,
-    input logic       [TABLE_IDX_W-1:0]            decide_table_index,
-    input logic       [       WAYS-1:0][WAY_W-1:0] decide_row,
-    input logic       [       WAYS-1:0]            decide_hit,
-    input logic       [       WAYS-1:0]            decide_free,
-    input logic       [       WAYS-1:0]            decide_victim,
-    input logic       [       WAYS-1:0]            decide_flush_first,
-    input logic                                    decide_flush_more,
-    input logic                                    decide_owner_match,
-    input logic                                    decide_record_found,
+    input logic                                    decide_valid_s3,
+    input logic                                    decide_reset_s3,
+    input logic                                    decide_flush_s3,
+    input sf_lookup_t                              decide_lookup_s3,
+    input logic       [      SET_W-1:0]            decide_set_s3,
+    input logic       [  NUM_HOSTS-1:0]            decide_hosts_s3,
+    input logic       [TABLE_IDX_W-1:0]            decide_table_index_s3,
+    input logic       [       WAYS-1:0][WAY_W-1:0] decide_row_s3,
+    input logic       [       WAYS-1:0]            decide_hit_s3,
+    input logic       [       WAYS-1:0]            decide_free_s3,
+    input logic       [       WAYS-1:0]            decide_victim_s3,
+    input logic       [       WAYS-1:0]            decide_flush_first_s3,
+    input logic                                    decide_flush_more_s3,
+    input logic                                    decide_owner_match_s3,
+    input logic                                    decide_record_found_s3,
 
     // Eviction record of the operation
-    input logic                   evict_free,
-    input logic [  TRK_IDX_W-1:0] evict_read_requester,
-    input logic [     HOST_W-1:0] evict_read_host,
-    input logic                   evict_read_exclusive,
-    input logic [ DPA_LINE_W-1:0] evict_read_line,
-    input logic [  WAY_IDX_W-1:0] evict_read_way,
-    input logic [TABLE_IDX_W-1:0] evict_read_table_index,
+    input logic                   evict_free_s3,
+    input logic [  TRK_IDX_W-1:0] evict_read_requester_s3,
+    input logic [     HOST_W-1:0] evict_read_host_s3,
+    input logic                   evict_read_exclusive_s3,
+    input logic [ DPA_LINE_W-1:0] evict_read_line_s3,
+    input logic [  WAY_IDX_W-1:0] evict_read_way_s3,
+    input logic [TABLE_IDX_W-1:0] evict_read_table_index_s3,
 
     // Set to write back
-    output logic                       decide_write,
-    output logic [WAYS-1:0][WAY_W-1:0] decide_row_next,
+    output logic                       decide_write_s3,
+    output logic [WAYS-1:0][WAY_W-1:0] decide_row_next_s3,
 
     // Outcome to the tracker
-    output logic       decide_result_valid,
-    output sf_result_t decide_result,
+    output logic       decide_result_valid_s3,
+    output sf_result_t decide_result_s3,
 
     // Table actions
-    output logic                   decide_table_release,
-    output logic [TABLE_IDX_W-1:0] decide_table_release_index,
-    output logic                   decide_table_start,
-    output logic [TABLE_IDX_W-1:0] decide_table_start_index,
-    output logic [ DPA_LINE_W-1:0] decide_table_start_line,
-    output logic [  NUM_HOSTS-1:0] decide_table_start_hosts,
-    output logic                   decide_table_start_owner_valid,
-    output logic [     HOST_W-1:0] decide_table_start_owner,
-    output logic                   decide_table_start_tracked,
-    output logic [  TRK_IDX_W-1:0] decide_table_start_entry,
+    output logic                   decide_table_release_s3,
+    output logic [TABLE_IDX_W-1:0] decide_table_release_index_s3,
+    output logic                   decide_table_start_s3,
+    output logic [TABLE_IDX_W-1:0] decide_table_start_index_s3,
+    output logic [ DPA_LINE_W-1:0] decide_table_start_line_s3,
+    output logic [  NUM_HOSTS-1:0] decide_table_start_hosts_s3,
+    output logic                   decide_table_start_owner_valid_s3,
+    output logic [     HOST_W-1:0] decide_table_start_owner_s3,
+    output logic                   decide_table_start_tracked_s3,
+    output logic [  TRK_IDX_W-1:0] decide_table_start_entry_s3,
 
     // Eviction record actions
-    output logic                  decide_evict_open,
-    output logic [DPA_LINE_W-1:0] decide_evict_open_victim,
-    output logic [ WAY_IDX_W-1:0] decide_evict_open_way,
-    output logic                  decide_evict_close,
+    output logic                  decide_evict_open_s3,
+    output logic [DPA_LINE_W-1:0] decide_evict_open_victim_s3,
+    output logic [ WAY_IDX_W-1:0] decide_evict_open_way_s3,
+    output logic                  decide_evict_close_s3,
 
     // Walker and victim pointer
-    output logic decide_walk_more,
-    output logic decide_victim_advance,
-    output logic [WAY_IDX_W-1:0] decide_victim_next
+    output logic decide_walk_more_s3,
+    output logic decide_victim_advance_s3,
+    output logic [WAY_IDX_W-1:0] decide_victim_next_s3
 );
 
+  typedef slv_sf_pkg::way_format#(
+      .PIPE       (PIPE),
+      .NUM_PIPES  (NUM_PIPES),
+      .NUM_HOSTS  (NUM_HOSTS),
+      .SETS       (SETS),
+      .BLOCK_SHIFT(BLOCK_SHIFT)
+  ) sf_way;
+  typedef sf_way::way_t way_t;
 
-  typedef struct packed {
-    logic                 mark;
-    logic                 owned;
-    logic [NUM_HOSTS-1:0] sharers;
-    logic [WAY_TAG_W-1:0] tag;
-  } way_t;
-
-  function automatic logic [WAY_TAG_W-1:0] tag_of(input logic [DPA_LINE_W-1:0] line);
-    return WAY_TAG_W'(line >> (SET_W + PIPE_DROP));
-  endfunction
-
-  // Rebuild a line, recomputing the bit that the pipeline parity fixes
-  function automatic logic [DPA_LINE_W-1:0] line_of(input logic [WAY_TAG_W-1:0] tag,
-                                                    input logic [SET_W-1:0] set);
-    logic [DPA_LINE_W-1:0] line;
-    line = (DPA_LINE_W'(tag) << (SET_W + PIPE_DROP)) | DPA_LINE_W'(set);
-    if (PIPE_DROP != 0) begin
-      line[SET_W] = PIPE[0] ^ pipe_of_line(line, BLOCK_SHIFT, NUM_PIPES);
-    end
-    return line;
-  endfunction
+  localparam int unsigned WAY_USED_W = slv_sf_pkg::way_used_width(
+      NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT
+  );
 
   function automatic logic [HOST_W-1:0] host_of(input logic [NUM_HOSTS-1:0] hosts);
     logic [HOST_W-1:0] host;
@@ -124,223 +109,228 @@ module slv_sf_decide
   endfunction
 
   // Unpack the set and pick the ways named by the compare stage
-  way_t [WAYS-1:0] ways;
-  way_t hit_way;
-  way_t victim_way;
-  way_t flush_way;
-  logic [NUM_HOSTS-1:0] evict_sharers;
-  logic evict_owned;
+  way_t [WAYS-1:0] ways_s3;
+  way_t hit_way_s3;
+  way_t victim_way_s3;
+  way_t flush_way_s3;
+  logic [NUM_HOSTS-1:0] evict_sharers_s3;
+  logic evict_owned_s3;
 
   always_comb begin
-    hit_way = '0;
-    victim_way = '0;
-    flush_way = '0;
+    hit_way_s3 = '0;
+    victim_way_s3 = '0;
+    flush_way_s3 = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      ways[way] = way_t'(decide_row[way][WAY_USED_W-1:0]);
-      hit_way |= decide_hit[way] ? ways[way] : '0;
-      victim_way |= decide_victim[way] ? ways[way] : '0;
-      flush_way |= decide_flush_first[way] ? ways[way] : '0;
+      ways_s3[way] = way_t'(decide_row_s3[way][WAY_USED_W-1:0]);
+      hit_way_s3 |= decide_hit_s3[way] ? ways_s3[way] : '0;
+      victim_way_s3 |= decide_victim_s3[way] ? ways_s3[way] : '0;
+      flush_way_s3 |= decide_flush_first_s3[way] ? ways_s3[way] : '0;
     end
-    evict_sharers = ways[evict_read_way].sharers;
-    evict_owned   = ways[evict_read_way].owned;
+    evict_sharers_s3 = ways_s3[evict_read_way_s3].sharers;
+    evict_owned_s3   = ways_s3[evict_read_way_s3].owned;
   end
 
   // Compare the requester with the hit way
-  logic [NUM_HOSTS-1:0] requester_bit;
-  logic hit_any;
-  logic requester_held;
-  logic foreign_owner;
-  logic [NUM_HOSTS-1:0] foreign_holders;
-  way_t fill_way;
+  logic [NUM_HOSTS-1:0] requester_bit_s3;
+  logic hit_any_s3;
+  logic requester_held_s3;
+  logic foreign_owner_s3;
+  logic [NUM_HOSTS-1:0] foreign_holders_s3;
+  way_t fill_way_s3;
 
-  assign requester_bit = NUM_HOSTS'(1) << decide_lookup.host;
-  assign hit_any = |decide_hit;
-  assign requester_held = |(hit_way.sharers & requester_bit);
-  assign foreign_owner = hit_any && hit_way.owned && !requester_held;
-  assign foreign_holders = hit_way.sharers & ~requester_bit;
+  assign requester_bit_s3 = NUM_HOSTS'(1) << decide_lookup_s3.host;
+  assign hit_any_s3 = |decide_hit_s3;
+  assign requester_held_s3 = |(hit_way_s3.sharers & requester_bit_s3);
+  assign foreign_owner_s3 = hit_any_s3 && hit_way_s3.owned && !requester_held_s3;
+  assign foreign_holders_s3 = hit_way_s3.sharers & ~requester_bit_s3;
 
   always_comb begin
-    fill_way.mark = 1'b0;
-    fill_way.owned = (decide_lookup.op == OP_RDE);
-    fill_way.sharers = requester_bit;
-    fill_way.tag = tag_of(decide_lookup.dpa_line);
+    fill_way_s3.mark = 1'b0;
+    fill_way_s3.owned = (decide_lookup_s3.op == OP_RDE);
+    fill_way_s3.sharers = requester_bit_s3;
+    fill_way_s3.tag = sf_way::tag_of(decide_lookup_s3.dpa_line);
   end
 
   // Decide the operation
-  logic [WAYS-1:0] select;
-  way_t new_way;
-  logic [NUM_HOSTS-1:0] invalidate;
-  sf_outcome_e outcome;
-  logic wake;
+  logic [WAYS-1:0] select_s3;
+  way_t new_way_s3;
+  logic [NUM_HOSTS-1:0] invalidate_s3;
+  sf_outcome_e outcome_s3;
+  logic wake_s3;
 
   always_comb begin
-    outcome = SF_PROCEED;
-    decide_write = 1'b0;
-    select = '0;
-    new_way = '0;
-    invalidate = '0;
-    decide_table_release = 1'b0;
-    decide_table_start = 1'b0;
-    decide_table_start_index = decide_table_index;
-    decide_table_start_line = decide_lookup.dpa_line;
-    decide_table_start_owner_valid = foreign_owner;
-    decide_table_start_owner = host_of(hit_way.sharers);
-    decide_table_start_tracked = 1'b1;
-    decide_evict_open = 1'b0;
-    decide_evict_close = 1'b0;
-    decide_walk_more = 1'b0;
-    wake = 1'b0;
+    outcome_s3 = SF_PROCEED;
+    decide_write_s3 = 1'b0;
+    select_s3 = '0;
+    new_way_s3 = '0;
+    invalidate_s3 = '0;
+    decide_table_release_s3 = 1'b0;
+    decide_table_start_s3 = 1'b0;
+    decide_table_start_index_s3 = decide_table_index_s3;
+    decide_table_start_line_s3 = decide_lookup_s3.dpa_line;
+    decide_table_start_owner_valid_s3 = foreign_owner_s3;
+    decide_table_start_owner_s3 = host_of(hit_way_s3.sharers);
+    decide_table_start_tracked_s3 = 1'b1;
+    decide_evict_open_s3 = 1'b0;
+    decide_evict_close_s3 = 1'b0;
+    decide_walk_more_s3 = 1'b0;
+    wake_s3 = 1'b0;
 
-    if (decide_reset) begin
+    if (decide_reset_s3) begin
       // Every way is rewritten below
-      decide_write = 1'b1;
-    end else if (decide_flush) begin
-      if (decide_flush_first != '0) begin
-        decide_write = 1'b1;
-        select = decide_flush_first;
-        invalidate = flush_way.sharers;
-        decide_table_start = 1'b1;
-        decide_table_start_line = line_of(flush_way.tag, decide_set);
-        decide_table_start_owner_valid = flush_way.owned;
-        decide_table_start_owner = host_of(flush_way.sharers);
-        decide_table_start_tracked = 1'b0;
-        decide_walk_more = decide_flush_more;
+      decide_write_s3 = 1'b1;
+    end else if (decide_flush_s3) begin
+      if (decide_flush_first_s3 != '0) begin
+        decide_write_s3 = 1'b1;
+        select_s3 = decide_flush_first_s3;
+        invalidate_s3 = flush_way_s3.sharers;
+        decide_table_start_s3 = 1'b1;
+        decide_table_start_line_s3 = sf_way::line_of(flush_way_s3.tag, decide_set_s3);
+        decide_table_start_owner_valid_s3 = flush_way_s3.owned;
+        decide_table_start_owner_s3 = host_of(flush_way_s3.sharers);
+        decide_table_start_tracked_s3 = 1'b0;
+        decide_walk_more_s3 = decide_flush_more_s3;
       end else begin
-        decide_table_release = 1'b1;
+        decide_table_release_s3 = 1'b1;
       end
     end else begin
-      case (decide_lookup.op)
+      case (decide_lookup_s3.op)
         OP_WRBACK: begin
-          if (hit_any && hit_way.owned && requester_held) begin
+          if (hit_any_s3 && hit_way_s3.owned && requester_held_s3) begin
             // A marked way keeps its tag and mark until its eviction refills it
-            decide_write = 1'b1;
-            select = decide_hit;
-            new_way = hit_way.mark ?
-            '{mark: 1'b1, owned: 1'b0, sharers: '0, tag: hit_way.tag}
+            decide_write_s3 = 1'b1;
+            select_s3 = decide_hit_s3;
+            new_way_s3 = hit_way_s3.mark ?
+            '{mark: 1'b1, owned: 1'b0, sharers: '0, tag: hit_way_s3.tag}
             : '0;
-          end else if (!decide_owner_match) begin
-            outcome = SF_REFUSE;
+          end else if (!decide_owner_match_s3) begin
+            outcome_s3 = SF_REFUSE;
           end
         end
         OP_EVICT: begin
-          outcome = SF_WAIT_BI;
-          if (decide_record_found) begin
-            decide_write = 1'b1;
-            select = WAYS'(1) << evict_read_way;
-            new_way = '{
+          outcome_s3 = SF_WAIT_BI;
+          if (decide_record_found_s3) begin
+            decide_write_s3 = 1'b1;
+            select_s3 = WAYS'(1) << evict_read_way_s3;
+            new_way_s3 = '{
                 mark: 1'b0,
-                owned: evict_read_exclusive,
-                sharers: NUM_HOSTS'(1) << evict_read_host,
-                tag: tag_of(evict_read_line)
+                owned: evict_read_exclusive_s3,
+                sharers: NUM_HOSTS'(1) << evict_read_host_s3,
+                tag: sf_way::tag_of(evict_read_line_s3)
             };
-            invalidate = evict_sharers;
-            decide_table_start = 1'b1;
-            decide_table_start_index = evict_read_table_index;
-            decide_table_start_owner_valid = evict_owned;
-            decide_table_start_owner = host_of(evict_sharers);
-            decide_evict_close = 1'b1;
-            wake = 1'b1;
+            invalidate_s3 = evict_sharers_s3;
+            decide_table_start_s3 = 1'b1;
+            decide_table_start_index_s3 = evict_read_table_index_s3;
+            decide_table_start_owner_valid_s3 = evict_owned_s3;
+            decide_table_start_owner_s3 = host_of(evict_sharers_s3);
+            decide_evict_close_s3 = 1'b1;
+            wake_s3 = 1'b1;
           end
         end
         default: begin
-          if (hit_any && hit_way.mark) begin
-            outcome = SF_RETRY;
-            decide_table_release = 1'b1;
-          end else if (hit_any) begin
-            case (decide_lookup.op)
+          if (hit_any_s3 && hit_way_s3.mark) begin
+            outcome_s3 = SF_RETRY;
+            decide_table_release_s3 = 1'b1;
+          end else if (hit_any_s3) begin
+            case (decide_lookup_s3.op)
               OP_RDNC: begin
-                invalidate = foreign_owner ? hit_way.sharers : '0;
+                invalidate_s3 = foreign_owner_s3 ? hit_way_s3.sharers : '0;
               end
               OP_RDS: begin
-                invalidate = foreign_owner ? hit_way.sharers : '0;
-                decide_write = 1'b1;
-                select = decide_hit;
-                new_way = '{
+                invalidate_s3 = foreign_owner_s3 ? hit_way_s3.sharers : '0;
+                decide_write_s3 = 1'b1;
+                select_s3 = decide_hit_s3;
+                new_way_s3 = '{
                     mark: 1'b0,
                     owned: 1'b0,
-                    sharers: (hit_way.sharers & ~invalidate) | requester_bit,
-                    tag: hit_way.tag
+                    sharers: (hit_way_s3.sharers & ~invalidate_s3) | requester_bit_s3,
+                    tag: hit_way_s3.tag
                 };
               end
               default: begin
-                invalidate = foreign_holders;
-                decide_write = 1'b1;
-                select = decide_hit;
-                new_way = '{mark: 1'b0, owned: 1'b1, sharers: requester_bit, tag: hit_way.tag};
+                invalidate_s3 = foreign_holders_s3;
+                decide_write_s3 = 1'b1;
+                select_s3 = decide_hit_s3;
+                new_way_s3 = '{
+                    mark: 1'b0,
+                    owned: 1'b1,
+                    sharers: requester_bit_s3,
+                    tag: hit_way_s3.tag
+                };
               end
             endcase
-            if (invalidate != '0) begin
-              outcome = SF_WAIT_BI;
-              decide_table_start = 1'b1;
+            if (invalidate_s3 != '0) begin
+              outcome_s3 = SF_WAIT_BI;
+              decide_table_start_s3 = 1'b1;
             end else begin
-              decide_table_release = 1'b1;
+              decide_table_release_s3 = 1'b1;
             end
-          end else if (decide_lookup.op == OP_RDNC) begin
-            decide_table_release = 1'b1;
-          end else if (decide_free != '0) begin
-            decide_write = 1'b1;
-            select = decide_free;
-            new_way = fill_way;
-            decide_table_release = 1'b1;
-          end else if ((decide_victim != '0) && evict_free) begin
+          end else if (decide_lookup_s3.op == OP_RDNC) begin
+            decide_table_release_s3 = 1'b1;
+          end else if (decide_free_s3 != '0) begin
+            decide_write_s3 = 1'b1;
+            select_s3 = decide_free_s3;
+            new_way_s3 = fill_way_s3;
+            decide_table_release_s3 = 1'b1;
+          end else if ((decide_victim_s3 != '0) && evict_free_s3) begin
             // The reserved table entry stays with the eviction record
-            outcome = SF_EVICT;
-            decide_write = 1'b1;
-            select = decide_victim;
-            new_way = victim_way;
-            new_way.mark = 1'b1;
-            decide_evict_open = 1'b1;
+            outcome_s3 = SF_EVICT;
+            decide_write_s3 = 1'b1;
+            select_s3 = decide_victim_s3;
+            new_way_s3 = victim_way_s3;
+            new_way_s3.mark = 1'b1;
+            decide_evict_open_s3 = 1'b1;
           end else begin
-            outcome = SF_RETRY;
-            decide_table_release = 1'b1;
+            outcome_s3 = SF_RETRY;
+            decide_table_release_s3 = 1'b1;
           end
         end
       endcase
     end
 
     // Qualify the actions
-    decide_write = decide_write && decide_valid;
-    decide_table_release = decide_table_release && decide_valid;
-    decide_table_start = decide_table_start && decide_valid;
-    decide_evict_open = decide_evict_open && decide_valid;
-    decide_evict_close = decide_evict_close && decide_valid;
-    decide_walk_more = decide_walk_more && decide_valid;
+    decide_write_s3 = decide_write_s3 && decide_valid_s3;
+    decide_table_release_s3 = decide_table_release_s3 && decide_valid_s3;
+    decide_table_start_s3 = decide_table_start_s3 && decide_valid_s3;
+    decide_evict_open_s3 = decide_evict_open_s3 && decide_valid_s3;
+    decide_evict_close_s3 = decide_evict_close_s3 && decide_valid_s3;
+    decide_walk_more_s3 = decide_walk_more_s3 && decide_valid_s3;
   end
 
-  assign decide_table_release_index = decide_table_index;
-  assign decide_table_start_hosts = invalidate;
-  assign decide_table_start_entry = decide_lookup.entry;
+  assign decide_table_release_index_s3 = decide_table_index_s3;
+  assign decide_table_start_hosts_s3 = invalidate_s3;
+  assign decide_table_start_entry_s3 = decide_lookup_s3.entry;
 
-  assign decide_evict_open_victim = line_of(victim_way.tag, decide_set);
-  assign decide_evict_open_way = way_of(decide_victim);
+  assign decide_evict_open_victim_s3 = sf_way::line_of(victim_way_s3.tag, decide_set_s3);
+  assign decide_evict_open_way_s3 = way_of(decide_victim_s3);
 
-  assign decide_victim_advance = decide_evict_open;
-  assign decide_victim_next = (decide_evict_open_way == WAY_IDX_W'(WAYS - 1)) ? '0
-      : decide_evict_open_way + 1'b1;
+  assign decide_victim_advance_s3 = decide_evict_open_s3;
+  assign decide_victim_next_s3 = (decide_evict_open_way_s3 == WAY_IDX_W'(WAYS - 1)) ? '0
+      : decide_evict_open_way_s3 + 1'b1;
 
   // Build the outcome of a tracker lookup
-  assign decide_result_valid = decide_valid && !decide_reset && !decide_flush;
-  assign decide_result.entry = decide_lookup.entry;
-  assign decide_result.outcome = outcome;
-  assign decide_result.victim_line = decide_evict_open_victim;
-  assign decide_result.wake_valid = wake;
-  assign decide_result.wake_entry = wake ? evict_read_requester : '0;
+  assign decide_result_valid_s3 = decide_valid_s3 && !decide_reset_s3 && !decide_flush_s3;
+  assign decide_result_s3.entry = decide_lookup_s3.entry;
+  assign decide_result_s3.outcome = outcome_s3;
+  assign decide_result_s3.victim_line = decide_evict_open_victim_s3;
+  assign decide_result_s3.wake_valid = wake_s3;
+  assign decide_result_s3.wake_entry = wake_s3 ? evict_read_requester_s3 : '0;
 
   // Rewrite the set
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      way_t next_way;
-      if (decide_reset) begin
-        next_way = ways[way];
-        next_way.sharers = ways[way].sharers & ~decide_hosts;
-        next_way.owned = ways[way].owned && (next_way.sharers != '0);
-        if ((next_way.sharers == '0) && !next_way.mark) begin
-          next_way = '0;
+      way_t next_way_s3;
+      if (decide_reset_s3) begin
+        next_way_s3 = ways_s3[way];
+        next_way_s3.sharers = ways_s3[way].sharers & ~decide_hosts_s3;
+        next_way_s3.owned = ways_s3[way].owned && (next_way_s3.sharers != '0);
+        if ((next_way_s3.sharers == '0) && !next_way_s3.mark) begin
+          next_way_s3 = '0;
         end
       end else begin
-        next_way = select[way] ? new_way : ways[way];
+        next_way_s3 = select_s3[way] ? new_way_s3 : ways_s3[way];
       end
-      decide_row_next[way] = WAY_W'(next_way);
+      decide_row_next_s3[way] = WAY_W'(next_way_s3);
     end
   end
 

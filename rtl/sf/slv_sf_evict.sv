@@ -15,34 +15,34 @@ module slv_sf_evict
     input logic rst_n,
 
     // Open a record for a miss in a full set
-    output logic                   evict_free,
-    input  logic                   lookup_evict_open,
-    input  logic [  TRK_IDX_W-1:0] lookup_evict_open_requester,
-    input  logic [     HOST_W-1:0] lookup_evict_open_host,
-    input  logic                   lookup_evict_open_exclusive,
-    input  logic [ DPA_LINE_W-1:0] lookup_evict_open_line,
-    input  logic [ DPA_LINE_W-1:0] lookup_evict_open_victim,
-    input  logic [  WAY_IDX_W-1:0] lookup_evict_open_way,
-    input  logic [TABLE_IDX_W-1:0] lookup_evict_open_table_index,
+    output logic                   evict_free_s3,
+    input  logic                   lookup_evict_open_s3,
+    input  logic [  TRK_IDX_W-1:0] lookup_evict_open_requester_s3,
+    input  logic [     HOST_W-1:0] lookup_evict_open_host_s3,
+    input  logic                   lookup_evict_open_exclusive_s3,
+    input  logic [ DPA_LINE_W-1:0] lookup_evict_open_line_s3,
+    input  logic [ DPA_LINE_W-1:0] lookup_evict_open_victim_s3,
+    input  logic [  WAY_IDX_W-1:0] lookup_evict_open_way_s3,
+    input  logic [TABLE_IDX_W-1:0] lookup_evict_open_table_index_s3,
 
     // Eviction entries from the tracker, in the order of the SF_EVICT outcomes
     input logic                 trk_sf_evict_valid,
     input logic [TRK_IDX_W-1:0] trk_sf_evict_entry,
 
     // Find the record of an eviction lookup
-    input  logic [   TRK_IDX_W-1:0] lookup_evict_match_entry,
-    output logic                    evict_match_found,
-    output logic [RECORD_IDX_W-1:0] evict_match_index,
+    input  logic [   TRK_IDX_W-1:0] lookup_evict_match_entry_s2,
+    output logic                    evict_match_found_s2,
+    output logic [RECORD_IDX_W-1:0] evict_match_index_s2,
 
     // Read and close a record in the decide stage
-    input  logic [RECORD_IDX_W-1:0] lookup_evict_read_index,
-    output logic [   TRK_IDX_W-1:0] evict_read_requester,
-    output logic [      HOST_W-1:0] evict_read_host,
-    output logic                    evict_read_exclusive,
-    output logic [  DPA_LINE_W-1:0] evict_read_line,
-    output logic [   WAY_IDX_W-1:0] evict_read_way,
-    output logic [ TABLE_IDX_W-1:0] evict_read_table_index,
-    input  logic                    lookup_evict_close,
+    input  logic [RECORD_IDX_W-1:0] lookup_evict_read_index_s3,
+    output logic [   TRK_IDX_W-1:0] evict_read_requester_s3,
+    output logic [      HOST_W-1:0] evict_read_host_s3,
+    output logic                    evict_read_exclusive_s3,
+    output logic [  DPA_LINE_W-1:0] evict_read_line_s3,
+    output logic [   WAY_IDX_W-1:0] evict_read_way_s3,
+    output logic [ TABLE_IDX_W-1:0] evict_read_table_index_s3,
+    input  logic                    lookup_evict_close_s3,
 
     // Completion of executed evictions
     input logic                 table_evict_done_valid,
@@ -84,12 +84,12 @@ module slv_sf_evict
   logic [ORDER_W-1:0] arm_order_q;
 
   // Take the lowest free record
-  logic [EVICT_RESERVE-1:0] record_free;
-  logic [RECORD_IDX_W-1:0] open_index;
+  logic [EVICT_RESERVE-1:0] record_free_s3;
+  logic [RECORD_IDX_W-1:0] open_index_s3;
 
   always_comb begin
     for (int unsigned index = 0; index < EVICT_RESERVE; index++) begin
-      record_free[index] = (state_q[index] == RECORD_FREE);
+      record_free_s3[index] = (state_q[index] == RECORD_FREE);
     end
   end
 
@@ -97,9 +97,9 @@ module slv_sf_evict
   slv_ffs #(
       .N(EVICT_RESERVE)
   ) u_free_ffs (
-      .ffs_in    (record_free),
-      .ffs_valid (evict_free),
-      .ffs_idx   (open_index),
+      .ffs_in    (record_free_s3),
+      .ffs_valid (evict_free_s3),
+      .ffs_idx   (open_index_s3),
       .ffs_onehot()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -121,7 +121,7 @@ module slv_sf_evict
       open_order_q <= '0;
       arm_order_q  <= '0;
     end else begin
-      if (lookup_evict_open) begin
+      if (lookup_evict_open_s3) begin
         open_order_q <= open_order_q + 1'b1;
       end
       if (trk_sf_evict_valid) begin
@@ -138,11 +138,11 @@ module slv_sf_evict
       state_q <= '{default: RECORD_FREE};
     end else begin
       for (int unsigned index = 0; index < EVICT_RESERVE; index++) begin
-        if (lookup_evict_open && (open_index == RECORD_IDX_W'(index))) begin
+        if (lookup_evict_open_s3 && (open_index_s3 == RECORD_IDX_W'(index))) begin
           state_q[index] <= RECORD_PENDING;
         end else if (arm_here[index]) begin
           state_q[index] <= RECORD_ARMED;
-        end else if (lookup_evict_close && (lookup_evict_read_index == RECORD_IDX_W'(index))) begin
+        end else if (lookup_evict_close_s3 && (lookup_evict_read_index_s3 == RECORD_IDX_W'(index))) begin
           state_q[index] <= RECORD_EXECUTED;
         end else if ((state_q[index] == RECORD_EXECUTED) && table_evict_done_valid
                      && (table_evict_done_entry == entry_q[index])) begin
@@ -154,15 +154,15 @@ module slv_sf_evict
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < EVICT_RESERVE; index++) begin
-      if (lookup_evict_open && (open_index == RECORD_IDX_W'(index))) begin
+      if (lookup_evict_open_s3 && (open_index_s3 == RECORD_IDX_W'(index))) begin
         order_q[index] <= open_order_q;
-        record_q[index].requester <= lookup_evict_open_requester;
-        record_q[index].host <= lookup_evict_open_host;
-        record_q[index].exclusive <= lookup_evict_open_exclusive;
-        record_q[index].line <= lookup_evict_open_line;
-        record_q[index].victim <= lookup_evict_open_victim;
-        record_q[index].way <= lookup_evict_open_way;
-        record_q[index].table_index <= lookup_evict_open_table_index;
+        record_q[index].requester <= lookup_evict_open_requester_s3;
+        record_q[index].host <= lookup_evict_open_host_s3;
+        record_q[index].exclusive <= lookup_evict_open_exclusive_s3;
+        record_q[index].line <= lookup_evict_open_line_s3;
+        record_q[index].victim <= lookup_evict_open_victim_s3;
+        record_q[index].way <= lookup_evict_open_way_s3;
+        record_q[index].table_index <= lookup_evict_open_table_index_s3;
       end
       if (arm_here[index]) begin
         entry_q[index] <= trk_sf_evict_entry;
@@ -171,28 +171,28 @@ module slv_sf_evict
   end
 
   // Match an eviction lookup by its tracker entry
-  logic [EVICT_RESERVE-1:0] entry_match;
+  logic [EVICT_RESERVE-1:0] entry_match_s2;
 
   always_comb begin
-    evict_match_index = '0;
+    evict_match_index_s2 = '0;
     for (int unsigned index = 0; index < EVICT_RESERVE; index++) begin
-      entry_match[index] = (state_q[index] == RECORD_ARMED)
-          && (entry_q[index] == lookup_evict_match_entry);
-      if (entry_match[index]) begin
-        evict_match_index = RECORD_IDX_W'(index);
+      entry_match_s2[index] = (state_q[index] == RECORD_ARMED)
+          && (entry_q[index] == lookup_evict_match_entry_s2);
+      if (entry_match_s2[index]) begin
+        evict_match_index_s2 = RECORD_IDX_W'(index);
       end
     end
   end
 
-  assign evict_match_found = |entry_match;
+  assign evict_match_found_s2 = |entry_match_s2;
 
   // Read a record
-  assign evict_read_requester = record_q[lookup_evict_read_index].requester;
-  assign evict_read_host = record_q[lookup_evict_read_index].host;
-  assign evict_read_exclusive = record_q[lookup_evict_read_index].exclusive;
-  assign evict_read_line = record_q[lookup_evict_read_index].line;
-  assign evict_read_way = record_q[lookup_evict_read_index].way;
-  assign evict_read_table_index = record_q[lookup_evict_read_index].table_index;
+  assign evict_read_requester_s3 = record_q[lookup_evict_read_index_s3].requester;
+  assign evict_read_host_s3 = record_q[lookup_evict_read_index_s3].host;
+  assign evict_read_exclusive_s3 = record_q[lookup_evict_read_index_s3].exclusive;
+  assign evict_read_line_s3 = record_q[lookup_evict_read_index_s3].line;
+  assign evict_read_way_s3 = record_q[lookup_evict_read_index_s3].way;
+  assign evict_read_table_index_s3 = record_q[lookup_evict_read_index_s3].table_index;
 
   // Find victims of the flushed block
   logic [EVICT_RESERVE-1:0] block_match;

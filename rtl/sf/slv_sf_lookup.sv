@@ -31,35 +31,35 @@ module slv_sf_lookup
     // Walkers
     input  logic                   walk_init_active,
     input  logic [      SET_W-1:0] walk_init_set,
-    input  logic                   walk_valid,
-    input  logic                   walk_flush,
-    input  logic [      SET_W-1:0] walk_set,
-    input  logic [  NUM_HOSTS-1:0] walk_hosts,
+    input  logic                   walk_valid_s0,
+    input  logic                   walk_flush_s0,
+    input  logic [      SET_W-1:0] walk_set_s0,
+    input  logic [  NUM_HOSTS-1:0] walk_hosts_s0,
     input  logic [BLOCK_IDX_W-1:0] walk_block,
-    output logic                   lookup_walk_grant,
-    output logic                   lookup_walk_more_valid,
-    output logic [      SET_W-1:0] lookup_walk_more_set,
+    output logic                   lookup_walk_grant_s0,
+    output logic                   lookup_walk_more_valid_s3,
+    output logic [      SET_W-1:0] lookup_walk_more_set_s3,
     output logic                   lookup_reset_busy,
     output logic                   lookup_flush_busy,
     output logic                   lookup_walk_block_busy,
 
     // Back-invalidate table
-    input  logic                   table_free,
-    input  logic [TABLE_IDX_W-1:0] table_free_index,
-    output logic                   lookup_table_reserve,
-    output logic                   lookup_table_release,
-    output logic [TABLE_IDX_W-1:0] lookup_table_release_index,
-    output logic                   lookup_table_start,
-    output logic [TABLE_IDX_W-1:0] lookup_table_start_index,
-    output logic [ DPA_LINE_W-1:0] lookup_table_start_line,
-    output logic [  NUM_HOSTS-1:0] lookup_table_start_hosts,
-    output logic                   lookup_table_start_owner_valid,
-    output logic [     HOST_W-1:0] lookup_table_start_owner,
-    output logic                   lookup_table_start_tracked,
-    output logic [  TRK_IDX_W-1:0] lookup_table_start_entry,
-    output logic [ DPA_LINE_W-1:0] lookup_table_check_line,
-    output logic [     HOST_W-1:0] lookup_table_check_host,
-    input  logic                   table_lookup_owner_match,
+    input  logic                   table_free_s0,
+    input  logic [TABLE_IDX_W-1:0] table_free_index_s0,
+    output logic                   lookup_table_reserve_s0,
+    output logic                   lookup_table_release_s3,
+    output logic [TABLE_IDX_W-1:0] lookup_table_release_index_s3,
+    output logic                   lookup_table_start_s3,
+    output logic [TABLE_IDX_W-1:0] lookup_table_start_index_s3,
+    output logic [ DPA_LINE_W-1:0] lookup_table_start_line_s3,
+    output logic [  NUM_HOSTS-1:0] lookup_table_start_hosts_s3,
+    output logic                   lookup_table_start_owner_valid_s3,
+    output logic [     HOST_W-1:0] lookup_table_start_owner_s3,
+    output logic                   lookup_table_start_tracked_s3,
+    output logic [  TRK_IDX_W-1:0] lookup_table_start_entry_s3,
+    output logic [ DPA_LINE_W-1:0] lookup_table_check_line_s2,
+    output logic [     HOST_W-1:0] lookup_table_check_host_s2,
+    input  logic                   table_lookup_owner_match_s2,
 
     // Completion of executed evictions
     input logic                 table_lookup_done_valid,
@@ -69,14 +69,20 @@ module slv_sf_lookup
     output logic [EVICT_RESERVE-1:0][1:0] evict_state
 );
 
-  // A line holds only its block and block offset bits. One of them is left out of the tag when the
-  // pipeline parity covers a bit above the set index.
-  localparam int unsigned BLOCK_LINES_SHIFT = BLOCK_SHIFT - LINE_SHIFT;
-  localparam int unsigned LINE_USED_W = BLOCK_IDX_W + BLOCK_LINES_SHIFT;
-  localparam int unsigned PIPE_DROP = ((NUM_PIPES > 1) && (SET_W < BLOCK_LINES_SHIFT)) ? 1 : 0;
-  localparam int unsigned WAY_TAG_W = LINE_USED_W - SET_W - PIPE_DROP;
-  localparam int unsigned WAY_USED_W = WAY_TAG_W + NUM_HOSTS + 2;
-  localparam int unsigned WAY_W = (WAY_USED_W > 32) ? WAY_USED_W : 32;
+  typedef slv_sf_pkg::way_format#(
+      .PIPE       (PIPE),
+      .NUM_PIPES  (NUM_PIPES),
+      .NUM_HOSTS  (NUM_HOSTS),
+      .SETS       (SETS),
+      .BLOCK_SHIFT(BLOCK_SHIFT)
+  ) sf_way;
+  typedef sf_way::way_t way_t;
+
+  localparam int unsigned WAY_TAG_W = slv_sf_pkg::way_tag_width(NUM_PIPES, SETS, BLOCK_SHIFT);
+  localparam int unsigned WAY_USED_W = slv_sf_pkg::way_used_width(
+      NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT
+  );
+  localparam int unsigned WAY_W = slv_sf_pkg::way_width(NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT);
   localparam int unsigned WAY_IDX_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int unsigned ROW_W = WAYS * WAY_W;
 
@@ -94,25 +100,6 @@ module slv_sf_lookup
     logic [TABLE_IDX_W-1:0] table_index;
   } operation_t;
 
-  typedef struct packed {
-    logic                 mark;
-    logic                 owned;
-    logic [NUM_HOSTS-1:0] sharers;
-    logic [WAY_TAG_W-1:0] tag;
-  } way_t;
-
-  function automatic logic [WAY_TAG_W-1:0] tag_of(input logic [DPA_LINE_W-1:0] line);
-    return WAY_TAG_W'(line >> (SET_W + PIPE_DROP));
-  endfunction
-
-  // The bit left out of the tag lies inside the block offset
-  function automatic logic [BLOCK_IDX_W-1:0] block_of(input logic [WAY_TAG_W-1:0] tag,
-                                                      input logic [SET_W-1:0] set);
-    logic [DPA_LINE_W-1:0] line;
-    line = (DPA_LINE_W'(tag) << (SET_W + PIPE_DROP)) | DPA_LINE_W'(set);
-    return BLOCK_IDX_W'(line >> BLOCK_LINES_SHIFT);
-  endfunction
-
   // Pipeline registers
   logic valid_s1;
   operation_t operation_s1;
@@ -129,47 +116,47 @@ module slv_sf_lookup
   // A read starts only when no read started in the last cycle and no operation is in the decide
   // stage. Its set is then never written in its read cycle, and a pending write of its set is in
   // the write register when it compares.
-  logic slot_free;
+  logic slot_free_s0;
   logic walk_turn_q;
-  logic walk_first;
-  logic lookup_wrback;
-  logic lookup_accept;
+  logic walk_first_s0;
+  logic lookup_wrback_s0;
+  logic lookup_accept_s0;
   operation_t operation_s0;
 
   // Hold lookups for the walkers' turn only while a walker can take the slot, because a flush
   // operation may wait for a table entry that waits for a WrBack at this port.
-  assign slot_free = !walk_init_active && !valid_s1 && !valid_s3;
-  assign walk_first = walk_turn_q && walk_valid;
-  assign sf_trk_wrback_ready = slot_free && !walk_first;
-  assign sf_trk_read_ready = slot_free && !walk_first && table_free;
-  assign lookup_wrback = (trk_sf_lookup.op == OP_WRBACK) || (trk_sf_lookup.op == OP_EVICT);
-  assign lookup_accept = trk_sf_lookup_valid
-      && (lookup_wrback ? sf_trk_wrback_ready : sf_trk_read_ready);
-  assign lookup_walk_grant = walk_valid && slot_free && !lookup_accept;
-  assign lookup_table_reserve = (lookup_accept && !lookup_wrback)
-      || (lookup_walk_grant && walk_flush);
+  assign slot_free_s0 = !walk_init_active && !valid_s1 && !valid_s3;
+  assign walk_first_s0 = walk_turn_q && walk_valid_s0;
+  assign sf_trk_wrback_ready = slot_free_s0 && !walk_first_s0;
+  assign sf_trk_read_ready = slot_free_s0 && !walk_first_s0 && table_free_s0;
+  assign lookup_wrback_s0 = (trk_sf_lookup.op == OP_WRBACK) || (trk_sf_lookup.op == OP_EVICT);
+  assign lookup_accept_s0 = trk_sf_lookup_valid
+      && (lookup_wrback_s0 ? sf_trk_wrback_ready : sf_trk_read_ready);
+  assign lookup_walk_grant_s0 = walk_valid_s0 && slot_free_s0 && !lookup_accept_s0;
+  assign lookup_table_reserve_s0 = (lookup_accept_s0 && !lookup_wrback_s0)
+      || (lookup_walk_grant_s0 && walk_flush_s0);
 
   // Give the walkers the next slot after a lookup passed them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_turn_q <= 1'b0;
-    end else if (lookup_walk_grant) begin
+    end else if (lookup_walk_grant_s0) begin
       walk_turn_q <= 1'b0;
-    end else if (walk_valid && lookup_accept) begin
+    end else if (walk_valid_s0 && lookup_accept_s0) begin
       walk_turn_q <= 1'b1;
     end
   end
 
   always_comb begin
-    operation_s0.lookup = lookup_accept ? trk_sf_lookup : '0;
-    operation_s0.table_index = table_free_index;
-    operation_s0.hosts = walk_hosts;
-    if (lookup_accept) begin
+    operation_s0.lookup = lookup_accept_s0 ? trk_sf_lookup : '0;
+    operation_s0.table_index = table_free_index_s0;
+    operation_s0.hosts = walk_hosts_s0;
+    if (lookup_accept_s0) begin
       operation_s0.kind = KIND_LOOKUP;
       operation_s0.set  = trk_sf_lookup.dpa_line[SET_W-1:0];
     end else begin
-      operation_s0.kind = walk_flush ? KIND_FLUSH : KIND_RESET;
-      operation_s0.set  = walk_set;
+      operation_s0.kind = walk_flush_s0 ? KIND_FLUSH : KIND_RESET;
+      operation_s0.set  = walk_set_s0;
     end
   end
 
@@ -177,12 +164,12 @@ module slv_sf_lookup
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= lookup_accept || lookup_walk_grant;
+      valid_s1 <= lookup_accept_s0 || lookup_walk_grant_s0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_accept || lookup_walk_grant) begin
+    if (lookup_accept_s0 || lookup_walk_grant_s0) begin
       operation_s1 <= operation_s0;
     end
   end
@@ -192,7 +179,7 @@ module slv_sf_lookup
   logic ram_we;
   logic [SET_W-1:0] ram_addr;
   logic [ROW_W-1:0] ram_wdata;
-  logic [ROW_W-1:0] ram_rdata;
+  logic [ROW_W-1:0] ram_rdata_s2;
 
   always_comb begin
     ram_ce = walk_init_active || write_s4 || valid_s1;
@@ -218,7 +205,7 @@ module slv_sf_lookup
       .ram_we   (ram_we),
       .ram_addr (ram_addr),
       .ram_wdata(ram_wdata),
-      .ram_rdata(ram_rdata)
+      .ram_rdata(ram_rdata_s2)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,7 +228,7 @@ module slv_sf_lookup
   way_t [WAYS-1:0] ways_s2;
 
   always_comb begin
-    row_s2 = (bypass_set_s2 && write_s4) ? row_s4 : ram_rdata;
+    row_s2 = (bypass_set_s2 && write_s4) ? row_s4 : ram_rdata_s2;
     for (int unsigned way = 0; way < WAYS; way++) begin
       ways_s2[way] = way_t'(row_s2[way][WAY_USED_W-1:0]);
     end
@@ -249,77 +236,77 @@ module slv_sf_lookup
 
   // S2: compare tags and classify the ways
   // The flushed block is held by the walker until its last operation has left the pipeline.
-  logic [WAY_TAG_W-1:0] request_tag;
-  logic [WAYS-1:0] occupied;
-  logic [WAYS-1:0] unmarked;
-  logic [WAYS-1:0] hit;
-  logic [WAYS-1:0] flush_candidate;
+  logic [WAY_TAG_W-1:0] request_tag_s2;
+  logic [WAYS-1:0] occupied_s2;
+  logic [WAYS-1:0] unmarked_s2;
+  logic [WAYS-1:0] hit_s2;
+  logic [WAYS-1:0] flush_candidate_s2;
 
-  assign request_tag = tag_of(operation_s2.lookup.dpa_line);
+  assign request_tag_s2 = sf_way::tag_of(operation_s2.lookup.dpa_line);
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      occupied[way] = (ways_s2[way].sharers != '0) || ways_s2[way].mark;
-      unmarked[way] = !ways_s2[way].mark;
-      hit[way] = occupied[way] && (ways_s2[way].tag == request_tag);
-      flush_candidate[way] = (ways_s2[way].sharers != '0) && !ways_s2[way].mark &&
-          (block_of(ways_s2[way].tag, operation_s2.set) == walk_block);
+      occupied_s2[way] = (ways_s2[way].sharers != '0) || ways_s2[way].mark;
+      unmarked_s2[way] = !ways_s2[way].mark;
+      hit_s2[way] = occupied_s2[way] && (ways_s2[way].tag == request_tag_s2);
+      flush_candidate_s2[way] = (ways_s2[way].sharers != '0) && !ways_s2[way].mark &&
+          (sf_way::block_of(ways_s2[way].tag, operation_s2.set) == walk_block);
     end
   end
 
   // S2: find the first empty way
   // The way selects below use only the one-hot outputs of their find-first-set.
   /* verilator lint_off PINCONNECTEMPTY */
-  logic [WAYS-1:0] free_onehot;
+  logic [WAYS-1:0] free_onehot_s2;
 
   slv_ffs #(
       .N(WAYS)
   ) u_free_ffs (
-      .ffs_in    (~occupied),
+      .ffs_in    (~occupied_s2),
       .ffs_valid (),
       .ffs_idx   (),
-      .ffs_onehot(free_onehot)
+      .ffs_onehot(free_onehot_s2)
   );
 
   // S2: pick the first unmarked way at or after the victim pointer
   logic [WAY_IDX_W-1:0] victim_pointer_q;
-  logic [WAYS-1:0] victim_window;
-  logic [2*WAYS-1:0] victim_double;
+  logic [WAYS-1:0] victim_window_s2;
+  logic [2*WAYS-1:0] victim_double_s2;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      victim_window[way] = unmarked[way] && (WAY_IDX_W'(way) >= victim_pointer_q);
+      victim_window_s2[way] = unmarked_s2[way] && (WAY_IDX_W'(way) >= victim_pointer_q);
     end
   end
 
   slv_ffs #(
       .N(2 * WAYS)
   ) u_victim_ffs (
-      .ffs_in    ({unmarked, victim_window}),
+      .ffs_in    ({unmarked_s2, victim_window_s2}),
       .ffs_valid (),
       .ffs_idx   (),
-      .ffs_onehot(victim_double)
+      .ffs_onehot(victim_double_s2)
   );
 
   // S2: find the first way of the flushed block
-  logic [WAYS-1:0] flush_first;
+  logic [WAYS-1:0] flush_first_s2;
 
   slv_ffs #(
       .N(WAYS)
   ) u_flush_ffs (
-      .ffs_in    (flush_candidate),
+      .ffs_in    (flush_candidate_s2),
       .ffs_valid (),
       .ffs_idx   (),
-      .ffs_onehot(flush_first)
+      .ffs_onehot(flush_first_s2)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // S2: check the earlier owners and match the eviction record
-  logic evict_match_found;
-  logic [RECORD_IDX_W-1:0] evict_match_index;
+  logic evict_match_found_s2;
+  logic [RECORD_IDX_W-1:0] evict_match_index_s2;
 
-  assign lookup_table_check_line = operation_s2.lookup.dpa_line;
-  assign lookup_table_check_host = operation_s2.lookup.host;
+  assign lookup_table_check_line_s2 = operation_s2.lookup.dpa_line;
+  assign lookup_table_check_host_s2 = operation_s2.lookup.host;
 
   // S2 to S3 register
   way_t [WAYS-1:0] ways_s3;
@@ -344,37 +331,37 @@ module slv_sf_lookup
     if (valid_s2) begin
       operation_s3 <= operation_s2;
       ways_s3 <= ways_s2;
-      hit_s3 <= hit;
-      free_s3 <= free_onehot;
-      victim_s3 <= victim_double[WAYS-1:0] | victim_double[2*WAYS-1:WAYS];
-      flush_first_s3 <= flush_first;
-      flush_more_s3 <= (flush_candidate & ~flush_first) != '0;
-      owner_match_s3 <= table_lookup_owner_match;
-      record_found_s3 <= evict_match_found;
-      record_index_s3 <= evict_match_index;
+      hit_s3 <= hit_s2;
+      free_s3 <= free_onehot_s2;
+      victim_s3 <= victim_double_s2[WAYS-1:0] | victim_double_s2[2*WAYS-1:WAYS];
+      flush_first_s3 <= flush_first_s2;
+      flush_more_s3 <= (flush_candidate_s2 & ~flush_first_s2) != '0;
+      owner_match_s3 <= table_lookup_owner_match_s2;
+      record_found_s3 <= evict_match_found_s2;
+      record_index_s3 <= evict_match_index_s2;
     end
   end
 
   // S3: decide the operation
   logic [WAYS-1:0][WAY_W-1:0] row_s3;
-  logic evict_free;
-  logic [TRK_IDX_W-1:0] evict_read_requester;
-  logic [HOST_W-1:0] evict_read_host;
-  logic evict_read_exclusive;
-  logic [DPA_LINE_W-1:0] evict_read_line;
-  logic [WAY_IDX_W-1:0] evict_read_way;
-  logic [TABLE_IDX_W-1:0] evict_read_table_index;
-  logic decide_write;
-  logic [WAYS-1:0][WAY_W-1:0] decide_row_next;
-  logic decide_result_valid;
-  sf_result_t decide_result;
-  logic decide_evict_open;
-  logic [DPA_LINE_W-1:0] decide_evict_open_victim;
-  logic [WAY_IDX_W-1:0] decide_evict_open_way;
-  logic decide_evict_close;
-  logic decide_walk_more;
-  logic decide_victim_advance;
-  logic [WAY_IDX_W-1:0] decide_victim_next;
+  logic evict_free_s3;
+  logic [TRK_IDX_W-1:0] evict_read_requester_s3;
+  logic [HOST_W-1:0] evict_read_host_s3;
+  logic evict_read_exclusive_s3;
+  logic [DPA_LINE_W-1:0] evict_read_line_s3;
+  logic [WAY_IDX_W-1:0] evict_read_way_s3;
+  logic [TABLE_IDX_W-1:0] evict_read_table_index_s3;
+  logic decide_write_s3;
+  logic [WAYS-1:0][WAY_W-1:0] decide_row_next_s3;
+  logic decide_result_valid_s3;
+  sf_result_t decide_result_s3;
+  logic decide_evict_open_s3;
+  logic [DPA_LINE_W-1:0] decide_evict_open_victim_s3;
+  logic [WAY_IDX_W-1:0] decide_evict_open_way_s3;
+  logic decide_evict_close_s3;
+  logic decide_walk_more_s3;
+  logic decide_victim_advance_s3;
+  logic [WAY_IDX_W-1:0] decide_victim_next_s3;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
@@ -391,49 +378,49 @@ module slv_sf_lookup
       .BIT_ENTRIES(BIT_ENTRIES),
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_decide (
-      .decide_valid                  (valid_s3),
-      .decide_reset                  (operation_s3.kind == KIND_RESET),
-      .decide_flush                  (operation_s3.kind == KIND_FLUSH),
-      .decide_lookup                 (operation_s3.lookup),
-      .decide_set                    (operation_s3.set),
-      .decide_hosts                  (operation_s3.hosts),
-      .decide_table_index            (operation_s3.table_index),
-      .decide_row                    (row_s3),
-      .decide_hit                    (hit_s3),
-      .decide_free                   (free_s3),
-      .decide_victim                 (victim_s3),
-      .decide_flush_first            (flush_first_s3),
-      .decide_flush_more             (flush_more_s3),
-      .decide_owner_match            (owner_match_s3),
-      .decide_record_found           (record_found_s3),
-      .evict_free                    (evict_free),
-      .evict_read_requester          (evict_read_requester),
-      .evict_read_host               (evict_read_host),
-      .evict_read_exclusive          (evict_read_exclusive),
-      .evict_read_line               (evict_read_line),
-      .evict_read_way                (evict_read_way),
-      .evict_read_table_index        (evict_read_table_index),
-      .decide_write                  (decide_write),
-      .decide_row_next               (decide_row_next),
-      .decide_result_valid           (decide_result_valid),
-      .decide_result                 (decide_result),
-      .decide_table_release          (lookup_table_release),
-      .decide_table_release_index    (lookup_table_release_index),
-      .decide_table_start            (lookup_table_start),
-      .decide_table_start_index      (lookup_table_start_index),
-      .decide_table_start_line       (lookup_table_start_line),
-      .decide_table_start_hosts      (lookup_table_start_hosts),
-      .decide_table_start_owner_valid(lookup_table_start_owner_valid),
-      .decide_table_start_owner      (lookup_table_start_owner),
-      .decide_table_start_tracked    (lookup_table_start_tracked),
-      .decide_table_start_entry      (lookup_table_start_entry),
-      .decide_evict_open             (decide_evict_open),
-      .decide_evict_open_victim      (decide_evict_open_victim),
-      .decide_evict_open_way         (decide_evict_open_way),
-      .decide_evict_close            (decide_evict_close),
-      .decide_walk_more              (decide_walk_more),
-      .decide_victim_advance         (decide_victim_advance),
-      .decide_victim_next            (decide_victim_next)
+      .decide_valid_s3                  (valid_s3),
+      .decide_reset_s3                  (operation_s3.kind == KIND_RESET),
+      .decide_flush_s3                  (operation_s3.kind == KIND_FLUSH),
+      .decide_lookup_s3                 (operation_s3.lookup),
+      .decide_set_s3                    (operation_s3.set),
+      .decide_hosts_s3                  (operation_s3.hosts),
+      .decide_table_index_s3            (operation_s3.table_index),
+      .decide_row_s3                    (row_s3),
+      .decide_hit_s3                    (hit_s3),
+      .decide_free_s3                   (free_s3),
+      .decide_victim_s3                 (victim_s3),
+      .decide_flush_first_s3            (flush_first_s3),
+      .decide_flush_more_s3             (flush_more_s3),
+      .decide_owner_match_s3            (owner_match_s3),
+      .decide_record_found_s3           (record_found_s3),
+      .evict_free_s3                    (evict_free_s3),
+      .evict_read_requester_s3          (evict_read_requester_s3),
+      .evict_read_host_s3               (evict_read_host_s3),
+      .evict_read_exclusive_s3          (evict_read_exclusive_s3),
+      .evict_read_line_s3               (evict_read_line_s3),
+      .evict_read_way_s3                (evict_read_way_s3),
+      .evict_read_table_index_s3        (evict_read_table_index_s3),
+      .decide_write_s3                  (decide_write_s3),
+      .decide_row_next_s3               (decide_row_next_s3),
+      .decide_result_valid_s3           (decide_result_valid_s3),
+      .decide_result_s3                 (decide_result_s3),
+      .decide_table_release_s3          (lookup_table_release_s3),
+      .decide_table_release_index_s3    (lookup_table_release_index_s3),
+      .decide_table_start_s3            (lookup_table_start_s3),
+      .decide_table_start_index_s3      (lookup_table_start_index_s3),
+      .decide_table_start_line_s3       (lookup_table_start_line_s3),
+      .decide_table_start_hosts_s3      (lookup_table_start_hosts_s3),
+      .decide_table_start_owner_valid_s3(lookup_table_start_owner_valid_s3),
+      .decide_table_start_owner_s3      (lookup_table_start_owner_s3),
+      .decide_table_start_tracked_s3    (lookup_table_start_tracked_s3),
+      .decide_table_start_entry_s3      (lookup_table_start_entry_s3),
+      .decide_evict_open_s3             (decide_evict_open_s3),
+      .decide_evict_open_victim_s3      (decide_evict_open_victim_s3),
+      .decide_evict_open_way_s3         (decide_evict_open_way_s3),
+      .decide_evict_close_s3            (decide_evict_close_s3),
+      .decide_walk_more_s3              (decide_walk_more_s3),
+      .decide_victim_advance_s3         (decide_victim_advance_s3),
+      .decide_victim_next_s3            (decide_victim_next_s3)
   );
 
   // Keep the eviction records
@@ -443,43 +430,43 @@ module slv_sf_lookup
       .BIT_ENTRIES  (BIT_ENTRIES),
       .BLOCK_SHIFT  (BLOCK_SHIFT)
   ) u_evict (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .evict_free                   (evict_free),
-      .lookup_evict_open            (decide_evict_open),
-      .lookup_evict_open_requester  (operation_s3.lookup.entry),
-      .lookup_evict_open_host       (operation_s3.lookup.host),
-      .lookup_evict_open_exclusive  (operation_s3.lookup.op == OP_RDE),
-      .lookup_evict_open_line       (operation_s3.lookup.dpa_line),
-      .lookup_evict_open_victim     (decide_evict_open_victim),
-      .lookup_evict_open_way        (decide_evict_open_way),
-      .lookup_evict_open_table_index(operation_s3.table_index),
-      .trk_sf_evict_valid           (trk_sf_evict_valid),
-      .trk_sf_evict_entry           (trk_sf_evict_entry),
-      .lookup_evict_match_entry     (operation_s2.lookup.entry),
-      .evict_match_found            (evict_match_found),
-      .evict_match_index            (evict_match_index),
-      .lookup_evict_read_index      (record_index_s3),
-      .evict_read_requester         (evict_read_requester),
-      .evict_read_host              (evict_read_host),
-      .evict_read_exclusive         (evict_read_exclusive),
-      .evict_read_line              (evict_read_line),
-      .evict_read_way               (evict_read_way),
-      .evict_read_table_index       (evict_read_table_index),
-      .lookup_evict_close           (decide_evict_close),
-      .table_evict_done_valid       (table_lookup_done_valid),
-      .table_evict_done_entry       (table_lookup_done_entry),
-      .walk_evict_block             (walk_block),
-      .evict_walk_block_busy        (lookup_walk_block_busy),
-      .evict_state                  (evict_state)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .evict_free_s3                   (evict_free_s3),
+      .lookup_evict_open_s3            (decide_evict_open_s3),
+      .lookup_evict_open_requester_s3  (operation_s3.lookup.entry),
+      .lookup_evict_open_host_s3       (operation_s3.lookup.host),
+      .lookup_evict_open_exclusive_s3  (operation_s3.lookup.op == OP_RDE),
+      .lookup_evict_open_line_s3       (operation_s3.lookup.dpa_line),
+      .lookup_evict_open_victim_s3     (decide_evict_open_victim_s3),
+      .lookup_evict_open_way_s3        (decide_evict_open_way_s3),
+      .lookup_evict_open_table_index_s3(operation_s3.table_index),
+      .trk_sf_evict_valid              (trk_sf_evict_valid),
+      .trk_sf_evict_entry              (trk_sf_evict_entry),
+      .lookup_evict_match_entry_s2     (operation_s2.lookup.entry),
+      .evict_match_found_s2            (evict_match_found_s2),
+      .evict_match_index_s2            (evict_match_index_s2),
+      .lookup_evict_read_index_s3      (record_index_s3),
+      .evict_read_requester_s3         (evict_read_requester_s3),
+      .evict_read_host_s3              (evict_read_host_s3),
+      .evict_read_exclusive_s3         (evict_read_exclusive_s3),
+      .evict_read_line_s3              (evict_read_line_s3),
+      .evict_read_way_s3               (evict_read_way_s3),
+      .evict_read_table_index_s3       (evict_read_table_index_s3),
+      .lookup_evict_close_s3           (decide_evict_close_s3),
+      .table_evict_done_valid          (table_lookup_done_valid),
+      .table_evict_done_entry          (table_lookup_done_entry),
+      .walk_evict_block                (walk_block),
+      .evict_walk_block_busy           (lookup_walk_block_busy),
+      .evict_state                     (evict_state)
   );
 
   // Move the victim pointer past each victim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_pointer_q <= '0;
-    end else if (decide_victim_advance) begin
-      victim_pointer_q <= decide_victim_next;
+    end else if (decide_victim_advance_s3) begin
+      victim_pointer_q <= decide_victim_next_s3;
     end
   end
 
@@ -492,16 +479,16 @@ module slv_sf_lookup
       write_s4 <= 1'b0;
       result_valid_s4 <= 1'b0;
     end else begin
-      write_s4 <= decide_write;
-      result_valid_s4 <= decide_result_valid;
+      write_s4 <= decide_write_s3;
+      result_valid_s4 <= decide_result_valid_s3;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       set_s4 <= operation_s3.set;
-      row_s4 <= decide_row_next;
-      result_s4 <= decide_result;
+      row_s4 <= decide_row_next_s3;
+      result_s4 <= decide_result_s3;
     end
   end
 
@@ -509,8 +496,8 @@ module slv_sf_lookup
   assign sf_trk_result = result_s4;
 
   // Report walker progress
-  assign lookup_walk_more_valid = decide_walk_more;
-  assign lookup_walk_more_set = operation_s3.set;
+  assign lookup_walk_more_valid_s3 = decide_walk_more_s3;
+  assign lookup_walk_more_set_s3 = operation_s3.set;
 
   assign lookup_reset_busy = (valid_s1 && (operation_s1.kind == KIND_RESET))
       || (valid_s2 && (operation_s2.kind == KIND_RESET))

@@ -14,26 +14,26 @@ module slv_sf_table
     input logic rst_n,
 
     // Reservation at the filter port
-    output logic                   table_free,
-    output logic [TABLE_IDX_W-1:0] table_free_index,
-    input  logic                   lookup_table_reserve,
+    output logic                   table_free_s0,
+    output logic [TABLE_IDX_W-1:0] table_free_index_s0,
+    input  logic                   lookup_table_reserve_s0,
 
     // Decide stage
-    input logic                   lookup_table_release,
-    input logic [TABLE_IDX_W-1:0] lookup_table_release_index,
-    input logic                   lookup_table_start,
-    input logic [TABLE_IDX_W-1:0] lookup_table_start_index,
-    input logic [ DPA_LINE_W-1:0] lookup_table_start_line,
-    input logic [  NUM_HOSTS-1:0] lookup_table_start_hosts,
-    input logic                   lookup_table_start_owner_valid,
-    input logic [     HOST_W-1:0] lookup_table_start_owner,
-    input logic                   lookup_table_start_tracked,
-    input logic [  TRK_IDX_W-1:0] lookup_table_start_entry,
+    input logic                   lookup_table_release_s3,
+    input logic [TABLE_IDX_W-1:0] lookup_table_release_index_s3,
+    input logic                   lookup_table_start_s3,
+    input logic [TABLE_IDX_W-1:0] lookup_table_start_index_s3,
+    input logic [ DPA_LINE_W-1:0] lookup_table_start_line_s3,
+    input logic [  NUM_HOSTS-1:0] lookup_table_start_hosts_s3,
+    input logic                   lookup_table_start_owner_valid_s3,
+    input logic [     HOST_W-1:0] lookup_table_start_owner_s3,
+    input logic                   lookup_table_start_tracked_s3,
+    input logic [  TRK_IDX_W-1:0] lookup_table_start_entry_s3,
 
     // Earlier owner check for a WrBack
-    input  logic [DPA_LINE_W-1:0] lookup_table_check_line,
-    input  logic [    HOST_W-1:0] lookup_table_check_host,
-    output logic                  table_lookup_owner_match,
+    input  logic [DPA_LINE_W-1:0] lookup_table_check_line_s2,
+    input  logic [    HOST_W-1:0] lookup_table_check_host_s2,
+    output logic                  table_lookup_owner_match_s2,
 
     // Entries of a block being flushed
     input  logic [BLOCK_IDX_W-1:0] walk_table_block,
@@ -79,11 +79,11 @@ module slv_sf_table
   logic [BIT_ENTRIES-1:0][TRK_IDX_W-1:0] waiter_q;
 
   // Offer the lowest free entry
-  logic [BIT_ENTRIES-1:0] entry_free;
+  logic [BIT_ENTRIES-1:0] entry_free_s0;
 
   always_comb begin
     for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-      entry_free[index] = (state_q[index] == ENTRY_FREE);
+      entry_free_s0[index] = (state_q[index] == ENTRY_FREE);
     end
   end
 
@@ -91,9 +91,9 @@ module slv_sf_table
   slv_ffs #(
       .N(BIT_ENTRIES)
   ) u_free_ffs (
-      .ffs_in    (entry_free),
-      .ffs_valid (table_free),
-      .ffs_idx   (table_free_index),
+      .ffs_in    (entry_free_s0),
+      .ffs_valid (table_free_s0),
+      .ffs_idx   (table_free_index_s0),
       .ffs_onehot()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -113,15 +113,15 @@ module slv_sf_table
   end
 
   // Send back-invalidates per host
-  logic [NUM_HOSTS-1:0] pick_valid;
-  logic [NUM_HOSTS-1:0][TABLE_IDX_W-1:0] pick_index;
+  logic [NUM_HOSTS-1:0] pick_valid_b0;
+  logic [NUM_HOSTS-1:0][TABLE_IDX_W-1:0] pick_index_b0;
 
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    logic [BIT_ENTRIES-1:0] host_unsent;
+    logic [BIT_ENTRIES-1:0] host_unsent_b0;
 
     always_comb begin
       for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-        host_unsent[index] = unsent_q[index][host];
+        host_unsent_b0[index] = unsent_q[index][host];
       end
     end
 
@@ -133,11 +133,11 @@ module slv_sf_table
     ) u_bisnp (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .table_unsent        (host_unsent),
+        .table_unsent_b0     (host_unsent_b0),
         .table_line          (line_q),
         .csr_sf_range        (csr_sf_range[host]),
-        .bisnp_pick_valid    (pick_valid[host]),
-        .bisnp_pick_index    (pick_index[host]),
+        .bisnp_pick_valid_b0 (pick_valid_b0[host]),
+        .bisnp_pick_index_b0 (pick_index_b0[host]),
         .sf_hport_bisnp_valid(sf_hport_bisnp_valid[host]),
         .sf_hport_bisnp      (sf_hport_bisnp[host]),
         .hport_sf_bisnp_take (hport_sf_bisnp_take[host])
@@ -145,16 +145,16 @@ module slv_sf_table
   end
 
   // Report emptied entries, one a cycle
-  logic [BIT_ENTRIES-1:0] entry_done;
-  logic [BIT_ENTRIES-1:0] done_grant;
-  logic [TABLE_IDX_W-1:0] done_index;
-  logic done_valid;
-  logic done_valid_q;
-  logic [TRK_IDX_W-1:0] done_entry_q;
+  logic [BIT_ENTRIES-1:0] entry_done_r0;
+  logic [BIT_ENTRIES-1:0] done_grant_r0;
+  logic [TABLE_IDX_W-1:0] done_index_r0;
+  logic done_valid_r0;
+  logic done_valid_r1;
+  logic [TRK_IDX_W-1:0] done_entry_r1;
 
   always_comb begin
     for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-      entry_done[index] = (state_q[index] == ENTRY_DONE);
+      entry_done_r0[index] = (state_q[index] == ENTRY_DONE);
     end
   end
 
@@ -163,61 +163,61 @@ module slv_sf_table
   ) u_done_arb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .arb_req        (entry_done),
+      .arb_req        (entry_done_r0),
       .arb_advance    (1'b1),
-      .arb_grant      (done_grant),
-      .arb_grant_idx  (done_index),
-      .arb_grant_valid(done_valid)
+      .arb_grant      (done_grant_r0),
+      .arb_grant_idx  (done_index_r0),
+      .arb_grant_valid(done_valid_r0)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_q <= 1'b0;
+      done_valid_r1 <= 1'b0;
     end else begin
-      done_valid_q <= done_valid;
+      done_valid_r1 <= done_valid_r0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
-      done_entry_q <= waiter_q[done_index];
+    if (done_valid_r0) begin
+      done_entry_r1 <= waiter_q[done_index_r0];
     end
   end
 
-  assign sf_trk_bi_done_valid = done_valid_q;
-  assign sf_trk_bi_done_entry = done_entry_q;
+  assign sf_trk_bi_done_valid = done_valid_r1;
+  assign sf_trk_bi_done_entry = done_entry_r1;
 
   // Step each entry
-  logic [BIT_ENTRIES-1:0] start_here;
+  logic [BIT_ENTRIES-1:0] start_here_s3;
 
   always_comb begin
     for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-      start_here[index]   = lookup_table_start && (lookup_table_start_index == TABLE_IDX_W'(index));
-      state_next[index]   = state_q[index];
+      start_here_s3[index]   = lookup_table_start_s3 && (lookup_table_start_index_s3 == TABLE_IDX_W'(index));
+      state_next[index] = state_q[index];
       pending_next[index] = pending_q[index] & ~acked[index];
-      unsent_next[index]  = unsent_q[index];
+      unsent_next[index] = unsent_q[index];
 
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (pick_valid[host] && (pick_index[host] == TABLE_IDX_W'(index))) begin
+        if (pick_valid_b0[host] && (pick_index_b0[host] == TABLE_IDX_W'(index))) begin
           unsent_next[index][host] = 1'b0;
         end
       end
 
       case (state_q[index])
         ENTRY_FREE: begin
-          if (lookup_table_reserve && (table_free_index == TABLE_IDX_W'(index))) begin
+          if (lookup_table_reserve_s0 && (table_free_index_s0 == TABLE_IDX_W'(index))) begin
             state_next[index] = ENTRY_RESERVED;
           end
         end
         ENTRY_RESERVED: begin
-          if (lookup_table_release && (lookup_table_release_index == TABLE_IDX_W'(index))) begin
+          if (lookup_table_release_s3 && (lookup_table_release_index_s3 == TABLE_IDX_W'(index))) begin
             state_next[index] = ENTRY_FREE;
-          end else if (start_here[index]) begin
-            pending_next[index] = lookup_table_start_hosts;
-            unsent_next[index]  = lookup_table_start_hosts;
-            if (lookup_table_start_hosts != '0) begin
+          end else if (start_here_s3[index]) begin
+            pending_next[index] = lookup_table_start_hosts_s3;
+            unsent_next[index]  = lookup_table_start_hosts_s3;
+            if (lookup_table_start_hosts_s3 != '0) begin
               state_next[index] = ENTRY_ACTIVE;
-            end else if (lookup_table_start_tracked) begin
+            end else if (lookup_table_start_tracked_s3) begin
               state_next[index] = ENTRY_DONE;
             end else begin
               state_next[index] = ENTRY_FREE;
@@ -230,7 +230,7 @@ module slv_sf_table
           end
         end
         default: begin
-          if (done_grant[index]) begin
+          if (done_grant_r0[index]) begin
             state_next[index] = ENTRY_FREE;
           end
         end
@@ -253,28 +253,28 @@ module slv_sf_table
   // Record the line and waiter of a started entry
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-      if (start_here[index]) begin
-        line_q[index] <= lookup_table_start_line;
-        owner_valid_q[index] <= lookup_table_start_owner_valid;
-        owner_q[index] <= lookup_table_start_owner;
-        tracked_q[index] <= lookup_table_start_tracked;
-        waiter_q[index] <= lookup_table_start_entry;
+      if (start_here_s3[index]) begin
+        line_q[index] <= lookup_table_start_line_s3;
+        owner_valid_q[index] <= lookup_table_start_owner_valid_s3;
+        owner_q[index] <= lookup_table_start_owner_s3;
+        tracked_q[index] <= lookup_table_start_tracked_s3;
+        waiter_q[index] <= lookup_table_start_entry_s3;
       end
     end
   end
 
   // Match a WrBack against the earlier owners
-  logic [BIT_ENTRIES-1:0] owner_match;
+  logic [BIT_ENTRIES-1:0] owner_match_s2;
 
   always_comb begin
     for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-      owner_match[index] = (state_q[index] == ENTRY_ACTIVE) && owner_valid_q[index]
-          && (owner_q[index] == lookup_table_check_host)
-          && (line_q[index] == lookup_table_check_line);
+      owner_match_s2[index] = (state_q[index] == ENTRY_ACTIVE) && owner_valid_q[index]
+          && (owner_q[index] == lookup_table_check_host_s2)
+          && (line_q[index] == lookup_table_check_line_s2);
     end
   end
 
-  assign table_lookup_owner_match = |owner_match;
+  assign table_lookup_owner_match_s2 = |owner_match_s2;
 
   // Find entries of the flushed block
   logic [BIT_ENTRIES-1:0] block_match;

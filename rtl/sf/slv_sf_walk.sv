@@ -26,17 +26,17 @@ module slv_sf_walk
     output logic                   sf_dcm_flush_done,
 
     // Set operations through the filter pipeline
-    input  logic                   table_free,
-    output logic                   walk_valid,
-    output logic                   walk_flush,
-    output logic [      SET_W-1:0] walk_set,
-    output logic [  NUM_HOSTS-1:0] walk_hosts,
+    input  logic                   table_free_s0,
+    output logic                   walk_valid_s0,
+    output logic                   walk_flush_s0,
+    output logic [      SET_W-1:0] walk_set_s0,
+    output logic [  NUM_HOSTS-1:0] walk_hosts_s0,
     output logic [BLOCK_IDX_W-1:0] walk_block,
-    input  logic                   lookup_walk_grant,
+    input  logic                   lookup_walk_grant_s0,
 
     // Progress of the operations
-    input logic             lookup_walk_more_valid,
-    input logic [SET_W-1:0] lookup_walk_more_set,
+    input logic             lookup_walk_more_valid_s3,
+    input logic [SET_W-1:0] lookup_walk_more_set_s3,
     input logic             lookup_reset_busy,
     input logic             lookup_flush_busy,
     input logic             lookup_walk_block_busy,
@@ -85,8 +85,8 @@ module slv_sf_walk
   logic [NUM_HOSTS-1:0] pass_hosts_q;
   logic pass_start;
   logic pass_end;
-  logic reset_request;
-  logic reset_grant;
+  logic reset_request_s0;
+  logic reset_grant_s0;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -98,8 +98,8 @@ module slv_sf_walk
 
   assign pass_start = init_done_q && !pass_active_q && (host_join != '0);
   assign pass_end = pass_active_q && pass_issued_q && !lookup_reset_busy;
-  assign reset_request = pass_active_q && !pass_issued_q;
-  assign reset_grant = lookup_walk_grant && reset_request;
+  assign reset_request_s0 = pass_active_q && !pass_issued_q;
+  assign reset_grant_s0 = lookup_walk_grant_s0 && reset_request_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +145,7 @@ module slv_sf_walk
       pass_set_q <= '0;
     end else if (pass_end) begin
       pass_active_q <= 1'b0;
-    end else if (reset_grant) begin
+    end else if (reset_grant_s0) begin
       pass_issued_q <= (pass_set_q == LAST_SET);
       pass_set_q <= pass_set_q + 1'b1;
     end
@@ -168,12 +168,12 @@ module slv_sf_walk
   flush_state_e flush_state_q;
   logic [SET_W-1:0] flush_set_q;
   logic [BLOCK_IDX_W-1:0] flush_block_q;
-  logic flush_request;
-  logic flush_grant;
+  logic flush_request_s0;
+  logic flush_grant_s0;
   logic flush_settled;
 
-  assign flush_request = (flush_state_q == FLUSH_WALK) && table_free;
-  assign flush_grant   = lookup_walk_grant && !reset_request;
+  assign flush_request_s0 = (flush_state_q == FLUSH_WALK) && table_free_s0;
+  assign flush_grant_s0 = lookup_walk_grant_s0 && !reset_request_s0;
   assign flush_settled = !lookup_flush_busy && !lookup_walk_block_busy && !table_walk_block_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,9 +189,9 @@ module slv_sf_walk
           end
         end
         FLUSH_WALK: begin
-          if (lookup_walk_more_valid) begin
-            flush_set_q <= lookup_walk_more_set;
-          end else if (flush_grant) begin
+          if (lookup_walk_more_valid_s3) begin
+            flush_set_q <= lookup_walk_more_set_s3;
+          end else if (flush_grant_s0) begin
             flush_set_q <= flush_set_q + 1'b1;
             if (flush_set_q == LAST_SET) begin
               flush_state_q <= FLUSH_DRAIN;
@@ -199,9 +199,9 @@ module slv_sf_walk
           end
         end
         FLUSH_DRAIN: begin
-          if (lookup_walk_more_valid) begin
+          if (lookup_walk_more_valid_s3) begin
             flush_state_q <= FLUSH_WALK;
-            flush_set_q   <= lookup_walk_more_set;
+            flush_set_q   <= lookup_walk_more_set_s3;
           end else if (flush_settled) begin
             flush_state_q <= FLUSH_DONE;
           end
@@ -224,10 +224,10 @@ module slv_sf_walk
   assign sf_dcm_flush_done = (flush_state_q == FLUSH_DONE) && dcm_sf_flush_valid;
 
   // Offer one operation, a reset pass ahead of the flush
-  assign walk_valid = reset_request || flush_request;
-  assign walk_flush = !reset_request;
-  assign walk_set = reset_request ? pass_set_q : flush_set_q;
-  assign walk_hosts = pass_hosts_q;
+  assign walk_valid_s0 = reset_request_s0 || flush_request_s0;
+  assign walk_flush_s0 = !reset_request_s0;
+  assign walk_set_s0 = reset_request_s0 ? pass_set_q : flush_set_q;
+  assign walk_hosts_s0 = pass_hosts_q;
   assign walk_block = flush_block_q;
 
 endmodule

@@ -8,6 +8,7 @@ rtl/common/slv_ram_1r1w.sv
 rtl/common/slv_record_queue.sv
 rtl/common/slv_reset_sync.sv
 rtl/common/slv_rr_arb.sv
+rtl/sf/slv_sf_pkg.sv
 rtl/sf/slv_sf_bisnp.sv
 rtl/sf/slv_sf_decide.sv
 rtl/sf/slv_sf_evict.sv
