@@ -169,7 +169,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 31
      - PASS
-     - 736 s
+     - 480 s
    * - A host write reaches memory only from an owner of the block's current
        tenure, and no host write reaches a block between the start of its
        sanitize and its command result
@@ -211,15 +211,16 @@ a machine shared with other jobs and about three times slower than when idle:
      - prove 520 s, cover 726 s, run side by side in 728 s
    * - ``slv_owner``
      - prove, cover
-     - prove 736 s, cover 722 s
+     - prove 480 s, cover 483 s
 
 The ``slv_owner`` times are from its two tasks run side by side, each with
 the command that ``make formal`` uses followed by the task name, while the
-machine was shared with other jobs (a load average of about 30 on 8 cores).
-Their sum, 24 minutes, is inside the limit of 30 minutes that ``make formal``
-gives a job, but the job has not yet been run through ``make formal``. An earlier run of the ``prove`` task at depth
-32 had not finished after 21 minutes and was stopped, so 31 is the depth that
-keeps the job inside that limit.
+machine was shared with other jobs (a load average of about 20 on 8 cores).
+Their sum, 16 minutes, is inside the limit of 30 minutes that ``make formal``
+gives a job, but the job has not yet been run through ``make formal``. An
+earlier run of the ``prove`` task at depth 32 had not finished after 21
+minutes and was stopped, so 31 is the depth that keeps the job inside that
+limit.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof was stopped after about 8 minutes without a result, and the host port proof has
@@ -246,14 +247,19 @@ The owner-set proof is bounded at 31 steps. The block table is
 cleared in the first 6 of them, and the first ADD completes at step 17 at the
 earliest, so the proof covers reads and writes in the first tenure of a block,
 refusals of other hosts, and a MOVE that starts while the losing host's read
-line is still being handed over. The rest of that MOVE, its sanitize and a read
-by the gaining host would come at about step 50, counted from the command
-steps in the cover traces, so the gaining host's reads after a MOVE are not
-proved. The run time grows steeply from step 29 on, when read data can first
-reach a host. Runs to step 60 with ``abc bmc3``, with ``smtbmc yices`` and
-with the narrower environment of the cover task all slowed in the same way
-and were stopped between steps 24 and 31. In simulation, ``slv_owner_chk.sv``
-follows such MOVEs (see `Assertions in simulation`_).
+line is still being handed over. A read by the gaining host has to wait for
+the rest of that MOVE (the revocation, the quiet cycles of the old generation,
+the sanitize and the final table write), and in the cover trace it then took
+13 cycles from the pop of its request to its first data beat. The cover task
+reaches it at step 73, so the gaining host's reads after a MOVE are reachable
+but not proved. The run time of ``abc bmc3`` grows about threefold with every
+step from step 28 on (steps 27 to 30 ended after 27 s, 60 s, 154 s and 428 s
+of a run to depth 60 on the shared machine), so a depth of 50 or more is out
+of reach. An ``abc pdr`` run of the same assertions timed out on every output
+in each of its passes and had proved none when it was stopped after 19
+minutes. Earlier runs with ``smtbmc yices`` slowed in the same way. In
+simulation, ``slv_owner_chk.sv`` follows such MOVEs (see `Assertions in
+simulation`_).
 
 Reachability
 ------------
@@ -341,12 +347,19 @@ statement is reached.
      - An ADD completes and gives its block an owner
      - 17
    * - ``slv_owner``
-     - A host write reaches memory
-     - 29
-   * - ``slv_owner``
      - The losing host's read line is handed over while a MOVE of its block
        is running
-     - 29
+     - 30
+   * - ``slv_owner``
+     - A host write reaches memory
+     - 38
+   * - ``slv_owner``
+     - The gaining host reads data of the tenure that a MOVE gave it
+     - 73
+   * - ``slv_owner``
+     - The gaining host reads such data after a MOVE during which the losing
+       host's read line was handed over
+     - 73
 
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
@@ -354,10 +367,14 @@ allow, reads retire at once and the first allowed entry looks up. Those traces
 are also allowed by the prove task, and the search is much shorter. Only the
 last case lies beyond the 20 steps of the proof.
 
-The ``slv_owner`` cover task uses the narrower environment described under
-Assumptions, whose traces the prove task also allows. All three cases lie
-within the 31 steps of the proof. A cover of the gaining host's read after a
-MOVE is not included, because it lies beyond that depth.
+The ``slv_owner`` cover task fixes every input to the one schedule described
+under Assumptions, whose trace the prove task also allows, so its steps are
+those of that trace rather than the earliest possible ones. The task also
+checks the assertions along each trace it finds, and none failed. The ADD, the
+losing host's read and the host write lie within the 31 steps of the proof,
+and the gaining host's read lies beyond them. In this trace the MOVE waits
+until step 48 for a write that host 0 sent after the MOVE was taken but
+before the revocation, so the gaining host's read comes later than it could.
 
 Assumptions and what is not covered
 -----------------------------------
@@ -500,11 +517,16 @@ depth that the engines reach. The harness plays the parts that are left out.
 * Port resets, back-invalidates, patrol scrub, interleave over several
   memory ports, a second pipeline and regulated hosts are not covered.
 
-The cover task uses a narrower environment. Memory takes every AW, W and AR
-at once, hosts take every NDR and DRS line at once and read each line as soon
-as it is taken, sanitizes end at once, and only host 0 sends RWD messages.
-Every command is a private ADD of block 0 to host 0 or a private MOVE of block
-0 to host 1, and each host has one enabled range, which ends at host block 3.
+The cover task fixes every input to one schedule. A private ADD of block 0
+to host 0 is offered from reset, a private MOVE of block 0 to host 1 is
+offered as soon as the ADD is taken, and no command follows the MOVE. Host 0
+sends an RdNC and a WrNC of one line, each whenever its tag is free, and host
+1 sends the same RdNC whenever its tag is free once the MOVE is taken. Each
+host has one enabled range, which maps host blocks 0 to 3 to blocks 0 to 3.
+Memory takes every AW, W and AR at once and answers reads and writes at once
+with OKAY, lowest record first. Hosts take every NDR and DRS line at once,
+read the lowest taken slot and write RWD data as soon as it is moved.
+Sanitizes and flushes end at once.
 
 Assertions in simulation
 ------------------------

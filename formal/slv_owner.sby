@@ -6,7 +6,7 @@ cover
 prove: mode bmc
 prove: depth 31
 cover: mode cover
-cover: depth 31
+cover: depth 80
 
 [engines]
 prove: abc bmc3
@@ -22,6 +22,11 @@ async2sync
 # Split the flops into bits, so that the data bits no property reads are removed
 simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff
 opt_clean
+# Split the muxes as well for the SMT model, which keeps a whole word when one bit is read
+cover: simplemap t:$mux t:$bwmux t:$and t:$or t:$not t:$xor
+cover: opt_clean
+cover: wreduce
+cover: opt_clean
 
 [files]
 rtl/slv_pkg.sv

@@ -877,22 +877,107 @@ module slv_owner_formal
   end
 
 `ifdef SLV_OWNER_FORMAL_COVER
-  // Make the environment eager and use one block, to keep the cover search short
+  // Script the commands and pick the lowest waiting slot, record and beat
+  logic                                 add_taken_q;
+  logic                                 move_taken_q;
+  dcm_cmd_t                             cmd_script;
+  logic     [NUM_HOSTS-1:0][SLOT_W-1:0] first_taken;
+  logic     [NUM_HOSTS-1:0][SLOT_W-1:0] first_move_slot;
+  logic     [ RECORD_W-1:0]             first_read;
+  logic     [ RECORD_W-1:0]             first_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_taken_q  <= 1'b0;
+      move_taken_q <= 1'b0;
+    end else begin
+      if (cmd_taken && (cmd.opcode == CMD_ADD)) begin
+        add_taken_q <= 1'b1;
+      end
+      if (cmd_taken && (cmd.opcode == CMD_MOVE)) begin
+        move_taken_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
-    assume (aw_ready && w_ready && ar_ready);
+    cmd_script = '0;
+    cmd_script.opcode = add_taken_q ? CMD_MOVE : CMD_ADD;
+    cmd_script.owners = add_taken_q ? MAX_HOSTS'(2) : MAX_HOSTS'(1);
+  end
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      first_taken[host] = '0;
+      first_move_slot[host] = '0;
+      for (int slot = DBUF_SLOTS - 1; slot >= 0; slot--) begin
+        if (drs_taken_q[host][slot]) begin
+          first_taken[host] = SLOT_W'(slot);
+        end
+        if ((move_beats_q[slot] != '0) && (move_host_q[slot] == HOST_W'(host))) begin
+          first_move_slot[host] = SLOT_W'(slot);
+        end
+      end
+    end
+    first_read = '0;
+    first_written = '0;
+    for (int record = RECORDS - 1; record >= 0; record--) begin
+      if (ar_live_q[record]) begin
+        first_read = RECORD_W'(record);
+      end
+      if (aw_live_q[record] && aw_written_q[record]) begin
+        first_written = RECORD_W'(record);
+      end
+    end
+  end
+
+  // Fix every input to one schedule, to keep the cover search short
+  always_comb begin
+    // Offer an ADD of block 0 to host 0 at once, then one MOVE of it to host 1
+    assume (cmd_valid == !move_taken_q);
+    assume (cmd == cmd_script);
     assume (sanitize_ready && sanitize_done && flush_done);
     assume (sf_read_ready && sf_wrback_ready);
-    assume ((ndr_take == '1) && (drs_take == '1) && (drs_read_valid == '1));
-    assume (rwd_write_valid == '1);
-    assume (cmd.block == '0);
-    assume (!cmd.coherent);
-    assume ((cmd.opcode == CMD_ADD) || (cmd.opcode == CMD_MOVE));
-    assume ((cmd.opcode != CMD_ADD) || (cmd.owners == 8'b01));
-    assume ((cmd.opcode != CMD_MOVE) || (cmd.owners == 8'b10));
-    assume (!rwd_valid[1]);
+
+    // Answer memory at once, lowest record first
+    assume (aw_ready && w_ready && ar_ready);
+    assume (r_valid == (r_burst_q || (ar_live_q != '0)));
+    assume (b_valid);
+    assume ((r_resp == 2'd0) && (b_resp == 2'd0));
+    if (!r_burst_q) begin
+      assume (r_record == first_read);
+    end
+    assume (b_record == first_written);
+
+    // Map host blocks 0 to 3 to blocks 0 to 3 and use one line, one read tag and one write tag
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       assume (range_enable[host] == 4'b0001);
+      assume (range_base[host][0] == '0);
       assume (range_limit[host][0] == 3'd3);
+      assume (range_dpa[host][0] == '0);
+      assume (req_kind[host] == 2'd0);
+      assume (req_tag[host] == '0);
+      assume (req_line[host] == '0);
+      assume (rwd_kind[host] == 2'd0);
+      assume (rwd_tag[host] == TAG_IDX_W'(1));
+      assume (rwd_line[host] == '0);
+      assume (rwd_buffer[host] == '0);
+    end
+
+    // Send host 0's reads and writes whenever their tag is free, and host 1's reads only
+    // after the MOVE is taken
+    assume (req_valid[0] == !tag_live_q[0][0]);
+    assume (rwd_valid[0] == !tag_live_q[0][1]);
+    assume (req_valid[1] == (move_taken_q && !tag_live_q[1][0]));
+    assume (!rwd_valid[1]);
+
+    // Take every response at once and serve the lowest waiting slot and beat
+    assume ((ndr_take == '1) && (drs_take == '1) && (drs_read_valid == '1));
+    assume (rwd_write_valid == '1);
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      assume (drs_read_slot[host] == first_taken[host]);
+      assume (rwd_write_slot[host] == first_move_slot[host]);
+      assume (rwd_write_beat[host] == !move_beats_q[first_move_slot[host]][0]);
     end
   end
 `endif
@@ -948,7 +1033,7 @@ module slv_owner_formal
 
   // Find the losing host's read line handed over while a MOVE of its block runs
   logic [BT_BLOCKS-1:0] move_active_q;
-  logic [BT_BLOCKS-1:0][NUM_HOSTS-1:0] move_lose_q;
+  logic [BT_BLOCKS-1:0][NUM_HOSTS-1:0] move_owners_q;
   logic [NUM_HOSTS-1:0] losing_read;
   logic [BLOCK_W-1:0] cmd_block;
 
@@ -958,7 +1043,7 @@ module slv_owner_formal
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       losing_read[host] = dbuf_hport_rdata_valid[host] && drs_owner[host] &&
           move_active_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]] &&
-          move_lose_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]][host];
+          !move_owners_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]][host];
     end
   end
 
@@ -966,13 +1051,52 @@ module slv_owner_formal
     if (!rst_n) begin
       move_active_q <= '0;
     end else begin
-      if (cmd_taken && (cmd.opcode == CMD_MOVE) && (cmd.block < BLOCK_IDX_W'(BT_BLOCKS))) begin
-        move_active_q[cmd_block] <= 1'b1;
-        move_lose_q[cmd_block] <= owners_q[cmd_block][tenure_q[cmd_block]] &
-            ~cmd.owners[NUM_HOSTS-1:0];
-      end
       if (dcm_csr_event_valid && (event_block < BLOCK_IDX_W'(BT_BLOCKS))) begin
         move_active_q[BLOCK_W'(event_block)] <= 1'b0;
+      end
+      // Set after the clear, because a MOVE can be taken in the cycle of the previous result
+      if (cmd_taken && (cmd.opcode == CMD_MOVE) && (cmd.block < BLOCK_IDX_W'(BT_BLOCKS))) begin
+        move_active_q[cmd_block] <= 1'b1;
+        move_owners_q[cmd_block] <= cmd.owners[NUM_HOSTS-1:0];
+      end
+    end
+  end
+
+  // Find the gaining host's read of the tenure that a MOVE started
+  logic [BT_BLOCKS-1:0][TENURES-1:0][NUM_HOSTS-1:0] move_gain_q;
+  logic [BT_BLOCKS-1:0] move_handover_q;
+  logic [NUM_HOSTS-1:0] gaining_read;
+  logic [NUM_HOSTS-1:0] gaining_read_after_handover;
+  logic [BLOCK_W-1:0] grant_block;
+
+  assign grant_block = BLOCK_W'(event_block);
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      gaining_read[host] = dbuf_hport_rdata_valid[host] && drs_owner[host] &&
+          move_gain_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]]
+                     [drs_tag[host][DATA_TENURE_LSB+:TENURE_W]][host];
+      gaining_read_after_handover[host] = gaining_read[host] &&
+          move_handover_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_gain_q <= '0;
+      move_handover_q <= '0;
+    end else begin
+      if (cmd_taken && (cmd.opcode == CMD_MOVE) && (cmd.block < BLOCK_IDX_W'(BT_BLOCKS))) begin
+        move_handover_q[cmd_block] <= 1'b0;
+      end
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (losing_read[host]) begin
+          move_handover_q[drs_tag[host][DATA_BLOCK_LSB+:BLOCK_W]] <= 1'b1;
+        end
+      end
+      if (event_grant && (cmd_q.opcode == CMD_MOVE)) begin
+        move_gain_q[grant_block][tenure_q[grant_block]] <=
+            cmd_q.owners[NUM_HOSTS-1:0] & ~owners_q[grant_block][cmd_tenure_q];
       end
     end
   end
@@ -982,6 +1106,8 @@ module slv_owner_formal
       cover (event_grant);
       cover (mem_w_valid && mem_w_ready);
       cover (losing_read != '0);
+      cover (gaining_read != '0);
+      cover (gaining_read_after_handover != '0);
     end
   end
 
