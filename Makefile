@@ -20,6 +20,7 @@ NUM_CORES ?= 2
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(NUM_CORES)
 SYNTH_HOME = $(CURDIR)/build/synth
 PNR_HOME = $(CURDIR)/build/pnr
+GATE_NETLIST ?= $(PNR_HOME)/results/asap7/slv_reduced/base/1_2_yosys.v
 ASAP7 = $(FLOW_HOME)/platforms/asap7
 WC_LIBS = $(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
           $(foreach macro,fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64,$(ASAP7)/lib/NLDM/$(macro).lib)
@@ -112,11 +113,11 @@ pnr:
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth
 	@cells=$$(bash scripts/flops.sh --cells $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt) || exit 1; \
 	echo "pnr: reduced build has $$cells cells, limit for a whole run $(PNR_CELL_LIMIT)"; \
+	$(MAKE) --no-print-directory gate || exit 1; \
 	if [ $$cells -le $(PNR_CELL_LIMIT) ]; then $(MAKE) --no-print-directory pnr-whole; \
 	else $(MAKE) --no-print-directory pnr-units; fi
 
 pnr-whole:
-	$(MAKE) --no-print-directory gate
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) finish
 	bash scripts/signoff.sh $(PNR_HOME) slv_reduced slv_top "$(WC_LIBS)" "$(BC_LIBS)"
 
@@ -131,15 +132,18 @@ pnr-units:
 # Gate-level reset check of the reduced netlist
 gate:
 	@command -v iverilog >/dev/null || { echo "gate: iverilog not found"; exit 1; }
-	@for file in dv/gate/slv_gate_reset_tb.sv dv/gate/asap7_macro_models.v; do \
+	@[ -n "$(FLOW_HOME)" ] && [ -d "$(ASAP7)/verilog/stdcell" ] || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@for file in dv/gate/slv_gate_reset_tb.sv dv/gate/asap7_macro_models.v $(GATE_NETLIST); do \
 	  [ -f $$file ] || { echo "gate: $$file not found, so the netlist was not checked"; exit 1; }; \
 	done
 	@mkdir -p build/gate
 	iverilog -g2012 -o build/gate/reset_check -s slv_gate_reset_tb \
 	  -DSLV_GATE_NETLIST rtl/slv_pkg.sv dv/gate/slv_gate_reset_tb.sv dv/gate/asap7_macro_models.v \
-	  $(PNR_HOME)/results/asap7/slv_reduced/base/1_2_yosys.v \
+	  $(GATE_NETLIST) \
 	  $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
-	vvp -n build/gate/reset_check | tee build/gate/reset_check.log
+	@start=$$(date +%s); \
+	vvp -n build/gate/reset_check | tee build/gate/reset_check.log; \
+	echo "gate: simulation took $$(( $$(date +%s) - start )) s" | tee -a build/gate/reset_check.log
 	@grep -q "^PASS" build/gate/reset_check.log
 
 clean:

@@ -29,7 +29,8 @@ Target        In CI   What it checks
 ``formal``    no      Every SymbiYosys job in ``formal/``.
 ``model``     no      Every Murphi model in ``model/`` with rumur.
 ``synth``     no      Full build on ASAP7: flip-flop count and worst setup paths.
-``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level reset check.
+``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level check.
+``gate``      no      The reduced netlist (``GATE_NETLIST``) in Icarus from unknown values: reset check and one port test.
 ============  ======  ==============================================================
 
 ``make ci`` runs lint, elab and test side by side, then mutants if all three passed. ``make clean`` removes ``build/``.
@@ -125,4 +126,4 @@ Input and output delay, minimum   50 ps
 
 ``make synth`` synthesizes the full build into ``build/synth``, reports the worst setup paths at the slow corner with OpenSTA (``build/synth/timing.txt``) and fails if the netlist holds more than 100,000 flip-flops.
 
-``make pnr`` synthesizes the reduced build into ``build/pnr``. If it has at most 40,000 cells, the whole block goes to the end of the flow. Otherwise each module named in ``PNR_UNITS`` goes through layout on its own from the same configuration and constraints. Each routed block must have no router DRC violation, no unrouted net, and no negative setup or hold slack at the WC and BC corners with the routed parasitics. For the whole block, the synthesized netlist is also simulated in Icarus Verilog with the ASAP7 cell models from unknown initial values, and it must leave reset with every control output known. Run one layout at a time, because a layout takes most of the machine.
+``make pnr`` synthesizes the reduced build into ``build/pnr``. If it has at most 40,000 cells, the whole block goes to the end of the flow. Otherwise each module named in ``PNR_UNITS`` goes through layout on its own from the same configuration and constraints. Each routed block must have no router DRC violation, no unrouted net, and no negative setup or hold slack at the WC and BC corners with the routed parasitics. Before either, the synthesized netlist of the reduced build is also simulated in Icarus Verilog with the ASAP7 cell models from unknown initial values, and it must leave reset with every control output known. Run one layout at a time, because a layout takes most of the machine.
