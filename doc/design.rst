@@ -628,15 +628,18 @@ in each cycle. The read winner loads the AR register. The write winner enters
 a write pool of 3 places, of which host writes may hold at most 2, so a
 sanitize write always finds a place. Each place watches its slot in
 ``dbuf_mport_slot_ready``, and the oldest host write whose line is in its slot
-is read first, so a write whose data is late does not hold up later ones. Its
-two beats are read from the slot, with release on beat 1, and only then is the
-line committed: AW is loaded and the line passes a commit queue of 2 and an
-order queue of 2 into a W buffer of 4 beats, so W follows AW order. Sanitize
-writes commit straight from the pool with zero beats and take turns with host
-lines. A host write takes about 6 cycles from entering the port to AW valid,
-and a read 2. The write timeline in Latency was worked out for the earlier
-port, and AW and the first W beat now come about two cycles later than it
-lists (counted from the RTL, not measured).
+is read first, so a write whose data is late does not hold up later ones. The
+picked write is copied into a fetch register together with its line poison from
+``dbuf_mport_slot_poison``, so the slot of its beat reads comes straight from a
+flop. The poison cannot change after the pick, because the slot already holds
+both beats. The two beats are read from the slot, with release on beat 1, and
+only then is the line committed: AW is loaded and the line passes a commit
+queue of 2 and an order queue of 2 into a W buffer of 4 beats, so W follows AW
+order. Sanitize writes commit straight from the pool with zero beats and take
+turns with host lines. A host write takes about 6 cycles from entering the port
+to AW valid, and a read 2. The write timeline in Latency was worked out for
+the earlier port, and AW and the first W beat now come about two cycles later
+than it lists (counted from the RTL, not measured).
 
 R beats enter an R skid of 3 and are written to their slot, beat 0 and then
 beat 1, with poison when the response is SLVERR or DECERR. After the last beat
@@ -665,7 +668,7 @@ has gone.
      - Write pool places, fetch and sanitize picks
    * - Fetch
      - ``_f``
-     - Beat reads from the slot of the fetched line
+     - Fetch register, beat reads from the slot of the fetched line
    * - Buffer
      - ``_b``
      - Beat in flight to the W buffer
@@ -1245,29 +1248,35 @@ Set pipeline
 
 Lookups and walker operations share one pass through five stages.
 
-.. list-table::
+.. list-table:: Set pipeline stages
    :header-rows: 1
-   :widths: 10 90
+   :widths: 10 10 80
 
    * - Stage
+     - Suffix
      - Work
    * - S0
+     - ``_s0``
      - Accept a lookup from the tracker or an operation from a walker. A read
        lookup reserves the lowest free back-invalidate table entry, and so
        does a flush operation
    * - S1
+     - ``_s1``
      - Read the set from the RAM. Note whether the operation in S3 has the
        same set
    * - S2
+     - ``_s2``
      - Take the row from the S4 write register instead of the RAM when the
        operation in S3 had the same set. Compare the tags, find the first
        free way, the victim and the first way of a flushed block, check a
        WrBack against the earlier owners in the table and find the eviction
        record of an eviction lookup
    * - S3
+     - ``_s3``
      - Decide the outcome, the new set and the table and eviction record
        actions (``slv_sf_decide``)
    * - S4
+     - ``_s4``
      - Write the set into the RAM and present the outcome to the tracker
 
 A lookup's outcome is therefore valid 4 cycles after its transfer. The RAM has
@@ -1283,6 +1292,12 @@ gets the next free slot and both readies are low in it. Lookups are held for
 the walker only while it can use the slot. A flush operation asks for the slot
 only when a table entry is free, and holding lookups for it at other times
 could stop the WrBack that a table entry waits for.
+
+In the RTL, a register takes the suffix of the stage that reads it. The
+walkers' offers and grants belong to S0, and each table and eviction record
+signal takes the suffix of the stage that drives or reads it. The table
+entries, eviction records, walker state and victim pointer are not part of a
+stage and end in ``_q``.
 
 Filter actions
 ~~~~~~~~~~~~~~
@@ -1391,7 +1406,8 @@ An entry started with hosts to invalidate becomes ACTIVE. When its last host
 has answered, an entry that a tracker entry waits for becomes DONE, and a
 flush entry, which no tracker entry waits for, is freed. DONE entries are
 picked round-robin, one a cycle, freed, and reported one cycle later on
-``sf_trk_bi_done_valid`` with the waiting tracker entry.
+``sf_trk_bi_done_valid`` with the waiting tracker entry. The pick ends in
+``_r0`` and the report register in ``_r1``.
 
 Each half drives one BISNP offer per host. For each host an entry with a BIInv
 still to send is picked round-robin, and the BIInv is built in three stages.
@@ -1400,9 +1416,10 @@ line's block and measures each range. The second takes the enabled range that
 holds the block. The third adds that range's ``hpa_base`` to the block's
 distance from ``dpa_base``, keeps the block offset and holds the message
 (opcode BIInv, the entry's BI tag, the host's line address) until the host
-port takes it. Every stage waits while the message is not taken. The ranges
-cannot change while the host owns a shared-coherent block, because
-``slv_csr`` refuses the commit.
+port takes it. Every stage waits while the message is not taken. The pick and
+the subtraction end in ``_b0``, the range choice in ``_b1``, the addition in
+``_b2`` and the held message in ``_b3``. The ranges cannot change while the
+host owns a shared-coherent block, because ``slv_csr`` refuses the commit.
 
 The host ports send every BIAck tag to both halves. A half takes only the tags
 whose upper bits name its pipeline and whose index is inside its table, and it

@@ -266,6 +266,16 @@ module slv_dbuf_formal
     end
   end
 
+  // Grant a read only once its beat is written
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        assert (!(port_rd_valid[port] && port_rd_ready[port]) ||
+                shadow_written_q[port_rd[port].slot[SLOT_W-1:0]][port_rd[port].beat]);
+      end
+    end
+  end
+
   // Report every free once, to the owning host
   always_comb begin
     if (rst_n) begin
@@ -279,6 +289,8 @@ module slv_dbuf_formal
       cover ((shadow_alloc_q == '1) && (release_hit != '0));
       cover (trk_dbuf_alloc_valid && (release_count_q2 != '0) && (shadow_alloc_q != '0));
       cover (release_valid_q && (dbuf_qos_slot_free_count[0][1] != '0));
+      cover (port_rd_valid[PORTS-1] && !port_rd_ready[PORTS-1] && (dbuf_hport_rd_ready != '0) &&
+             !shadow_written_q[port_rd[PORTS-1].slot[SLOT_W-1:0]][port_rd[PORTS-1].beat]);
     end
   end
 

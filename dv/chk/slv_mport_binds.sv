@@ -12,6 +12,8 @@ bind slv_mport slv_mport_chk #(
     .write_pool_load_s   (u_write.write_pool_load_s),
     .fetch_valid_f       (u_write.fetch_valid_f),
     .fetch_place_f       (u_write.fetch_place_f),
+    .fetch_issue_f       (u_write.fetch_issue_f),
+    .fetch_poison_f      (u_write.fetch_poison_f),
     .fetch_done_f        (u_write.fetch_done_f),
     .fetch_inflight_b    (u_write.fetch_inflight_b),
     .commit_queue_valid_c(u_write.commit_queue_valid_c),

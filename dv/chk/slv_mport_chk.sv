@@ -33,12 +33,15 @@ module slv_mport_chk
     input logic [        PLACE_W-1:0]              wr_issue_s,
     input logic                                    fetch_valid_f,
     input logic [   WRITE_PLACES-1:0]              fetch_place_f,
+    input logic [        PLACE_W-1:0]              fetch_issue_f,
+    input logic                                    fetch_poison_f,
     input logic                                    fetch_done_f,
     input logic                                    commit_queue_valid_c,
     input logic [   WRITE_PLACES-1:0]              ras_pick_p,
     input logic                                    write_commit_c,
     input logic                                    commit_ras_c,
     input logic [(1<<SLOT_IDX_W)-1:0]              dbuf_mport_slot_ready,
+    input logic [(1<<SLOT_IDX_W)-1:0]              dbuf_mport_slot_poison,
 
     // AXI4 master
     input logic    mport_mem_aw_valid,
@@ -85,6 +88,7 @@ module slv_mport_chk
   logic [WRITE_PLACES-1:0] place_ras;
   logic [WRITE_PLACES-1:0] fetch_started;
   logic fetch_start;
+  int unsigned fetch_place_index;
   logic [31:0] fetch_stamp;
   logic [SLOT_IDX_W-1:0] fetch_slot;
   logic fetch_passed_over;
@@ -217,12 +221,14 @@ module slv_mport_chk
   always_comb begin
     fetch_stamp   = '0;
     fetch_slot    = '0;
+    fetch_place_index = 0;
     pool_has_free = 1'b0;
     pipe_places   = 0;
     for (int place = 0; place < WRITE_PLACES; place++) begin
       if (fetch_place_f[place]) begin
         fetch_stamp = place_stamp_q[place];
-        fetch_slot  = pool_place[place].slot;
+        fetch_slot = pool_place[place].slot;
+        fetch_place_index = place;
       end
       place_ras[place] = write_pool_valid_p[place] && pool_place[place].ras;
       place_waiting[place] = write_pool_valid_p[place] && !pool_place[place].ras &&
@@ -300,6 +306,16 @@ module slv_mport_chk
       fetch_place_f & write_pool_valid_p
   ) && dbuf_mport_slot_ready[fetch_slot])
   else $error("port %0d fetches slot %0d without its line", PORT, fetch_slot);
+
+  fetch_copy_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid_f |-> fetch_issue_f == write_pool_p[fetch_place_index])
+  else $error("port %0d fetch copy differs from place %0d", PORT, fetch_place_index);
+
+  fetch_poison_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid_f |-> fetch_poison_f == dbuf_mport_slot_poison[fetch_slot])
+  else $error("port %0d fetch poison differs from slot %0d", PORT, fetch_slot);
 
   ready_write_fetched :
   assert property (@(posedge clk) disable iff (!rst_n) |fetch_started |=> fetch_valid_f)

@@ -139,10 +139,11 @@ module slv_dbuf
   logic          [       PORTS-1:0][         ROW_W-1:0]                   port_wr_row_b0;
   logic          [       PORTS-1:0][         ROW_W-1:0]                   port_rd_row_b0;
   logic          [       PORTS-1:0][        BEAT_W-1:0]                   port_wr_data_b0;
-  logic          [       PORTS-1:0]                                       port_rd_written_b0;
-  logic          [       PORTS-1:0]                                       port_rd_eligible_b0;
+  logic          [       PORTS-1:0][    DBUF_BANKS-1:0]                   port_rd_bank_hit_b0;
 
   // Banks
+  logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_written;
+  logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_written_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_req_b0;
@@ -215,26 +216,42 @@ module slv_dbuf
   // Decode bank and row of each request
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_wr_phys_b0[port]     = phys_of(port_wr_b0[port].slot);
-      port_wr_bank_b0[port]     = bank_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
-      port_wr_row_b0[port]      = row_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
-      port_wr_data_b0[port]     = port_wr_b0[port].data;
-      port_rd_phys_b0[port]     = phys_of(port_rd_b0[port].slot);
-      port_rd_bank_b0[port]     = bank_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
-      port_rd_row_b0[port]      = row_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
-      port_rd_written_b0[port]  = slot_written[port_rd_phys_b0[port]][port_rd_b0[port].beat];
-      port_rd_eligible_b0[port] = port_rd_valid_b0[port] && port_rd_written_b0[port];
+      port_wr_phys_b0[port] = phys_of(port_wr_b0[port].slot);
+      port_wr_bank_b0[port] = bank_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_row_b0[port]  = row_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_data_b0[port] = port_wr_b0[port].data;
+      port_rd_phys_b0[port] = phys_of(port_rd_b0[port].slot);
+      port_rd_bank_b0[port] = bank_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_rd_row_b0[port]  = row_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+        port_rd_bank_hit_b0[port][bank] = port_rd_valid_b0[port] &&
+            (port_rd_bank_b0[port] == BANK_IDX_W'(bank));
+      end
     end
   end
 
-  // Route requests to banks
+  // Arrange the written bits by bank and row
+  always_comb begin
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        logic [BEAT_ADDR_W-1:0] address;
+        address = BEAT_ADDR_W'(row * DBUF_BANKS + bank);
+        bank_written[bank][row] = slot_written[address[BEAT_ADDR_W-1:1]][address[0]];
+      end
+    end
+  end
+
+  // Route requests to banks, a read only once its beat is written.
+  // Each bank looks up the written bit by row rather than by slot, which takes a third of the
+  // select depth off the path into the bank arbiter.
   always_comb begin
     for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         bank_wr_req_b0[bank][port] = port_wr_valid_b0[port] &&
             (port_wr_bank_b0[port] == BANK_IDX_W'(bank));
-        bank_rd_req_b0[bank][port] = port_rd_eligible_b0[port] &&
-            (port_rd_bank_b0[port] == BANK_IDX_W'(bank));
+        bank_rd_written_b0[bank][port] = bank_written[bank][port_rd_row_b0[port]];
+        bank_rd_req_b0[bank][port] = port_rd_bank_hit_b0[port][bank] &&
+            bank_rd_written_b0[bank][port];
       end
     end
   end
@@ -310,14 +327,23 @@ module slv_dbuf
       slot_write_hit[phys] = '0;
       slot_write_poison[phys] = 1'b0;
       slot_take_hit[phys] = 1'b0;
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        if (port_wr_ready_b0[port] && (port_wr_phys_b0[port] == PHYS_W'(phys))) begin
-          slot_write_hit[phys][port_wr_b0[port].beat] = 1'b1;
-          slot_write_poison[phys] |= port_wr_b0[port].poison;
-        end
-        if (port_rd_ready_b0[port] && port_rd_b0[port].release_slot &&
-            (port_rd_phys_b0[port] == PHYS_W'(phys))) begin
-          slot_release_hit[phys] = 1'b1;
+
+      // Take writes and releases from the grant of the bank that holds the beat, not from the
+      // ready collected over all banks. This keeps the OR over banks and the ready's fanout off
+      // the slot state.
+      for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
+        logic [BANK_IDX_W-1:0] bank;
+        bank = bank_of(PHYS_W'(phys), 1'(beat));
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (bank_wr_grant_b0[bank][port] && (port_wr_phys_b0[port] == PHYS_W'(phys)) &&
+              (port_wr_b0[port].beat == 1'(beat))) begin
+            slot_write_hit[phys][beat] = 1'b1;
+            slot_write_poison[phys] |= port_wr_b0[port].poison;
+          end
+          if (bank_rd_grant_b0[bank][port] && port_rd_b0[port].release_slot &&
+              (port_rd_phys_b0[port] == PHYS_W'(phys)) && (port_rd_b0[port].beat == 1'(beat))) begin
+            slot_release_hit[phys] = 1'b1;
+          end
         end
       end
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin

@@ -85,9 +85,11 @@ module slv_mport_write
   // Host line fetch
   logic    [       WRITE_PLACES-1:0]                   fetch_eligible_p;
   logic    [       WRITE_PLACES-1:0]                   fetch_pick_p;
+  issue_t                                              fetch_pick_issue_p;
   logic                                                fetch_valid_f;
   logic    [       WRITE_PLACES-1:0]                   fetch_place_f;
   issue_t                                              fetch_issue_f;
+  logic                                                fetch_poison_f;
   logic                                                fetch_load_f;
   logic                                                fetch_beat_f;
   logic                                                fetch_space_f;
@@ -240,11 +242,25 @@ module slv_mport_write
   end
 
   always_comb begin
-    fetch_issue_f = '0;
-    ras_line_p    = '0;
+    fetch_pick_issue_p = '0;
+    ras_line_p         = '0;
     for (int unsigned place = 0; place < WRITE_PLACES; place++) begin
-      fetch_issue_f |= write_pool_p[place] & {$bits(issue_t) {fetch_place_f[place]}};
+      fetch_pick_issue_p |= write_pool_p[place] & {$bits(issue_t) {fetch_pick_p[place]}};
       ras_line_p |= write_pool_p[place].mem_line & {MEM_LINE_W{ras_pick_p[place]}};
+    end
+  end
+
+  // Keep a copy of the fetched write and its line poison beside its place.
+  // The slot then leaves a flop for the data buffer, whose bank arbiters and slot state
+  // follow in the same cycle, and the poison lookup moves off that flop to the pick. A slot
+  // that shows ready has both beats written, so its poison no longer changes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_issue_f  <= '0;
+      fetch_poison_f <= 1'b0;
+    end else if (fetch_load_f && (|fetch_pick_p)) begin
+      fetch_issue_f  <= fetch_pick_issue_p;
+      fetch_poison_f <= dbuf_mport_slot_poison[fetch_pick_issue_p.id.slot];
     end
   end
 
@@ -289,10 +305,10 @@ module slv_mport_write
       .fifo_count(w_buffer_count)
   );
 
-  // Queue fetched host lines for AW, with the line poison seen at the last read
+  // Queue fetched host lines for AW with their line poison
   assign commit_in_f.id       = fetch_issue_f.id;
   assign commit_in_f.mem_line = fetch_issue_f.mem_line;
-  assign commit_in_f.poison   = dbuf_mport_slot_poison[fetch_issue_f.id.slot];
+  assign commit_in_f.poison   = fetch_poison_f;
 
   slv_fifo #(
       .WIDTH($bits(commit_t)),
