@@ -70,23 +70,49 @@ of the build machine, as reported by ``make formal``.
      - same task
    * - Of two valid entries with the same class and line hash, the younger
        is not issued to memory before the older has woken, unless it is a
-       WrBack
+       WrBack. An eviction entry counts as an entry of its victim's hash
      - ``slv_trk``
-     - ENTRIES 4, NUM_HOSTS 2, NUM_MPORTS 1, every filter lookup answered
-       with ``SF_PROCEED``
-     - smtbmc yices
+     - ENTRIES 4, NUM_HOSTS 2, NUM_MPORTS 1, EVICT_RESERVE 1, filter
+       stand-in with every outcome the filter allows
+     - abc bmc3
      - bounded
-     - 10
+     - 12
      - PASS
-     - 838 s on a loaded machine
-   * - A valid entry is not allocated again, the valid entries are exactly
-       the live requests, charged entries equal valid entries plus reported
-       frees, and the occupancy count equals the valid entries
+     - 1,009 s on the shared machine
+   * - A coherent read or WrBack is issued to memory only after the filter
+       let it go (its ``SF_PROCEED``, its ``sf_trk_bi_done`` after
+       ``SF_WAIT_BI`` or the wake of its eviction), a refused WrBack and an
+       eviction entry are never issued, and a coherent read retires only
+       after the DRS take of its line
      - ``slv_trk``
      - as above
-     - smtbmc yices
+     - abc bmc3
      - bounded
-     - 10
+     - 12
+     - PASS
+     - same task
+   * - A lookup is presented only for a live entry that waits for no
+       outcome, ``sf_trk_bi_done`` or wake, with the entry's own operation
+       and, for a request, its host. An eviction looks up only once reported,
+       with its
+       victim line. Each ``SF_EVICT`` takes a free entry in the next cycle,
+       which is reported to the filter in the cycle after, in order
+     - ``slv_trk``
+     - as above
+     - abc bmc3
+     - bounded
+     - 12
+     - PASS
+     - same task
+   * - A valid entry is not allocated again, the valid entries are exactly
+       the live requests and evictions, charged entries equal valid entries
+       less evictions plus reported frees, and the occupancy count equals
+       the valid entries
+     - ``slv_trk``
+     - as above
+     - abc bmc3
+     - bounded
+     - 12
      - PASS
      - same task
    * - A slot is offered only while free and always while one is free, is
@@ -197,8 +223,8 @@ a machine shared with other jobs and about three times slower than when idle:
      - prove 388 s, cover 7 s
    * - ``slv_trk_order``
      - prove, cover
-     - prove 91 s, cover 2 s; with the split tracker and its lookup refill,
-       prove 1,428 s on the shared machine
+     - prove 1,009 s, cover 37 s, with the filter stand-in, from one run of
+       this job alone (not through ``make formal``) on the shared machine
    * - ``slv_dbuf_slots``
      - prove, cover
      - prove 5 s, cover 3 s
@@ -223,11 +249,17 @@ minutes and was stopped, so 31 is the depth that keeps the job inside that
 limit.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
-tracker proof was stopped after about 8 minutes without a result, and the host port proof has
-been run as BMC only. Each depth keeps its job well inside 10 minutes on a
-shared machine. The cover statements below show that these depths reach a
-full tracker, an entry issued after an older entry of its line has woken, and
-a tag answered and accepted again.
+tracker proof, when its filter still answered every lookup with
+``SF_PROCEED``, was stopped after about 8 minutes without a result, and the
+host port proof has been run as BMC only. The host port depth keeps its job
+well inside 10 minutes on a shared machine. The tracker proof with the
+filter stand-in uses ``abc bmc3``, whose run time grows about threefold with
+every step (steps 9 to 11 ended after 136 s, 379 s and 1,031 s of the run),
+so 12 is the depth that ends in about 20 minutes on the shared machine.
+With ``smtbmc yices`` step 8 alone took 10 minutes. The cover statements
+below show that these depths reach a full tracker, an entry issued after an
+older entry of its line has woken, an eviction's lookup, a read granted by
+``sf_trk_bi_done``, a refused WrBack and a tag answered and accepted again.
 
 The snoop filter proof is bounded too, at 20 steps. The filter clears its 4
 sets in the first 5 of them, so the proof covers the first 15 cycles in which
@@ -284,18 +316,34 @@ statement is reached.
      - The watched tag is accepted again in the cycle after its response
      - 8
    * - ``slv_trk_order``
+     - A request is allocated into the last entry outside the eviction
+       reserve
+     - 3
+   * - ``slv_trk_order``
      - A non-WrBack entry issues while an older entry of its line is still
        valid
      - 4
    * - ``slv_trk_order``
-     - A WrBack issues while an older entry of its line has not woken
+     - A free is reported while two entries are valid
      - 4
    * - ``slv_trk_order``
-     - A request is allocated into the last free entry
-     - 4
-   * - ``slv_trk_order``
-     - A free is reported while three entries are valid
+     - A coherent read retires
      - 5
+   * - ``slv_trk_order``
+     - A coherent read issues
+     - 6
+   * - ``slv_trk_order``
+     - A coherent read issues after its ``sf_trk_bi_done``
+     - 6
+   * - ``slv_trk_order``
+     - A WrBack issues while an older entry of its line has not woken
+     - 7
+   * - ``slv_trk_order``
+     - An eviction entry looks up
+     - 7
+   * - ``slv_trk_order``
+     - The NDR of a refused WrBack is taken
+     - 7
    * - ``slv_dbuf_slots``
      - All four slots allocated and one released
      - 5
@@ -399,18 +447,41 @@ Host port (``formal/slv_hport_formal.sv``):
 Tracker (``formal/slv_trk_formal.sv``):
 
 * A request is allocated only while the entries charged by the grant stage
-  (allocations minus reported frees) are fewer than ENTRIES, with a slot
-  offered, and with a host and tag pair that no live entry holds.
-* Line hashes take two values and tags four per host. Payload fields
-  (memory line, DPA line, block, slot) are zero. The compare logic is the same
-  for every value, and two hash values give both matching and non-matching
-  lines.
+  (allocations minus reported frees) are fewer than ENTRIES less
+  EVICT_RESERVE, with a slot offered, and with a host and tag pair that no
+  live request holds.
+* Line hashes take two values and tags four per host. DPA lines take two
+  values, independent of the hash. Other payload fields (memory line, block,
+  slot) are zero. The compare logic is the same for every value, and two
+  hash values give both matching and non-matching lines.
 * Memory completions come only for issued entries, once each, and NDRs are
   taken only while offered.
+* A stand-in plays the filter. It answers lookups in order, at least one
+  cycle after their transfer, with at most two in flight. The readies are
+  free, so a lookup may transfer in any cycle. The real filter answers
+  after four cycles and takes a lookup at most every other cycle, which is
+  one of the schedules explored.
+* The stand-in gives each operation only the outcomes that the filter
+  allows it. A WrBack gets ``SF_PROCEED`` or ``SF_REFUSE``. An RdNC gets
+  ``SF_PROCEED`` or ``SF_WAIT_BI``, or ``SF_RETRY`` while an eviction record
+  is pending or armed. An RdS or RdE may also get ``SF_RETRY`` while any
+  record is taken, and ``SF_EVICT`` while a record is free. A read of a line
+  whose eviction is pending or armed gets ``SF_RETRY``. An eviction's lookup
+  gets ``SF_WAIT_BI`` with a wake of its requester.
+* The stand-in keeps EVICT_RESERVE eviction records, armed by the
+  tracker's reports in the order they were opened and freed by the
+  eviction's ``sf_trk_bi_done``, as the filter's are. Records seen taken in
+  the previous cycle still count as taken, because the filter decides an
+  outcome one cycle before it presents it. A victim line differs from its
+  requester's line and from every live victim.
+* ``sf_trk_bi_done`` comes at most once a cycle, at any time from the
+  ``SF_WAIT_BI`` outcome of its entry on, in the same cycle included. The
+  filter reports it a cycle later at the earliest, so the same-cycle case is
+  explored beyond what the filter does.
 * The rule that a WrBack makes the unissued entries of its line wait for it
-  is not proved, and coherent requests are treated as the tracker treats them
-  today, without the snoop filter.
-* One memory port is used. The depth is 10 cycles.
+  is not proved, nor that an eviction holds the older entries of its victim
+  that had not passed the filter.
+* One memory port is used. The depth is 12 cycles.
 
 Data buffer (``formal/slv_dbuf_formal.sv``):
 
@@ -644,7 +715,11 @@ can fail. The RTL in ``rtl/`` was not changed.
      - FAIL at step 10, the port frees the tag before its last beat
    * - ``slv_trk_order`` prove
      - ``slv_trk``: the allocation ignores a match on entry 0
-     - FAIL at step 4, a younger read issues before entry 0 wakes
+     - FAIL at step 3, a younger read issues before entry 0 wakes
+   * - ``slv_trk_order`` prove
+     - ``slv_trk_entry``: an entry with ``SF_WAIT_BI`` goes back to waiting
+       as if it had got ``SF_PROCEED``
+     - FAIL at step 6, a coherent read issues before its ``sf_trk_bi_done``
    * - ``slv_dbuf_slots`` prove
      - ``slv_dbuf``: every host or memory port read counts as a free
      - FAIL at step 4, a free is reported for a read that releases nothing

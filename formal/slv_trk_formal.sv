@@ -3,9 +3,10 @@
 module slv_trk_formal
   import slv_pkg::*;
 #(
-    parameter int unsigned ENTRIES    = 4,
-    parameter int unsigned NUM_HOSTS  = 2,
-    parameter int unsigned NUM_MPORTS = 1
+    parameter int unsigned ENTRIES       = 4,
+    parameter int unsigned NUM_HOSTS     = 2,
+    parameter int unsigned NUM_MPORTS    = 1,
+    parameter int unsigned EVICT_RESERVE = 1
 ) (
     input logic clk,
 
@@ -27,12 +28,29 @@ module slv_trk_formal
     input logic sf_trk_read_ready,
     input logic sf_trk_wrback_ready,
 
+    // Choices of the filter stand-in
+    input logic                  filter_answer,
+    input logic [           2:0] filter_outcome,
+    input logic [DPA_LINE_W-1:0] filter_victim_line,
+    input logic                  filter_bi_done_valid,
+    input logic [ TRK_IDX_W-1:0] filter_bi_done_entry,
+
     input logic [NUM_HOSTS-1:0]                 hport_trk_drs_take,
     input logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] hport_trk_drs_slot
 );
 
   localparam int unsigned LOCAL_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_SUM_W = $clog2(ENTRIES + 2 * NUM_MPORTS + NUM_HOSTS + 1) + 1;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ORDER_W = $clog2(EVICT_RESERVE) + 1;
+
+  typedef enum logic [1:0] {
+    RECORD_FREE     = 2'd0,
+    RECORD_PENDING  = 2'd1,
+    RECORD_ARMED    = 2'd2,
+    RECORD_EXECUTED = 2'd3
+  } record_state_e;
 
   // Hold reset for the first cycle
   logic rst_n = 1'b0;
@@ -62,30 +80,8 @@ module slv_trk_formal
   sf_result_t                          sf_trk_result;
   logic                                trk_sf_evict_valid;
   logic          [ TRK_IDX_W-1:0]      trk_sf_evict_entry;
-
-  // Pass every lookup one cycle after it transfers
-  // The filter is tied so that coherent requests always get SF_PROCEED, and it starts no
-  // back-invalidate and no eviction. The readies stay free, so WrBack priority and the read
-  // hold are explored. The eviction path is covered by the unit tests, not by this proof.
-  logic                                lookup_fire;
-  logic                                lookup_read;
-
-  assign lookup_read = (trk_sf_lookup.op == OP_RDNC) || (trk_sf_lookup.op == OP_RDS) ||
-      (trk_sf_lookup.op == OP_RDE);
-  assign lookup_fire = trk_sf_lookup_valid &&
-      (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sf_trk_result_valid <= 1'b0;
-      sf_trk_result <= '0;
-    end else begin
-      sf_trk_result_valid <= lookup_fire;
-      sf_trk_result <= '0;
-      sf_trk_result.entry <= trk_sf_lookup.entry;
-      sf_trk_result.outcome <= SF_PROCEED;
-    end
-  end
+  logic                                sf_trk_bi_done_valid;
+  logic          [ TRK_IDX_W-1:0]      sf_trk_bi_done_entry;
 
   slv_trk #(
       .PIPE         (0),
@@ -93,7 +89,7 @@ module slv_trk_formal
       .NUM_HOSTS    (NUM_HOSTS),
       .NUM_MPORTS   (NUM_MPORTS),
       .RWD_RESERVE  (1),
-      .EVICT_RESERVE(1)
+      .EVICT_RESERVE(EVICT_RESERVE)
   ) u_trk (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -131,27 +127,278 @@ module slv_trk_formal
       .sf_trk_result           (sf_trk_result),
       .trk_sf_evict_valid      (trk_sf_evict_valid),
       .trk_sf_evict_entry      (trk_sf_evict_entry),
-      .sf_trk_bi_done_valid    (1'b0),
-      .sf_trk_bi_done_entry    ('0),
+      .sf_trk_bi_done_valid    (sf_trk_bi_done_valid),
+      .sf_trk_bi_done_entry    (sf_trk_bi_done_entry),
       .hport_trk_drs_take      (hport_trk_drs_take),
       .hport_trk_drs_slot      (hport_trk_drs_slot)
   );
+
+  // Filter stand-in
+  // Lookups are answered in order, at most two in flight and at least one cycle after their
+  // transfer. The real filter answers after exactly four cycles and starts one lookup every two
+  // cycles, so its timing is one of the cases explored here.
+  logic                                   lookup_read;
+  logic                                   lookup_fire;
+  logic [    LOCAL_W-1:0]                 lookup_entry;
+  logic [    QUEUE_W-1:0]                 queue_count_q;
+  logic [QUEUE_DEPTH-1:0][   LOCAL_W-1:0] queue_entry_q;
+  logic [QUEUE_DEPTH-1:0][           2:0] queue_op_q;
+  logic [QUEUE_DEPTH-1:0][DPA_LINE_W-1:0] queue_line_q;
+  logic [    QUEUE_W-1:0]                 queue_count_next;
+  logic [QUEUE_DEPTH-1:0][   LOCAL_W-1:0] queue_entry_next;
+  logic [QUEUE_DEPTH-1:0][           2:0] queue_op_next;
+  logic [QUEUE_DEPTH-1:0][DPA_LINE_W-1:0] queue_line_next;
+  logic [    ENTRIES-1:0]                 queued;
+  logic                                   answer;
+  logic [    LOCAL_W-1:0]                 answer_entry;
+  logic [            2:0]                 answer_op;
+  logic                                   answer_evict;
+  logic                                   answer_wait_bi;
+  logic                                   answer_proceed;
+  logic                                   answer_refuse;
+  logic                                   answer_open;
+
+  assign lookup_read = (trk_sf_lookup.op == OP_RDNC) || (trk_sf_lookup.op == OP_RDS) ||
+      (trk_sf_lookup.op == OP_RDE);
+  assign lookup_fire = trk_sf_lookup_valid &&
+      (lookup_read ? sf_trk_read_ready : sf_trk_wrback_ready);
+  assign lookup_entry = trk_sf_lookup.entry[LOCAL_W-1:0];
+
+  assign answer = filter_answer && (queue_count_q != '0);
+  assign answer_entry = queue_entry_q[0];
+  assign answer_op = queue_op_q[0];
+  assign answer_evict = (answer_op == OP_EVICT);
+  assign answer_wait_bi = answer && (filter_outcome == SF_WAIT_BI);
+  assign answer_proceed = answer && (filter_outcome == SF_PROCEED);
+  assign answer_refuse = answer && (filter_outcome == SF_REFUSE);
+  assign answer_open = answer && (filter_outcome == SF_EVICT);
+
+  always_comb begin
+    queue_count_next = queue_count_q;
+    queue_entry_next = queue_entry_q;
+    queue_op_next = queue_op_q;
+    queue_line_next = queue_line_q;
+    if (answer) begin
+      for (int unsigned slot = 0; slot + 1 < QUEUE_DEPTH; slot++) begin
+        queue_entry_next[slot] = queue_entry_q[slot+1];
+        queue_op_next[slot] = queue_op_q[slot+1];
+        queue_line_next[slot] = queue_line_q[slot+1];
+      end
+      queue_count_next = queue_count_next - 1'b1;
+    end
+    if (lookup_fire) begin
+      for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (QUEUE_W'(slot) == queue_count_next) begin
+          queue_entry_next[slot] = lookup_entry;
+          queue_op_next[slot] = trk_sf_lookup.op;
+          queue_line_next[slot] = trk_sf_lookup.dpa_line;
+        end
+      end
+      queue_count_next = queue_count_next + 1'b1;
+    end
+  end
+
+  always_comb begin
+    queued = '0;
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (QUEUE_W'(slot) < queue_count_q) begin
+        queued[queue_entry_q[slot]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_next;
+    end
+    queue_entry_q <= queue_entry_next;
+    queue_op_q <= queue_op_next;
+    queue_line_q <= queue_line_next;
+  end
+
+  // Eviction records, as the filter keeps them
+  record_state_e [EVICT_RESERVE-1:0]                 record_state_q;
+  record_state_e [EVICT_RESERVE-1:0]                 record_state_last_q;
+  logic          [EVICT_RESERVE-1:0][   LOCAL_W-1:0] record_requester_q;
+  logic          [EVICT_RESERVE-1:0][   LOCAL_W-1:0] record_evict_q;
+  logic          [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line_q;
+  logic          [EVICT_RESERVE-1:0][   ORDER_W-1:0] record_order_q;
+  logic          [      ORDER_W-1:0]                 open_order_q;
+  logic          [      ORDER_W-1:0]                 arm_order_q;
+  logic          [      ENTRIES-1:0]                 bi_wait_q;
+  logic          [      ENTRIES-1:0]                 wake_wait_q;
+
+  logic                                              open_found;
+  logic          [EVICT_RESERVE-1:0]                 open_here;
+  logic                                              arm_found;
+  logic          [EVICT_RESERVE-1:0]                 arm_here;
+  logic                                              execute_found;
+  logic          [EVICT_RESERVE-1:0]                 execute_here;
+  logic                                              lookup_record_found;
+  logic          [      LOCAL_W-1:0]                 wake_entry;
+  logic          [   DPA_LINE_W-1:0]                 lookup_record_line;
+  logic                                              record_busy;
+  logic                                              record_marked;
+  logic                                              victim_clash;
+  logic                                              answer_line_marked;
+  logic          [      LOCAL_W-1:0]                 bi_done_entry;
+  logic          [      ENTRIES-1:0]                 bi_done_hit;
+
+  assign bi_done_entry = filter_bi_done_entry[LOCAL_W-1:0];
+
+  always_comb begin
+    open_found = 1'b0;
+    open_here = '0;
+    arm_found = 1'b0;
+    arm_here = '0;
+    execute_found = 1'b0;
+    execute_here = '0;
+    lookup_record_found = 1'b0;
+    lookup_record_line = '0;
+    wake_entry = '0;
+    record_busy = 1'b0;
+    record_marked = 1'b0;
+    victim_clash = 1'b0;
+    answer_line_marked = 1'b0;
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      // Open the lowest record free now and in the last cycle, as the filter's S3 saw it
+      if (!open_found && (record_state_q[record] == RECORD_FREE) &&
+          (record_state_last_q[record] == RECORD_FREE)) begin
+        open_found = 1'b1;
+        open_here[record] = answer_open;
+      end
+      if ((record_state_q[record] == RECORD_PENDING) && (record_order_q[record] == arm_order_q)) begin
+        arm_found = 1'b1;
+        arm_here[record] = trk_sf_evict_valid;
+      end
+      if ((record_state_q[record] == RECORD_ARMED) && (record_evict_q[record] == answer_entry)) begin
+        execute_found = 1'b1;
+        execute_here[record] = answer && answer_evict;
+        wake_entry = record_requester_q[record];
+      end
+      if ((record_state_q[record] == RECORD_ARMED) && (record_evict_q[record] == lookup_entry)) begin
+        lookup_record_found = 1'b1;
+        lookup_record_line  = record_line_q[record];
+      end
+      record_busy |= (record_state_q[record] != RECORD_FREE) ||
+          (record_state_last_q[record] != RECORD_FREE);
+      record_marked |= ((record_state_q[record] == RECORD_PENDING) ||
+                        (record_state_q[record] == RECORD_ARMED)) ||
+          ((record_state_last_q[record] == RECORD_PENDING) ||
+           (record_state_last_q[record] == RECORD_ARMED));
+      victim_clash |= (record_state_q[record] != RECORD_FREE) &&
+          (record_line_q[record] == filter_victim_line);
+      answer_line_marked |= ((record_state_q[record] == RECORD_PENDING) ||
+                             (record_state_q[record] == RECORD_ARMED)) &&
+          ((record_state_last_q[record] == RECORD_PENDING) ||
+           (record_state_last_q[record] == RECORD_ARMED)) &&
+          (record_line_q[record] == queue_line_q[0]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bi_done_hit[entry] = filter_bi_done_valid && (bi_done_entry == LOCAL_W'(entry));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+        record_state_q[record] <= RECORD_FREE;
+        record_state_last_q[record] <= RECORD_FREE;
+      end
+      open_order_q <= '0;
+      arm_order_q <= '0;
+      bi_wait_q <= '0;
+      wake_wait_q <= '0;
+    end else begin
+      record_state_last_q <= record_state_q;
+      if (answer_open) begin
+        open_order_q <= open_order_q + 1'b1;
+      end
+      if (trk_sf_evict_valid) begin
+        arm_order_q <= arm_order_q + 1'b1;
+      end
+      for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+        if (open_here[record]) begin
+          record_state_q[record] <= RECORD_PENDING;
+        end else if (arm_here[record]) begin
+          record_state_q[record] <= RECORD_ARMED;
+        end else if (execute_here[record]) begin
+          record_state_q[record] <= bi_done_hit[record_evict_q[record]] ? RECORD_FREE :
+              RECORD_EXECUTED;
+        end else if ((record_state_q[record] == RECORD_EXECUTED) &&
+                     bi_done_hit[record_evict_q[record]]) begin
+          record_state_q[record] <= RECORD_FREE;
+        end
+      end
+      bi_wait_q <= bi_wait_q & ~bi_done_hit;
+      if (answer_wait_bi && !bi_done_hit[answer_entry]) begin
+        bi_wait_q[answer_entry] <= 1'b1;
+      end
+      if (answer_open) begin
+        wake_wait_q[answer_entry] <= 1'b1;
+      end
+      if (answer && answer_evict) begin
+        wake_wait_q[wake_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      if (open_here[record]) begin
+        record_requester_q[record] <= answer_entry;
+        record_line_q[record] <= filter_victim_line;
+        record_order_q[record] <= open_order_q;
+      end
+      if (arm_here[record]) begin
+        record_evict_q[record] <= trk_sf_evict_entry[LOCAL_W-1:0];
+      end
+    end
+  end
+
+  // Drive the outcome and the completions
+  always_comb begin
+    sf_trk_result = '0;
+    sf_trk_result.entry[LOCAL_W-1:0] = answer_entry;
+    sf_trk_result.outcome = sf_outcome_e'(filter_outcome);
+    sf_trk_result.victim_line = filter_victim_line;
+    sf_trk_result.wake_valid = answer_evict;
+    sf_trk_result.wake_entry[LOCAL_W-1:0] = wake_entry;
+  end
+
+  assign sf_trk_result_valid  = answer;
+  assign sf_trk_bi_done_valid = filter_bi_done_valid;
+  assign sf_trk_bi_done_entry = filter_bi_done_entry;
 
   // Shadow of every entry, kept from the ports
   logic [    ENTRIES-1:0]                shadow_valid_q;
   logic [    ENTRIES-1:0]                shadow_ok_q;
   logic [    ENTRIES-1:0]                shadow_write_q;
   logic [    ENTRIES-1:0]                shadow_wrback_q;
+  logic [    ENTRIES-1:0]                shadow_evict_q;
   logic [    ENTRIES-1:0]                shadow_handed_q;
   logic [    ENTRIES-1:0]                shadow_woken_q;
   logic [    ENTRIES-1:0]                shadow_done_q;
   logic [    ENTRIES-1:0]                shadow_coherent_read_q;
   logic [    ENTRIES-1:0]                shadow_taken_q;
+  logic [    ENTRIES-1:0]                shadow_cleared_q;
+  logic [    ENTRIES-1:0]                shadow_bi_cleared_q;
+  logic [    ENTRIES-1:0]                shadow_refused_q;
   logic [    ENTRIES-1:0][   HOST_W-1:0] shadow_host_q;
   logic [    ENTRIES-1:0][    TAG_W-1:0] shadow_tag_q;
+  logic [    ENTRIES-1:0][          2:0] shadow_op_q;
   logic [    ENTRIES-1:0][LINE_HASH_W:0] shadow_key_q;
   logic [    ENTRIES-1:0][  ENTRIES-1:0] shadow_older_q;
   logic [COUNT_SUM_W-1:0]                charged_q;
+  logic                                  evict_due_q;
+  logic [ DPA_LINE_W-1:0]                evict_line_q;
+  logic                                  evict_report_due_q;
+  logic [    LOCAL_W-1:0]                evict_report_entry_q;
 
   // Decode the port events
   logic                                  alloc_fire;
@@ -159,6 +406,7 @@ module slv_trk_formal
   logic                                  request_ok;
   logic                                  request_write;
   logic                                  request_wrback;
+  logic                                  request_filtered;
   logic [  LINE_HASH_W:0]                request_key;
   logic                                  issue_fire;
   logic [    LOCAL_W-1:0]                issue_entry;
@@ -168,6 +416,12 @@ module slv_trk_formal
   logic [    ENTRIES-1:0]                ndr_taken;
   logic [    ENTRIES-1:0]                retired;
   logic [    ENTRIES-1:0]                private_read_done;
+  logic [    ENTRIES-1:0]                evict_set;
+  logic [    LOCAL_W-1:0]                evict_entry;
+  logic [    ENTRIES-1:0]                evict_retired;
+  logic [    ENTRIES-1:0]                freed;
+  logic [    ENTRIES-1:0]                answer_hit;
+  logic [    ENTRIES-1:0]                wake_hit;
   logic                                  request_coherent_read;
   logic                                  drs_take_any;
 
@@ -179,13 +433,37 @@ module slv_trk_formal
   assign request_key = {dec_trk_req.coherent, dec_trk_req.line_hash};
   assign request_coherent_read = dec_trk_req.coherent && request_ok &&
       ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
+  assign request_filtered = request_coherent_read ||
+      (dec_trk_req.coherent && request_ok && request_wrback);
+
+  // Name the eviction entry by the allocation strobe, checked below against the SF_EVICT outcome
+  // and the report to the filter
+  assign evict_set = u_trk.evict_alloc_set_v;
+
+  always_comb begin
+    evict_entry = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (evict_set[entry]) begin
+        evict_entry = LOCAL_W'(entry);
+      end
+    end
+  end
 
   // Retire a coherent read after a DRS take, named by the retire strobe
   assign retired = u_trk.retire_set_e;
+  assign evict_retired = shadow_valid_q & shadow_evict_q & bi_done_hit;
   assign private_read_done = read_done & ~shadow_coherent_read_q;
+  assign freed = private_read_done | ndr_taken | (retired & shadow_coherent_read_q) | evict_retired;
   assign drs_take_any = (hport_trk_drs_take != '0);
   assign issue_fire = (trk_mport_valid & mport_trk_ready) != '0;
   assign issue_entry = trk_mport_req.entry[LOCAL_W-1:0];
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      answer_hit[entry] = answer && (answer_entry == LOCAL_W'(entry));
+      wake_hit[entry]   = answer && answer_evict && (wake_entry == LOCAL_W'(entry));
+    end
+  end
 
   always_comb begin
     read_done  = '0;
@@ -213,7 +491,7 @@ module slv_trk_formal
     ndr_taken = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (hport_trk_ndr_take[host] && shadow_valid_q[entry] &&
+        if (hport_trk_ndr_take[host] && shadow_valid_q[entry] && !shadow_evict_q[entry] &&
             (shadow_host_q[entry] == HOST_W'(host)) &&
             (shadow_tag_q[entry] == trk_hport_ndr[host].tag)) begin
           ndr_taken[entry] = 1'b1;
@@ -224,12 +502,15 @@ module slv_trk_formal
 
   // Count the entries and the frees being reported
   logic [COUNT_SUM_W-1:0] valid_count;
+  logic [COUNT_SUM_W-1:0] evict_count;
   logic [COUNT_SUM_W-1:0] reported_frees;
 
   always_comb begin
     valid_count = '0;
+    evict_count = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       valid_count += COUNT_SUM_W'(shadow_valid_q[entry]);
+      evict_count += COUNT_SUM_W'(shadow_valid_q[entry] && shadow_evict_q[entry]);
     end
     reported_frees = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -240,19 +521,30 @@ module slv_trk_formal
   // Update the shadow
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_valid_q  <= '0;
+      shadow_valid_q <= '0;
       shadow_handed_q <= '0;
-      shadow_woken_q  <= '0;
-      shadow_done_q   <= '0;
-      shadow_older_q  <= '0;
-      charged_q       <= '0;
+      shadow_woken_q <= '0;
+      shadow_done_q <= '0;
+      shadow_older_q <= '0;
+      shadow_evict_q <= '0;
+      charged_q <= '0;
+      evict_due_q <= 1'b0;
+      evict_report_due_q <= 1'b0;
     end else begin
       charged_q <= charged_q + COUNT_SUM_W'(alloc_fire) - reported_frees;
-      shadow_woken_q <= shadow_woken_q | private_read_done | write_done | retired;
+      evict_due_q <= answer_open;
+      evict_line_q <= filter_victim_line;
+      evict_report_due_q <= (evict_set != '0);
+      evict_report_entry_q <= evict_entry;
+      shadow_woken_q <= shadow_woken_q | private_read_done | write_done | retired | evict_retired;
       shadow_done_q <= shadow_done_q | read_done | write_done;
-      shadow_valid_q <= shadow_valid_q & ~private_read_done & ~ndr_taken & ~retired;
+      shadow_valid_q <= shadow_valid_q & ~freed;
+      shadow_cleared_q <= shadow_cleared_q | (answer_hit & {ENTRIES{answer_proceed}}) |
+          (bi_done_hit & ~shadow_evict_q) | wake_hit;
+      shadow_bi_cleared_q <= shadow_bi_cleared_q | (bi_done_hit & ~shadow_evict_q);
+      shadow_refused_q <= shadow_refused_q | (answer_hit & {ENTRIES{answer_refuse}});
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        shadow_older_q[entry] <= shadow_older_q[entry] & ~private_read_done & ~ndr_taken & ~retired;
+        shadow_older_q[entry] <= shadow_older_q[entry] & ~freed;
         // Every slot is 0 in this harness, so any take may hand over any finished read, even
         // one finishing in the take's cycle, because the tracker matches a take a cycle later
         if (drs_take_any && (shadow_done_q[entry] || read_done[entry])) begin
@@ -262,20 +554,48 @@ module slv_trk_formal
       if (issue_fire) begin
         shadow_handed_q[issue_entry] <= 1'b1;
       end
+
+      // Open an eviction entry, older than a request allocated with it
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (evict_set[entry]) begin
+          shadow_valid_q[entry] <= 1'b1;
+          shadow_ok_q[entry] <= 1'b1;
+          shadow_write_q[entry] <= 1'b0;
+          shadow_wrback_q[entry] <= 1'b0;
+          shadow_evict_q[entry] <= 1'b1;
+          shadow_handed_q[entry] <= 1'b0;
+          shadow_woken_q[entry] <= 1'b0;
+          shadow_done_q[entry] <= 1'b0;
+          shadow_coherent_read_q[entry] <= 1'b0;
+          shadow_taken_q[entry] <= 1'b0;
+          shadow_cleared_q[entry] <= 1'b0;
+          shadow_bi_cleared_q[entry] <= 1'b0;
+          shadow_refused_q[entry] <= 1'b0;
+          shadow_op_q[entry] <= OP_EVICT;
+          shadow_key_q[entry] <= {1'b1, hash_of_line(evict_line_q)};
+          shadow_older_q[entry] <= shadow_valid_q & ~freed;
+        end
+      end
+
       if (alloc_fire) begin
         shadow_valid_q[alloc_entry] <= 1'b1;
         shadow_ok_q[alloc_entry] <= request_ok;
         shadow_write_q[alloc_entry] <= request_write;
         shadow_wrback_q[alloc_entry] <= request_wrback;
+        shadow_evict_q[alloc_entry] <= 1'b0;
         shadow_handed_q[alloc_entry] <= 1'b0;
         shadow_woken_q[alloc_entry] <= !request_ok;
         shadow_done_q[alloc_entry] <= 1'b0;
         shadow_coherent_read_q[alloc_entry] <= request_coherent_read;
         shadow_taken_q[alloc_entry] <= 1'b0;
+        shadow_cleared_q[alloc_entry] <= !request_filtered;
+        shadow_bi_cleared_q[alloc_entry] <= 1'b0;
+        shadow_refused_q[alloc_entry] <= 1'b0;
         shadow_host_q[alloc_entry] <= dec_trk_req.host;
         shadow_tag_q[alloc_entry] <= dec_trk_req.tag;
+        shadow_op_q[alloc_entry] <= dec_trk_req.op;
         shadow_key_q[alloc_entry] <= request_key;
-        shadow_older_q[alloc_entry] <= shadow_valid_q & ~private_read_done & ~ndr_taken & ~retired;
+        shadow_older_q[alloc_entry] <= (shadow_valid_q & ~freed) | evict_set;
       end
     end
   end
@@ -286,8 +606,8 @@ module slv_trk_formal
   always_comb begin
     tag_in_use = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      tag_in_use |= shadow_valid_q[entry] && (shadow_host_q[entry] == dec_trk_req.host) &&
-          (shadow_tag_q[entry] == dec_trk_req.tag);
+      tag_in_use |= shadow_valid_q[entry] && !shadow_evict_q[entry] &&
+          (shadow_host_q[entry] == dec_trk_req.host) && (shadow_tag_q[entry] == dec_trk_req.tag);
     end
   end
 
@@ -297,10 +617,11 @@ module slv_trk_formal
       assume (mport_trk_rd_done_valid == '0);
       assume (mport_trk_wr_done_valid == '0);
       assume (hport_trk_ndr_take == '0);
+      assume (!filter_bi_done_valid);
     end else begin
-      // Grant only against a free entry, with a slot, and with a tag not in use
+      // Grant only outside the eviction reserve, with a slot, and with a tag not in use
       if (dec_trk_valid) begin
-        assume (charged_q < COUNT_SUM_W'(ENTRIES));
+        assume (charged_q < COUNT_SUM_W'(ENTRIES - EVICT_RESERVE));
         assume (dbuf_trk_slot_valid);
         assume (32'(dec_trk_req.host) < NUM_HOSTS);
         assume (!tag_in_use);
@@ -308,7 +629,7 @@ module slv_trk_formal
         assume (dec_trk_req.line_hash[LINE_HASH_W-1:1] == '0);
         assume (dec_trk_req.tag[TAG_W-1:2] == '0);
         assume (dec_trk_req.mem_line == '0);
-        assume (dec_trk_req.dpa_line == '0);
+        assume (dec_trk_req.dpa_line[DPA_LINE_W-1:1] == '0);
         assume (dec_trk_req.block == '0);
         assume (dbuf_trk_slot == '0);
         assume (dec_trk_req.op inside {OP_RDNC, OP_RDS, OP_RDE, OP_WRNC, OP_WRBACK} || !request_ok);
@@ -331,6 +652,40 @@ module slv_trk_formal
 
       // Take only offered responses
       assume ((hport_trk_ndr_take & ~trk_hport_ndr_valid) == '0);
+
+      // Accept a lookup only with room in the filter pipeline
+      assume (!lookup_fire || answer || (queue_count_q < QUEUE_W'(QUEUE_DEPTH)));
+
+      // Answer each operation with an outcome that the filter can give it
+      if (answer) begin
+        if (answer_evict) begin
+          assume (filter_outcome == SF_WAIT_BI);
+        end else if (answer_op == OP_WRBACK) begin
+          assume (filter_outcome inside {SF_PROCEED, SF_REFUSE});
+        end else if (answer_line_marked) begin
+          assume (filter_outcome == SF_RETRY);
+        end else if (answer_op == OP_RDNC) begin
+          assume ((filter_outcome inside {SF_PROCEED, SF_WAIT_BI}) ||
+                  ((filter_outcome == SF_RETRY) && record_marked));
+        end else begin
+          assume ((filter_outcome inside {SF_PROCEED, SF_WAIT_BI}) ||
+                  ((filter_outcome == SF_RETRY) && record_busy) ||
+                  ((filter_outcome == SF_EVICT) && open_found));
+        end
+      end
+
+      // Pick a victim line apart from the requester's line and from every live eviction
+      if (answer_open) begin
+        assume (filter_victim_line[DPA_LINE_W-1:1] == '0);
+        assume (filter_victim_line != queue_line_q[0]);
+        assume (!victim_clash);
+      end
+
+      // Report back-invalidate completion once, to an entry that waits for it
+      if (filter_bi_done_valid) begin
+        assume (filter_bi_done_entry[TRK_IDX_W-1:LOCAL_W] == '0);
+        assume (bi_wait_q[bi_done_entry] || (answer_wait_bi && (answer_entry == bi_done_entry)));
+      end
     end
   end
 
@@ -353,11 +708,48 @@ module slv_trk_formal
     end
   end
 
-  // Coherent reads retire only after a DRS take, and no eviction starts
+  // Coherent reads retire only after a DRS take, refused WrBacks after their outcome
   always_comb begin
     if (rst_n) begin
-      assert ((retired & ~(shadow_coherent_read_q & shadow_taken_q)) == '0);
-      assert (!trk_sf_evict_valid);
+      assert ((retired & ~(shadow_coherent_read_q & shadow_taken_q) & ~shadow_refused_q) == '0);
+    end
+  end
+
+  // Issue only what the filter cleared, and never an eviction
+  always_comb begin
+    if (rst_n) begin
+      assert (!issue_fire || (shadow_valid_q[issue_entry] && shadow_cleared_q[issue_entry] &&
+                              !shadow_evict_q[issue_entry]));
+    end
+  end
+
+  // Look up only a waiting entry, once per outcome, with its own operation
+  always_comb begin
+    if (rst_n && lookup_fire) begin
+      assert (trk_sf_lookup.entry[TRK_IDX_W-1:LOCAL_W] == '0);
+      assert (shadow_valid_q[lookup_entry] && !queued[lookup_entry] && !bi_wait_q[lookup_entry] &&
+              !wake_wait_q[lookup_entry] && !shadow_cleared_q[lookup_entry]);
+      assert (trk_sf_lookup.op == shadow_op_q[lookup_entry]);
+      if (shadow_evict_q[lookup_entry]) begin
+        assert (lookup_record_found);
+        assert (trk_sf_lookup.dpa_line == lookup_record_line);
+      end else begin
+        assert (trk_sf_lookup.host == shadow_host_q[lookup_entry]);
+        assert (shadow_coherent_read_q[lookup_entry] || shadow_wrback_q[lookup_entry]);
+      end
+    end
+  end
+
+  // Take an eviction entry in the cycle after each SF_EVICT and report it in the next
+  always_comb begin
+    if (rst_n) begin
+      assert ((evict_set != '0) == evict_due_q);
+      assert ((evict_set & (evict_set - 1'b1)) == '0);
+      assert ((evict_set & shadow_valid_q & ~freed) == '0);
+      assert (trk_sf_evict_valid == evict_report_due_q);
+      assert (!trk_sf_evict_valid || arm_found);
+      assert (!trk_sf_evict_valid ||
+              (trk_sf_evict_entry == {{(TRK_IDX_W - LOCAL_W) {1'b0}}, evict_report_entry_q}));
     end
   end
 
@@ -366,7 +758,7 @@ module slv_trk_formal
     if (rst_n) begin
       assert (!alloc_fire || !shadow_valid_q[alloc_entry]);
       assert (u_trk.entry_valid == shadow_valid_q);
-      assert (charged_q == valid_count + reported_frees);
+      assert (charged_q == valid_count - evict_count + reported_frees);
       assert (COUNT_SUM_W'(trk_qos_occupancy) == valid_count);
     end
   end
@@ -376,10 +768,13 @@ module slv_trk_formal
     if (rst_n) begin
       cover (issue_fire && !shadow_wrback_q[issue_entry] && (older_same != '0));
       cover (issue_fire && shadow_wrback_q[issue_entry] && (older_unwoken != '0));
-      cover (alloc_fire && (valid_count == COUNT_SUM_W'(ENTRIES - 1)));
+      cover (alloc_fire && (valid_count == COUNT_SUM_W'(ENTRIES - 1 - EVICT_RESERVE)));
       cover (issue_fire && shadow_coherent_read_q[issue_entry]);
       cover (retired != '0);
-      cover ((reported_frees != '0) && (valid_count == COUNT_SUM_W'(ENTRIES - 1)));
+      cover ((reported_frees != '0) && (valid_count == COUNT_SUM_W'(ENTRIES - 1 - EVICT_RESERVE)));
+      cover (lookup_fire && (trk_sf_lookup.op == OP_EVICT));
+      cover (issue_fire && shadow_coherent_read_q[issue_entry] && shadow_bi_cleared_q[issue_entry]);
+      cover ((ndr_taken & shadow_refused_q) != '0);
     end
   end
 

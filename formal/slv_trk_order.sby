@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 12
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --top slv_trk_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1r1w.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_move.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_trk_formal.sv

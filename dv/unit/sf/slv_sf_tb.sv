@@ -2308,6 +2308,89 @@ module slv_sf_tb
     wait_quiet();
   endtask
 
+  // Check that a flush reported done only after its BIInv to a line's holder
+  function automatic void expect_flushed_first(line_t line, int host, longint start, string label);
+    longint sent;
+    sent = -1;
+    foreach (bi_log[index]) begin
+      if ((bi_log[index].line == line) && (bi_log[index].host == host) &&
+          (bi_log[index].cycle >= start) && (sent < 0))
+        sent = bi_log[index].cycle;
+    end
+    if (sent < 0) begin
+      fail($sformatf("%s: no BIInv to host %0d for line %h", label, host, line));
+    end else if (sent >= flush_done_cycle) begin
+      fail($sformatf(
+           "%s: flush done at cycle %0d, BIInv for line %h only at cycle %0d",
+           label,
+           flush_done_cycle,
+           line,
+           sent
+           ));
+    end
+  endfunction
+
+  // Directed: flush done waits for the flush operations still in the set pipeline
+  // Only the last set holds a line of the block, so the table is empty while its operation is
+  // in the pipeline. The sweep then holds the BIAck of an early set for a growing number of
+  // cycles, so that its table entry empties at each step of the last operation's pass.
+  task automatic run_flush_drain();
+    int block;
+    int first_set;
+    int last_set;
+    int holder;
+    int keeper;
+    longint start;
+    longint lag;
+    line_t last_line;
+    line_t early_line;
+    block = WINDOW_BASE + 3;
+    first_set = 0;
+    while (!set_usable(first_set)) first_set++;
+    last_set = SETS - 1;
+    while (!set_usable(last_set)) last_set--;
+    holder = 0;
+    keeper = 1 % NUM_HOSTS;
+
+    // Flush a block held only in the last set
+    last_line = fresh_line_in(last_set, block);
+    take_line(holder, OP_RDE, last_line, HOST_M);
+    $display("[%0d] flush_drain: line %h of set %0d held by host %0d", cycle, last_line, last_set,
+             holder);
+    start = cycle;
+    flush_block_now(block);
+    expect_flushed_first(last_line, holder, start, "last set only");
+    lag = -1;
+    foreach (bi_log[index]) begin
+      if ((bi_log[index].line == last_line) && (bi_log[index].cycle >= start) && (lag < 0))
+        lag = bi_log[index].cycle - start;
+    end
+    if (lag < 0) begin
+      fail("flush_drain: no BIInv for the last set, so the sweep has no reference");
+      return;
+    end
+    $display("[%0d] flush_drain: BIInv for the last set %0d cycles after the flush request", cycle,
+             lag);
+
+    // Release an early set's BIAck around the last operation's pass
+    for (int step = 0; step < 16; step++) begin
+      int hold;
+      early_line = fresh_line_in(first_set, block);
+      last_line  = fresh_line_in(last_set, block);
+      take_line(keeper, OP_RDE, early_line, HOST_M);
+      take_line(holder, OP_RDE, last_line, HOST_M);
+      hold = int'(lag) - 16 + step;
+      if (hold < 1) hold = 1;
+      $display("[%0d] flush_drain: step %0d, host %0d holds its BIAck for %0d cycles", cycle, step,
+               keeper, hold);
+      start = cycle;
+      flush_block_now(block, keeper, hold);
+      expect_flushed_first(early_line, keeper, start, $sformatf("step %0d, early set", step));
+      expect_flushed_first(last_line, holder, start, $sformatf("step %0d, last set", step));
+    end
+    wait_quiet();
+  endtask
+
   // Directed: a reset clears a full filter
   task automatic run_reinit();
     int sets_used[$];
@@ -2459,6 +2542,7 @@ module slv_sf_tb
       "table_full": run_table_full();
       "port_reset": run_port_reset();
       "flush": run_flush();
+      "flush_drain": run_flush_drain();
       "reinit": run_reinit();
       "random": run_random(requests, set_count, per_set, resets, flushes);
       default: fail($sformatf("unknown test %s", test_name));
