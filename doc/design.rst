@@ -63,7 +63,9 @@ The block has one clock, ``clk``, constrained to 2,200 ps (450 MHz) on ASAP7
 as described in the Build flow. Every flop that holds control state is reset
 by the active-low asynchronous reset ``rst_n``. Registers that only carry data
 qualified by a reset valid bit (grant and decode payloads, tracker entry
-fields, RWD line data) have no reset, and RAM contents are never reset.
+fields, RWD line data) have no reset, and RAM contents are never reset. The
+host ports' registers of the link credit strobes also have no reset, as
+described in Host port.
 
 ``rst_n`` reaches the flops through the reset synchronizer ``slv_reset_sync``.
 The flops enter reset as soon as ``rst_n`` falls and leave it on the second
@@ -244,11 +246,13 @@ Units
      - Full size
      - Reduced build
    * - ``slv_hport``
-     - Tag vector, two REQ queues, two RWD header queues, RWD line buffer,
-       credit counters, NDR and BISNP hold registers per pipeline with output
-       and skid registers, DRS line queue of 2, beat read register, 2 spare
-       beats and output register, pending back-invalidate bits. Flops
-     - 8 ports. Per port 128 tags, queues of 8 and 6, 6 lines of 512 bits
+     - Tag vector, shared REQ header store, RWD line buffer with a header per
+       line, REQ and RWD index queues per pipeline, credit counters, NDR and
+       BISNP hold registers per pipeline with output and skid registers, DRS
+       line queue of 2, beat read register, 2 spare beats and output register,
+       pending back-invalidate bits. Flops
+     - 8 ports. Per port 128 tags, 8 REQ headers of 56 bits, 6 lines of 512
+       bits with a 56-bit header, index queues of 8 (REQ) and 6 (RWD)
      - 2 ports, same per port
    * - ``slv_qos``
      - Charged entries and slots per host and pipeline, token buckets,
@@ -300,13 +304,17 @@ Host port
 
 The host port checks each REQ and RWD message against its 128-bit vector of
 outstanding tags. A message whose tag is outstanding is dropped, its credit is
-returned and a report is queued. A REQ is mapped to its operation, given its
-pipeline and pushed into that pipeline's REQ queue. The first beat of an RWD
-message claims the tag (a REQ accepted in the same cycle claims a tag first),
-takes the lowest free line of the RWD buffer and pushes its header into the
-pipeline's RWD queue. The header is not offered to the grant stage until the
-second beat is stored. A credited REQ always finds room, because each REQ
-queue holds as many messages as the channel has credits.
+returned and a report is queued. A REQ is mapped to its operation and given
+its pipeline. Its header is stored in the lowest free entry of a header store
+that both pipelines share, and the entry's index is pushed into that
+pipeline's REQ queue. The first beat of an RWD message claims the tag (a REQ
+accepted in the same cycle claims a tag first), takes the lowest free line of
+the RWD buffer, stores its header with the line and pushes the line's index
+into the pipeline's RWD queue. The header is not offered to the grant stage
+until the second beat is stored. A credited REQ always finds room, because the
+header store and each REQ queue hold as many messages as the channel has
+credits. An overrun message needs no extra entry, because it transfers only
+against a credit that a popped entry returned.
 
 The RWD buffer has six lines against four RWD credits. A line is busy for ten
 cycles and the credit loop adds two, so one beat a cycle needs six lines. The port keeps an account of spare lines (free
@@ -314,7 +322,7 @@ and not promised to the host) and owed credits. In the cycle after an
 allocation, the port returns a credit at once if a spare line exists, and
 otherwise owes one. A freed line pays an owed credit, or else becomes spare.
 Every credit the host holds is therefore backed by a free line, and each RWD
-header queue holds six headers. A dropped duplicate returns its credit
+queue holds six line indices. A dropped duplicate returns its credit
 directly.
 
 Ready is registered. It is predicted from the port's count of credits held by
@@ -366,6 +374,14 @@ specification requires between a response and a later BISNP for the same
 line. Held BISNPs whose counts are zero are picked round-robin between the
 pipelines and move, against a BISNP credit, through an output register with a
 skid register as for NDR.
+
+The NDR, DRS and BISNP credit strobes of the link block are registered before
+they reach their counters, so a link credit counts in the cycle after its
+strobe. These three registers have no reset. The link block may grant a credit
+in the first cycle after ``rst_n`` rises, while the reset synchronizer still
+holds the port's flops in reset, and a register held in reset would lose that
+credit for good. Each register loads on every edge, and its counter leaves reset
+only after the register has sampled the link block at least once.
 
 A BIRSP must be a BIAck for a pending tag. It clears the pending bit and is
 passed, registered, to the filters of both pipelines. Any other BIRSP is

@@ -331,8 +331,10 @@ module slv_hport_formal
                                         granted_q[trk_hport_move.rwd_buf]));
 
       // Return no more link credits than the port can count
-      assume (!lnk_hport_ndr_credit || (u_hport.u_egress.ndr_credit_count < LINK_CREDITS_MAX));
-      assume (!lnk_hport_drs_credit || (u_hport.u_egress.drs_credit_count < LINK_CREDITS_MAX));
+      assume (!lnk_hport_ndr_credit || ((u_hport.u_egress.ndr_credit_count
+          + u_hport.u_egress.ndr_credit_return_q) < LINK_CREDITS_MAX));
+      assume (!lnk_hport_drs_credit || ((u_hport.u_egress.drs_credit_count
+          + u_hport.u_egress.drs_credit_return_q) < LINK_CREDITS_MAX));
       assume (!lnk_hport_bisnp_credit);
 
       // Carry no data

@@ -57,6 +57,7 @@ module slv_hport_chk
     input logic        [NUM_PIPES-1:0] hport_qos_req_valid,
     input logic        [NUM_PIPES-1:0] qos_hport_req_pop,
     input logic        [NUM_PIPES-1:0] hport_qos_rwd_valid,
+    input host_req_t   [NUM_PIPES-1:0] hport_qos_rwd,
     input logic        [NUM_PIPES-1:0] qos_hport_rwd_pop,
     input logic        [NUM_PIPES-1:0] trk_hport_move_valid,
     input rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
@@ -86,6 +87,8 @@ module slv_hport_chk
     input logic [ LINK_COUNT_W-1:0] ndr_credit_count,
     input logic [ LINK_COUNT_W-1:0] drs_credit_count,
     input logic [ LINK_COUNT_W-1:0] bisnp_credit_count,
+    input logic                     req_entry_alloc,
+    input logic                     req_entry_free_valid,
     input logic [    NUM_PIPES-1:0] req_queue_push,
     input logic [    NUM_PIPES-1:0] req_queue_ready,
     input logic [    NUM_PIPES-1:0] rwd_queue_push,
@@ -139,6 +142,9 @@ module slv_hport_chk
   logic signed [MODEL_W-1:0] ndr_link_credit_q;
   logic signed [MODEL_W-1:0] drs_link_credit_q;
   logic signed [MODEL_W-1:0] bisnp_link_credit_q;
+  logic ndr_link_strobe_q;
+  logic drs_link_strobe_q;
+  logic bisnp_link_strobe_q;
 
   // Decode transfers
   assign req_transfer = lnk_hport_req_valid && hport_lnk_req_ready;
@@ -191,6 +197,14 @@ module slv_hport_chk
     end
   end
 
+  // Keep each link credit strobe for the next cycle. These registers have no reset, so a strobe
+  // in the first cycle after rst_n rises still reaches the model.
+  always_ff @(posedge clk) begin
+    ndr_link_strobe_q   <= lnk_hport_ndr_credit;
+    drs_link_strobe_q   <= lnk_hport_drs_credit;
+    bisnp_link_strobe_q <= lnk_hport_bisnp_credit;
+  end
+
   // Model the credits on each side of the link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,11 +228,10 @@ module slv_hport_chk
           - MODEL_W'(rwd_first_transfer);
       birsp_host_credit_q <= birsp_host_credit_q + MODEL_W'(hport_lnk_birsp_credit)
           - MODEL_W'(birsp_transfer);
-      ndr_link_credit_q <= ndr_link_credit_q + MODEL_W'(lnk_hport_ndr_credit)
-          - MODEL_W'(ndr_transfer);
-      drs_link_credit_q <= drs_link_credit_q + MODEL_W'(lnk_hport_drs_credit)
+      ndr_link_credit_q <= ndr_link_credit_q + MODEL_W'(ndr_link_strobe_q) - MODEL_W'(ndr_transfer);
+      drs_link_credit_q <= drs_link_credit_q + MODEL_W'(drs_link_strobe_q)
           - MODEL_W'(drs_first_transfer);
-      bisnp_link_credit_q <= bisnp_link_credit_q + MODEL_W'(lnk_hport_bisnp_credit)
+      bisnp_link_credit_q <= bisnp_link_credit_q + MODEL_W'(bisnp_link_strobe_q)
           - MODEL_W'(bisnp_transfer);
     end
   end
@@ -334,15 +347,18 @@ module slv_hport_chk
 
   // The link block never grants past the counters
   a_ndr_grant_max :
-  assert property (lnk_hport_ndr_credit |-> ndr_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  assert property (lnk_hport_ndr_credit |-> ndr_credit_count
+      + LINK_COUNT_W'(ndr_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
   else $error("link block granted more NDR credits than the counter holds");
 
   a_drs_grant_max :
-  assert property (lnk_hport_drs_credit |-> drs_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  assert property (lnk_hport_drs_credit |-> drs_credit_count
+      + LINK_COUNT_W'(drs_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
   else $error("link block granted more DRS credits than the counter holds");
 
   a_bisnp_grant_max :
-  assert property (lnk_hport_bisnp_credit |-> bisnp_credit_count < LINK_COUNT_W'(LINK_CREDITS_MAX))
+  assert property (lnk_hport_bisnp_credit |-> bisnp_credit_count
+      + LINK_COUNT_W'(bisnp_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
   else $error("link block granted more BISNP credits than the counter holds");
 
   // Ready is low and nothing is sent during a port reset or initialisation
@@ -423,6 +439,10 @@ module slv_hport_chk
     assert property (hport_trk_ndr_take[pipe] |-> trk_hport_ndr_valid[pipe])
     else $error("NDR taken without an offer");
 
+    a_rwd_head_busy_line :
+    assert property (hport_qos_rwd_valid[pipe] |-> rwd_buffer_busy[hport_qos_rwd[pipe].rwd_buf])
+    else $error("RWD header offered for a free RWD buffer line");
+
     a_move_busy_line :
     assert property (trk_hport_move_valid[pipe] && trk_hport_move[pipe].host == HOST_W'(HOST_ID)
         |-> rwd_buffer_busy[trk_hport_move[pipe].rwd_buf])
@@ -451,6 +471,10 @@ module slv_hport_chk
         && (NUM_PIPES == 1 || sf_hport_bisnp[pipe].tag[BI_LOCAL_W] == 1'(pipe)))
     else $error("BISNP tag %0h of pipeline %0d outside its table", sf_hport_bisnp[pipe].tag, pipe);
   end
+
+  a_req_entry_room :
+  assert property (req_entry_alloc |-> req_entry_free_valid)
+  else $error("REQ header storage overflow");
 
   a_rwd_buffer_room :
   assert property (rwd_buffer_alloc |-> rwd_buffer_free_valid)

@@ -81,6 +81,8 @@ module slv_hport_egress
   } drs_beat_t;
 
   logic flush;
+  logic ndr_credit_return_q;
+  logic drs_credit_return_q;
 
   // The bound checker reads the credit counts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,6 +163,13 @@ module slv_hport_egress
   // Drop every response held for the link as a port reset starts
   assign flush = reset_active || reset_active_next;
 
+  // Register the link's credit strobes without a reset. The link block may grant in the first
+  // cycle after rst_n rises, while the reset synchronizer still holds the counters in reset.
+  always_ff @(posedge clk) begin
+    ndr_credit_return_q <= lnk_hport_ndr_credit;
+    drs_credit_return_q <= lnk_hport_drs_credit;
+  end
+
   // NDR credits from the link block
   slv_credit_tx #(
       .MAX_CREDITS(LINK_CREDITS_MAX)
@@ -168,7 +177,7 @@ module slv_hport_egress
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (lnk_hport_ndr_credit),
+      .crd_return   (ndr_credit_return_q),
       .crd_consume  (ndr_move),
       .crd_available(ndr_credit_available),
       .crd_count    (ndr_credit_count)
@@ -317,7 +326,7 @@ module slv_hport_egress
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (lnk_hport_drs_credit),
+      .crd_return   (drs_credit_return_q),
       .crd_consume  (drs_credit_spend),
       .crd_available(drs_credit_available),
       .crd_count    (drs_credit_count)

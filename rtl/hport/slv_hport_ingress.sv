@@ -61,6 +61,7 @@ module slv_hport_ingress
 );
 
   localparam int unsigned REQ_FREE_W = 2;
+  localparam int unsigned REQ_ENTRY_W = $clog2(REQ_CREDITS);
   localparam int unsigned RWD_FREE_W = 3;
   localparam int unsigned REQ_QUEUE_COUNT_W = $clog2(REQ_CREDITS + 1);
 
@@ -80,7 +81,7 @@ module slv_hport_ingress
     logic [TAG_W-1:0]      tag;
     op_e                   op;
     logic [HPA_LINE_W-1:0] hpa_line;
-  } req_entry_t;
+  } header_t;
 
   // Opcode maps
   function automatic op_e op_of_req(input logic [OPCODE_W-1:0] opcode);
@@ -105,13 +106,20 @@ module slv_hport_ingress
   logic req_dup_r;
   logic req_accept_r;
   logic req_pipe_r;
-  req_entry_t req_entry_r;
+  header_t req_header_r;
   logic [REQ_FREE_W-1:0] req_free_count;
+
+  logic [REQ_CREDITS-1:0] req_entry_busy_q;
+  logic [REQ_CREDITS-1:0] req_entry_alloc_r;
+  logic [REQ_CREDITS-1:0] req_entry_free;
+  logic [REQ_CREDITS-1:0] req_entry_free_onehot;
+  logic [REQ_ENTRY_W-1:0] req_entry_free_idx;
+  header_t req_entry_header_q[REQ_CREDITS];
 
   logic [NUM_PIPES-1:0] req_queue_push_r;
   logic [NUM_PIPES-1:0] req_queue_valid;
   logic [NUM_PIPES-1:0] req_queue_pop;
-  req_entry_t [NUM_PIPES-1:0] req_queue_head;
+  logic [NUM_PIPES-1:0][REQ_ENTRY_W-1:0] req_queue_entry;
 
   logic rwd_ready;
   logic rwd_transfer_r;
@@ -120,7 +128,7 @@ module slv_hport_ingress
   logic rwd_dup_r;
   logic rwd_accept_r;
   logic rwd_pipe_r;
-  host_req_t rwd_entry_r;
+  header_t rwd_header_r;
   logic rwd_mid_q;
   logic rwd_mid_next;
   logic rwd_mid_drop_q;
@@ -135,7 +143,7 @@ module slv_hport_ingress
   logic [NUM_PIPES-1:0] rwd_queue_valid;
   logic [NUM_PIPES-1:0] rwd_queue_pop;
   logic [NUM_PIPES-1:0] rwd_queue_offer;
-  host_req_t [NUM_PIPES-1:0] rwd_queue_head;
+  logic [NUM_PIPES-1:0][RWD_BUF_W-1:0] rwd_queue_line;
   logic [NUM_PIPES-1:0][RWD_QUEUE_COUNT_W-1:0] rwd_queue_count;
 
   logic [RWD_LINES-1:0] buffer_busy_q;
@@ -146,6 +154,7 @@ module slv_hport_ingress
   logic [RWD_BUF_W-1:0] buffer_free_idx;
   logic [RWD_LINES-1:0] buffer_free_onehot;
   logic [BEAT_W-1:0] buffer_data_q[RWD_LINES][BEATS_PER_LINE];
+  header_t buffer_header_q[RWD_LINES];
 
   logic rwd_accept_c;
   logic [LINE_COUNT_W-1:0] line_free_count;
@@ -172,6 +181,7 @@ module slv_hport_ingress
   logic [NUM_PIPES-1:0] req_queue_ready;
   logic [NUM_PIPES-1:0][REQ_QUEUE_COUNT_W-1:0] req_queue_count;
   logic [NUM_PIPES-1:0] rwd_queue_ready;
+  logic req_entry_free_valid;
   logic buffer_free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -189,39 +199,79 @@ module slv_hport_ingress
   assign req_accept_r = req_transfer_r && !req_dup_r;
   assign req_pipe_r = pipe_of_line(lnk_hport_req_msg.addr[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES);
 
-  assign req_entry_r.tag = lnk_hport_req_msg.tag;
-  assign req_entry_r.op = op_of_req(lnk_hport_req_msg.opcode);
-  assign req_entry_r.hpa_line = lnk_hport_req_msg.addr;
+  assign req_header_r.tag = lnk_hport_req_msg.tag;
+  assign req_header_r.op = op_of_req(lnk_hport_req_msg.opcode);
+  assign req_header_r.hpa_line = lnk_hport_req_msg.addr;
 
   assign req_tag_set_valid = req_accept_r;
   assign req_tag_set = lnk_hport_req_msg.tag;
   assign req_dup_valid = req_transfer_r && req_dup_r;
 
-  // REQ queues, one per pipeline
+  // Store REQ headers in entries shared by both pipelines
+  // Both queues together never hold more than the host's credits, and an overrun message waits
+  // for the credit of a popped entry, so one entry per credit is enough.
+  slv_ffs #(
+      .N(REQ_CREDITS)
+  ) u_req_entry_ffs (
+      .ffs_in    (~req_entry_busy_q),
+      .ffs_valid (req_entry_free_valid),
+      .ffs_idx   (req_entry_free_idx),
+      .ffs_onehot(req_entry_free_onehot)
+  );
+
+  assign req_entry_alloc_r = req_accept_r ? req_entry_free_onehot : '0;
+
+  for (genvar entry = 0; entry < REQ_CREDITS; entry++) begin : g_req_entry
+    always_ff @(posedge clk) begin
+      if (req_entry_alloc_r[entry]) begin
+        req_entry_header_q[entry] <= req_header_r;
+      end
+    end
+  end
+
+  // Queue entry indices, one queue per pipeline
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_req_queue
     assign req_queue_push_r[pipe] = req_accept_r && (req_pipe_r == 1'(pipe));
     assign req_queue_pop[pipe] = req_queue_valid[pipe] && (reset_active || qos_hport_req_pop[pipe]);
 
     slv_fifo #(
-        .WIDTH($bits(req_entry_t)),
+        .WIDTH(REQ_ENTRY_W),
         .DEPTH(REQ_CREDITS)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (req_queue_push_r[pipe]),
         .in_ready  (req_queue_ready[pipe]),
-        .in_data   (req_entry_r),
+        .in_data   (req_entry_free_idx),
         .out_valid (req_queue_valid[pipe]),
         .out_ready (req_queue_pop[pipe]),
-        .out_data  (req_queue_head[pipe]),
+        .out_data  (req_queue_entry[pipe]),
         .fifo_count(req_queue_count[pipe])
     );
 
     assign hport_qos_req_valid[pipe] = req_queue_valid[pipe] && !reset_active;
-    assign hport_qos_req[pipe].tag = req_queue_head[pipe].tag;
-    assign hport_qos_req[pipe].op = req_queue_head[pipe].op;
-    assign hport_qos_req[pipe].hpa_line = req_queue_head[pipe].hpa_line;
+    assign hport_qos_req[pipe].tag = req_entry_header_q[req_queue_entry[pipe]].tag;
+    assign hport_qos_req[pipe].op = req_entry_header_q[req_queue_entry[pipe]].op;
+    assign hport_qos_req[pipe].hpa_line = req_entry_header_q[req_queue_entry[pipe]].hpa_line;
     assign hport_qos_req[pipe].rwd_buf = '0;
+  end
+
+  // Release the entries of popped heads
+  always_comb begin
+    req_entry_free = '0;
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (req_queue_pop[pipe]) begin
+        req_entry_free[req_queue_entry[pipe]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_entry_busy_q <= '0;
+    end else if (req_accept_r || (req_entry_free != '0)) begin
+      req_entry_busy_q <= (req_entry_busy_q & ~req_entry_free) | req_entry_alloc_r;
+    end
   end
 
   // Return a REQ credit per pop and per dropped message
@@ -305,12 +355,12 @@ module slv_hport_ingress
 
   assign buffer_alloc_r = rwd_accept_r ? buffer_free_onehot : '0;
 
-  // Queue RWD headers, holding back the newest until its second beat
-  assign rwd_entry_r.tag = lnk_hport_rwd_msg.tag;
-  assign rwd_entry_r.op = op_of_rwd(lnk_hport_rwd_msg.opcode);
-  assign rwd_entry_r.hpa_line = lnk_hport_rwd_msg.addr;
-  assign rwd_entry_r.rwd_buf = buffer_free_idx;
+  // Map the RWD header
+  assign rwd_header_r.tag = lnk_hport_rwd_msg.tag;
+  assign rwd_header_r.op = op_of_rwd(lnk_hport_rwd_msg.opcode);
+  assign rwd_header_r.hpa_line = lnk_hport_rwd_msg.addr;
 
+  // Queue line indices, holding back the newest until its second beat
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_rwd_queue
     logic head_incomplete;
 
@@ -322,22 +372,25 @@ module slv_hport_ingress
         : (qos_hport_rwd_pop[pipe] && rwd_queue_offer[pipe]);
 
     slv_fifo #(
-        .WIDTH($bits(host_req_t)),
+        .WIDTH(RWD_BUF_W),
         .DEPTH(RWD_LINES)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (rwd_queue_push_r[pipe]),
         .in_ready  (rwd_queue_ready[pipe]),
-        .in_data   (rwd_entry_r),
+        .in_data   (buffer_free_idx),
         .out_valid (rwd_queue_valid[pipe]),
         .out_ready (rwd_queue_pop[pipe]),
-        .out_data  (rwd_queue_head[pipe]),
+        .out_data  (rwd_queue_line[pipe]),
         .fifo_count(rwd_queue_count[pipe])
     );
 
     assign hport_qos_rwd_valid[pipe] = rwd_queue_offer[pipe];
-    assign hport_qos_rwd[pipe] = rwd_queue_head[pipe];
+    assign hport_qos_rwd[pipe].tag = buffer_header_q[rwd_queue_line[pipe]].tag;
+    assign hport_qos_rwd[pipe].op = buffer_header_q[rwd_queue_line[pipe]].op;
+    assign hport_qos_rwd[pipe].hpa_line = buffer_header_q[rwd_queue_line[pipe]].hpa_line;
+    assign hport_qos_rwd[pipe].rwd_buf = rwd_queue_line[pipe];
   end
 
   // Free the lines of headers flushed by a port reset
@@ -345,18 +398,24 @@ module slv_hport_ingress
     buffer_flush = '0;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (reset_active && rwd_queue_pop[pipe]) begin
-        buffer_flush[rwd_queue_head[pipe].rwd_buf] = 1'b1;
+        buffer_flush[rwd_queue_line[pipe]] = 1'b1;
       end
     end
   end
 
-  // Store beats and line poison
+  // Store headers, beats and line poison
   for (genvar line = 0; line < RWD_LINES; line++) begin : g_line
     logic first_write;
     logic second_write;
 
     assign first_write  = buffer_alloc_r[line];
     assign second_write = rwd_second_write_r && (rwd_mid_buffer_q == RWD_BUF_W'(line));
+
+    always_ff @(posedge clk) begin
+      if (first_write) begin
+        buffer_header_q[line] <= rwd_header_r;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (first_write) begin

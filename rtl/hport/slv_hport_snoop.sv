@@ -59,6 +59,7 @@ module slv_hport_snoop
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic flush;
+  logic bisnp_credit_return_q;
   logic [NUM_PIPES-1:0] bisnp_take;
   logic [NUM_PIPES-1:0] hold_valid_h;
   logic [NUM_PIPES-1:0] hold_valid_enable;
@@ -101,6 +102,12 @@ module slv_hport_snoop
   // Drop everything queued for the link as a port reset starts
   assign flush = reset_active || reset_active_next;
 
+  // Register the link's credit strobe without a reset. The link block may grant in the first
+  // cycle after rst_n rises, while the reset synchronizer still holds the counter in reset.
+  always_ff @(posedge clk) begin
+    bisnp_credit_return_q <= lnk_hport_bisnp_credit;
+  end
+
   // BISNP credits from the link block
   slv_credit_tx #(
       .MAX_CREDITS(LINK_CREDITS_MAX)
@@ -108,7 +115,7 @@ module slv_hport_snoop
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (lnk_hport_bisnp_credit),
+      .crd_return   (bisnp_credit_return_q),
       .crd_consume  (bisnp_move),
       .crd_available(bisnp_credit_available),
       .crd_count    (bisnp_credit_count)

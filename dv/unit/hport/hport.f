@@ -6,6 +6,7 @@ rtl/common/slv_rr_arb.sv
 rtl/common/slv_ffs.sv
 rtl/common/slv_credit_rx.sv
 rtl/common/slv_credit_tx.sv
+rtl/common/slv_reset_sync.sv
 rtl/hport/slv_hport_credit.sv
 rtl/hport/slv_hport_ingress.sv
 rtl/hport/slv_hport_egress.sv

@@ -16,6 +16,9 @@ module slv_hport_smoke_tb;
 
   logic clk;
   logic rst_n;
+  logic synced_rst_n;
+  logic port_rst_n;
+  logic sync_reset;
 
   logic lnk_hport_req_valid;
   logic hport_lnk_req_ready;
@@ -85,13 +88,22 @@ module slv_hport_smoke_tb;
   error_record_t hport_ras_error;
   logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
 
+  // Reset the port through the synchronizer with +sync_reset, as the top level does
+  slv_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(synced_rst_n)
+  );
+
+  assign port_rst_n = sync_reset ? synced_rst_n : rst_n;
+
   slv_hport #(
       .HOST_ID    (HOST_ID),
       .NUM_PIPES  (NUM_PIPES),
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) u_dut (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (port_rst_n),
       .lnk_hport_req_valid   (lnk_hport_req_valid),
       .hport_lnk_req_ready   (hport_lnk_req_ready),
       .lnk_hport_req_msg     (lnk_hport_req_msg),
@@ -706,7 +718,8 @@ module slv_hport_smoke_tb;
       lnk_hport_ndr_credit   <= 1'b0;
       lnk_hport_drs_credit   <= 1'b0;
       lnk_hport_bisnp_credit <= 1'b0;
-      if (!hport_reset_active && !in_port_reset && chance(60)) begin
+      // With +sync_reset the link grants in the first cycle after rst_n rises
+      if (!hport_reset_active && !in_port_reset && (chance(60) || (sync_reset && cycle == 1))) begin
         if (ndr_grant_left > 0 || ndr_return_owed > 0) begin
           lnk_hport_ndr_credit <= 1'b1;
           if (ndr_grant_left > 0) ndr_grant_left--;
@@ -938,6 +951,30 @@ module slv_hport_smoke_tb;
     traffic_on   = 1'b1;
   endtask
 
+  // Stop traffic and wait for every answer, with the link credits granted after the global reset
+  task automatic drain_from_global_reset();
+    int unsigned waited;
+    int unsigned tags_left;
+    int unsigned snoops_left;
+    traffic_on = 1'b0;
+    snoops_on = 1'b0;
+    waited = 0;
+    while (waited < 3000 && (answer_expected != '0 || sf_pending != '0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    tags_left   = $countones(answer_expected);
+    snoops_left = $countones(sf_pending);
+    if (tags_left != 0 || snoops_left != 0)
+      fail($sformatf(
+           "%0d tags and %0d snoops unanswered before the first port reset", tags_left, snoops_left
+           ));
+    else
+      $display("cycle %0d: every answer back on the credits granted after the global reset", cycle);
+    traffic_on = 1'b1;
+    snoops_on  = 1'b1;
+  endtask
+
   // Reset an otherwise idle port in the cycle after its only grant
   task automatic reset_after_lone_grant();
     traffic_on = 1'b0;
@@ -1031,6 +1068,7 @@ module slv_hport_smoke_tb;
     if (!$value$plusargs("link_credits=%d", link_credits)) link_credits = 3;
     cycle_limit = 2 * cycles + 20000;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    sync_reset = $test$plusargs("sync_reset");
 
     rst_n = 1'b0;
     init_done = 1'b0;
@@ -1126,6 +1164,7 @@ module slv_hport_smoke_tb;
     snoops_on = 1'b1;
     host_answers = 1'b1;
     repeat (cycles / 4) @(posedge clk);
+    drain_from_global_reset();
 
     // Port resets under traffic with snoops left unanswered
     port_reset(1'b1, 6);
