@@ -103,6 +103,7 @@ class slv_model;
     txn.maybe_ok = 1'b0;
     txn.decoded = 1'b0;
     txn.epoch = -1;
+    txn.alt_epoch = -1;
     bump("requests");
     load.on_request(cycle);
 
@@ -140,33 +141,48 @@ class slv_model;
     end else begin
       txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
     end
+
+    // Every command revokes or has not yet assigned, so its window always allows a refusal
     if (blocks.busy[block]) begin
+      txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
+      if (blocks.chained[block]
+          && blocks.access_ok(blocks.mid_state[block], blocks.mid_owners[block],
+                              blocks.mid_coherent[block], txn.host, op))
+        add_epoch(txn, success, blocks.mid_epoch[block], ok_now, op, block);
       ok_next = blocks.access_ok(blocks.busy_state[block], blocks.busy_owners[block],
                                  blocks.busy_coherent[block], txn.host, op);
-      if (ok_next) begin
-        // A WrBack of a shared-coherent block returns a copy of the old epoch, which the flush
-        // writes before the sanitize, also when the sender is in both owner sets
-        if (ok_now && blocks.busy_epoch[block] != blocks.epoch[block] && op == OP_WRBACK
-            && blocks.coherent[block]) begin
-          txn.allowed |= success;
-        end else begin
-          if (ok_now && blocks.busy_epoch[block] != blocks.epoch[block])
-            error($sformatf("model: %0s is in both owner sets of block %0d during a command",
-                            txn.describe(), block));
-          txn.allowed |= success;
-          txn.epoch = blocks.busy_epoch[block];
-        end
-      end else begin
-        txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
-      end
+      if (ok_next) add_epoch(txn, success, blocks.busy_epoch[block], ok_now, op, block);
     end
 
     // The filter decides a WrBack to a shared-coherent block, so a refusal is legal here
     txn.coherent_block = blocks.coherent[block] || (blocks.busy[block] && blocks.busy_coherent[block]);
     if (txn.coherent_block && op == OP_WRBACK) txn.allowed |= outcome_ndr(STATUS_ACCESS_ERR);
-    if (txn.coherent_block) coherent.note_request(txn.host, txn.dpa_line, op);
+    if (txn.coherent_block) coherent.note_request(txn.host, txn.dpa_line, op, txn.epoch);
     if ((txn.allowed & success) == 0) return;
     record_access(txn, success, cycle);
+  endfunction
+
+  // Allow success in a later epoch of the block. A host in both owner sets may land in either.
+  // A WrBack of a shared-coherent block returns a copy of the old epoch, which the flush writes
+  // before the sanitize, so it keeps the old epoch.
+  function void add_epoch(slv_model_txn txn, int unsigned success, int epoch, bit ok_now, op_e op,
+                          int block);
+    int low;
+    txn.allowed |= success;
+    if (ok_now && op == OP_WRBACK && blocks.coherent[block]) return;
+    if (txn.epoch < 0 || txn.epoch == epoch) begin
+      txn.epoch = epoch;
+      return;
+    end
+    low = (txn.alt_epoch >= 0) ? txn.alt_epoch : txn.epoch;
+    if (epoch < low) low = epoch;
+    if (epoch > txn.epoch) txn.epoch = epoch;
+    txn.alt_epoch = low;
+    if (txn.record != null) begin
+      txn.record.epoch = txn.epoch;
+      txn.record.alt_epoch = low;
+      txn.record.certain = 1'b0;
+    end
   endfunction
 
   function int unsigned success_of(slv_model_txn txn);
@@ -185,7 +201,9 @@ class slv_model;
       record = new(++serial, txn.host, txn.epoch, txn.data, txn.poison_beats != 2'b00, cycle);
       record.port = txn.port;
       record.mem_line = txn.mem_line;
-      record.certain = (txn.allowed == success) && (success == outcome_ndr(STATUS_OK));
+      if (txn.alt_epoch >= 0) record.alt_epoch = txn.alt_epoch;
+      record.certain = (txn.allowed == success) && (success == outcome_ndr(STATUS_OK))
+                       && record.alt_epoch == record.epoch;
       txn.record = record;
       line_of(txn.dpa_line).add_write(record);
       pending_mem[key].push_back(record);
@@ -214,16 +232,15 @@ class slv_model;
                                  blocks.busy_coherent[block], txn.host, op);
       if (!ok_next) continue;
       if (txn.maybe_ok) begin
-        if (txn.epoch != blocks.busy_epoch[block] && !(op == OP_WRBACK && blocks.coherent[block]))
-          error($sformatf("model: %0s is in flight in both owner sets of block %0d", txn.describe(),
-                          block));
-        continue;
+        add_epoch(txn, success, blocks.busy_epoch[block], 1'b1, op, block);
+      end else begin
+        if (blocks.busy_coherent[block]) txn.coherent_block = 1'b1;
+        txn.allowed |= success;
+        txn.epoch = blocks.busy_epoch[block];
+        record_access(txn, success, txn.issue_cycle);
+        bump("requests in flight at a command");
       end
-      if (blocks.busy_coherent[block]) txn.coherent_block = 1'b1;
-      txn.allowed |= success;
-      txn.epoch = blocks.busy_epoch[block];
-      record_access(txn, success, txn.issue_cycle);
-      bump("requests in flight at a command");
+      if (txn.coherent_block) coherent.note_request(txn.host, txn.dpa_line, op, txn.epoch);
     end
   endfunction
 
@@ -310,7 +327,7 @@ class slv_model;
         bump("write completions checked");
       end
       record.done_cycle = cycle;
-      record.certain = (status == STATUS_OK);
+      record.certain = (status == STATUS_OK) && record.alt_epoch == record.epoch;
     end else begin
       if (record.mem_written)
         error($sformatf("%0s: refused with %0s after its data reached memory", txn.describe(),
@@ -381,13 +398,13 @@ class slv_model;
       return;
     end
     key = channel_key(port, addr >> LINE_SHIFT);
-    check_after_sanitize(port, addr, cycle);
     check_quiesced(port, addr, "write", cycle);
     if (pending_mem.exists(key)) begin
       foreach (pending_mem[key][i]) begin
         slv_model_write record;
         record = pending_mem[key][i];
         if (record.poison ? poison : (!poison && record.data == data)) begin
+          check_after_sanitize(port, addr, cycle, record);
           record.mem_written = 1'b1;
           record.mem_error = resp_error;
           pending_mem[key].delete(i);
@@ -396,12 +413,15 @@ class slv_model;
         end
       end
     end
+    check_after_sanitize(port, addr, cycle, null);
     error($sformatf("port %0d: write of %0sdata 0x%0h to channel address 0x%0h at cycle %0d matches no host write",
                     port, poison ? "poisoned " : "", data[63:0], addr, cycle));
   endfunction
 
-  // A host write must never land on a line that the running command has already sanitized
-  function void check_after_sanitize(int port, longint addr, longint cycle);
+  // A host write must never land on a line that the running command has already sanitized. A
+  // write accepted in an epoch that the command assigns lands after the sanitize and is skipped,
+  // also when it might have landed in the old epoch instead.
+  function void check_after_sanitize(int port, longint addr, longint cycle, slv_model_write record);
     longint dpa_line;
     int block;
     int line_index;
@@ -409,7 +429,8 @@ class slv_model;
     block = int'(dpa_line >> (block_shift - LINE_SHIFT));
     line_index = int'(dpa_line & ((longint'(1) << (block_shift - LINE_SHIFT)) - 1));
     if (block >= NUM_BLOCKS || !blocks.sanitize_open[block]) return;
-    if (blocks.sanitize_seen[block][line_index])
+    if (record != null && record.epoch > blocks.epoch[block]) return;
+    if (blocks.sanitize_seen[block][line_index] > 0)
       error($sformatf("port %0d: host write to channel address 0x%0h at cycle %0d lands after the sanitize write of that line (block %0d)",
                       port, addr, cycle, block));
   endfunction
@@ -441,10 +462,8 @@ class slv_model;
     end
     if (data != '0 || poison)
       error($sformatf("port %0d: sanitize write to channel address 0x%0h is not zero", port, addr));
-    if (!blocks.sanitize_seen[block][line_index]) begin
-      blocks.sanitize_seen[block][line_index] = 1'b1;
-      blocks.sanitize_count[block]++;
-    end
+    if (blocks.sanitize_seen[block][line_index] == 0) blocks.sanitize_count[block]++;
+    blocks.sanitize_seen[block][line_index]++;
     if (!sanitize_first.exists(block)) sanitize_first[block] = cycle;
     sanitize_last[block] = cycle;
     bump("sanitize writes");
@@ -456,7 +475,15 @@ class slv_model;
     result = blocks.predict(command);
     commands.push_back(command);
     predicted.push_back(result);
-    if (result == CMD_DONE) begin
+    if (result == CMD_DONE && command.opcode != CMD_SET_INTERLEAVE
+        && blocks.chained[int'(command.block)])
+      error($sformatf("model: a third command on block %0d while two are outstanding",
+                      command.block));
+    if (result == CMD_DONE && command.opcode != CMD_SET_INTERLEAVE
+        && blocks.busy[int'(command.block)]) begin
+      blocks.start(command);
+      widen_inflight(int'(command.block));
+    end else if (result == CMD_DONE) begin
       blocks.start(command);
       if (command.opcode != CMD_SET_INTERLEAVE) begin
         sanitize_first.delete(int'(command.block));
@@ -496,7 +523,9 @@ class slv_model;
         bump("sanitized blocks checked");
     end
     blocks.finish(command);
-    if (command.opcode != CMD_SET_INTERLEAVE) coherent.reset_block(int'(command.block));
+    if (command.opcode == CMD_RELEASE) coherent.reset_block(int'(command.block), 32'h7FFF_FFFF);
+    else if (command.opcode != CMD_SET_INTERLEAVE)
+      coherent.reset_block(int'(command.block), blocks.epoch[command.block]);
   endfunction
 
   // Decoder range commit; returns the result the registers must give

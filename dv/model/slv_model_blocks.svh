@@ -21,11 +21,21 @@ class slv_model_blocks;
   bit busy_coherent[NUM_BLOCKS];
   int busy_epoch[NUM_BLOCKS];
 
-  // Sanitize writes seen
+  // Command queued behind the one in progress on the same block, whose outcome becomes the
+  // middle state
+  bit chained[NUM_BLOCKS];
+  bit chain_sanitize[NUM_BLOCKS];
+  block_state_e mid_state[NUM_BLOCKS];
+  bit [MAX_HOSTS-1:0] mid_owners[NUM_BLOCKS];
+  bit mid_coherent[NUM_BLOCKS];
+  int mid_epoch[NUM_BLOCKS];
+
+  // Sanitize writes seen, counted per line because a queued command may start its own pass
+  // before the result of the running one has been read
   bit sanitize_open[NUM_BLOCKS];
   bit sanitize_needed[NUM_BLOCKS];
   int sanitize_count[NUM_BLOCKS];
-  bit sanitize_seen[int][];
+  int sanitize_seen[int][];
 
   function new(int num_hosts, int num_mports, int block_shift);
     this.num_hosts = num_hosts;
@@ -43,6 +53,7 @@ class slv_model_blocks;
       coherent[block] = 1'b0;
       sanitized[block] = 1'b0;
       busy[block] = 1'b0;
+      chained[block] = 1'b0;
       sanitize_open[block] = 1'b0;
       sanitize_needed[block] = 1'b0;
       sanitize_count[block] = 0;
@@ -71,6 +82,11 @@ class slv_model_blocks;
     return (owner_set & ((1 << num_hosts) - 1)) != '0;
   endfunction
 
+  // State that a new command will find, after every command queued before it
+  function block_state_e next_state(int block);
+    return busy[block] ? busy_state[block] : state[block];
+  endfunction
+
   // Predict the result of a command from the table, checks in the order of the register map
   function cmd_result_e predict(dcm_cmd_t command);
     int group;
@@ -80,11 +96,10 @@ class slv_model_blocks;
       return CMD_ERR_NO_OWNER;
     case (command.opcode)
       CMD_ADD: begin
-        if (state[command.block] != BLOCK_FREE || busy[command.block]) return CMD_ERR_NOT_FREE;
+        if (next_state(command.block) != BLOCK_FREE) return CMD_ERR_NOT_FREE;
       end
       CMD_RELEASE, CMD_MOVE: begin
-        if (state[command.block] != BLOCK_ASSIGNED || busy[command.block])
-          return CMD_ERR_NOT_ASSIGNED;
+        if (next_state(command.block) != BLOCK_ASSIGNED) return CMD_ERR_NOT_ASSIGNED;
       end
       default: begin
         if (ways_count(command.ways) == 0 || ways_count(command.ways) > num_mports)
@@ -92,7 +107,7 @@ class slv_model_blocks;
         if (command.granule > GRANULE_MAX) return CMD_ERR_BAD_GRANULE;
         group = group_of(command.block);
         for (int block = group * num_mports; block < (group + 1) * num_mports; block++) begin
-          if (state[block] != BLOCK_FREE || busy[block]) return CMD_ERR_GROUP_BUSY;
+          if (next_state(block) != BLOCK_FREE) return CMD_ERR_GROUP_BUSY;
         end
       end
     endcase
@@ -104,8 +119,19 @@ class slv_model_blocks;
     int block;
     block = command.block;
     if (command.opcode == CMD_SET_INTERLEAVE) return;
+
+    // Behind a running command, whose outcome becomes the middle state
+    if (busy[block]) begin
+      chained[block] = 1'b1;
+      chain_sanitize[block] = (command.opcode != CMD_ADD);
+      mid_state[block] = busy_state[block];
+      mid_owners[block] = busy_owners[block];
+      mid_coherent[block] = busy_coherent[block];
+      mid_epoch[block] = busy_epoch[block];
+    end else begin
+      busy_epoch[block] = epoch[block];
+    end
     busy[block] = 1'b1;
-    busy_epoch[block] = epoch[block];
     case (command.opcode)
       CMD_ADD, CMD_MOVE: begin
         busy_state[block] = BLOCK_ASSIGNED;
@@ -119,10 +145,12 @@ class slv_model_blocks;
         busy_coherent[block] = 1'b0;
       end
     endcase
+    if (chained[block]) return;
     sanitize_open[block] = 1'b1;
     sanitize_needed[block] = (command.opcode != CMD_ADD) || !sanitized[block];
     sanitize_count[block] = 0;
     sanitize_seen[block] = new[lines_per_block];
+    foreach (sanitize_seen[block][line]) sanitize_seen[block][line] = 0;
   endfunction
 
   // Close the window with the new state
@@ -134,6 +162,23 @@ class slv_model_blocks;
       group = group_of(block);
       group_ways[group] = command.ways;
       group_granule[group] = command.granule;
+      return;
+    end
+
+    // The queued command keeps the window open and keeps the sanitize writes of a second pass
+    if (chained[block]) begin
+      state[block] = mid_state[block];
+      owners[block] = mid_owners[block];
+      coherent[block] = mid_coherent[block];
+      epoch[block] = mid_epoch[block];
+      sanitized[block] = 1'b1;
+      chained[block] = 1'b0;
+      sanitize_needed[block] = chain_sanitize[block];
+      sanitize_count[block] = 0;
+      foreach (sanitize_seen[block][line]) begin
+        if (sanitize_seen[block][line] > 0) sanitize_seen[block][line]--;
+        if (sanitize_seen[block][line] > 0) sanitize_count[block]++;
+      end
       return;
     end
     state[block] = busy_state[block];
@@ -149,6 +194,10 @@ class slv_model_blocks;
   // Drop the window of a command that was refused
   function void abort(dcm_cmd_t command);
     if (command.opcode == CMD_SET_INTERLEAVE) return;
+    if (chained[command.block]) begin
+      chained[command.block] = 1'b0;
+      return;
+    end
     busy[command.block] = 1'b0;
     sanitize_open[command.block] = 1'b0;
     sanitize_seen.delete(command.block);

@@ -76,8 +76,9 @@ class slv_model_coherent;
   int lines_shift;
   slv_model_cline lines[longint];
 
-  // Lines each host asked for with RdS or RdE since its last port reset
-  bit named[MAX_HOSTS][longint];
+  // Lines each host asked for with RdS or RdE since its last port reset, with the latest epoch
+  // of the block in which such a request may have been served
+  int named[MAX_HOSTS][longint];
 
   function new(slv_model model, int num_hosts, int block_shift);
     this.model = model;
@@ -100,8 +101,9 @@ class slv_model_coherent;
   endfunction
 
   // A request of a shared-coherent line reached the device
-  function void note_request(int host, longint dpa_line, op_e op);
-    if (op == OP_RDS || op == OP_RDE) named[host][dpa_line] = 1'b1;
+  function void note_request(int host, longint dpa_line, op_e op, int epoch);
+    if (op != OP_RDS && op != OP_RDE) return;
+    if (!named[host].exists(dpa_line) || named[host][dpa_line] < epoch) named[host][dpa_line] = epoch;
   endfunction
 
   // Data of an RdS or RdE arrives: the copy must be current and the line single-owner
@@ -232,8 +234,10 @@ class slv_model_coherent;
                             host, cycle, line_text(dpa_line)));
   endfunction
 
-  // A command on the block ended: every copy must be gone, and the lines start again
-  function void reset_block(int block);
+  // A command on the block ended: every copy must be gone, and the lines start again. A request
+  // still waiting at the command may be served in the epoch that the command starts, before its
+  // result is read, so its name is kept.
+  function void reset_block(int block, int kept_epoch);
     longint doomed[$];
     foreach (lines[dpa_line]) begin
       if (block_of(dpa_line) != block) continue;
@@ -247,7 +251,8 @@ class slv_model_coherent;
     foreach (doomed[i]) lines.delete(doomed[i]);
     for (int host = 0; host < MAX_HOSTS; host++) begin
       doomed.delete();
-      foreach (named[host][dpa_line]) if (block_of(dpa_line) == block) doomed.push_back(dpa_line);
+      foreach (named[host][dpa_line])
+        if (block_of(dpa_line) == block && named[host][dpa_line] < kept_epoch) doomed.push_back(dpa_line);
       foreach (doomed[i]) named[host].delete(doomed[i]);
     end
   endfunction

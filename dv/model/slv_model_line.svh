@@ -26,11 +26,19 @@ class slv_model_line;
     slv_model_write pool[$];
     slv_model_write killers[$];
     slv_model_write base;
+    int low;
+    low = (txn.alt_epoch >= 0) ? txn.alt_epoch : txn.epoch;
     base = new(0, -1, txn.epoch, '0, 1'b0, -1);
     base.base = 1'b1;
     pool.push_back(base);
+    if (low != txn.epoch) begin
+      base = new(0, -1, low, '0, 1'b0, -1);
+      base.base = 1'b1;
+      pool.push_back(base);
+    end
     foreach (writes[i]) begin
-      if (writes[i].epoch == txn.epoch && writes[i].issue_cycle < resp_cycle) pool.push_back(writes[i]);
+      if (writes[i].overlaps(low, txn.epoch) && writes[i].issue_cycle < resp_cycle)
+        pool.push_back(writes[i]);
     end
 
     // Drop values overwritten by a write that completed before the read was sent
@@ -50,11 +58,14 @@ class slv_model_line;
     end
   endfunction
 
-  function longint oldest_read(int epoch);
+  function longint oldest_read(slv_model_write record);
     longint oldest;
     oldest = 64'h7fff_ffff_ffff_ffff;
     foreach (reads[i]) begin
-      if (reads[i].epoch == epoch && reads[i].issue_cycle < oldest) oldest = reads[i].issue_cycle;
+      int low;
+      low = (reads[i].alt_epoch >= 0) ? reads[i].alt_epoch : reads[i].epoch;
+      if (record.overlaps(low, reads[i].epoch) && reads[i].issue_cycle < oldest)
+        oldest = reads[i].issue_cycle;
     end
     return oldest;
   endfunction
@@ -69,7 +80,7 @@ class slv_model_line;
       dead = 1'b0;
       if (record.done_cycle >= 0) begin
         longint oldest;
-        oldest = oldest_read(record.epoch);
+        oldest = oldest_read(record);
         if (record.epoch < current_epoch && oldest == 64'h7fff_ffff_ffff_ffff) dead = 1'b1;
         foreach (writes[j]) begin
           if (writes[j].certain && writes[j].done_cycle >= 0 && writes[j].done_cycle < oldest

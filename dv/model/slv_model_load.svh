@@ -7,6 +7,7 @@ class slv_model_load;
   int block_shift;
 
   // Load class check
+  localparam int HELD_HISTORY = 256;
   bit enabled;
   int lag;
   int thresholds[3];
@@ -113,16 +114,18 @@ class slv_model_load;
     span.high_end = high;
     spans.push_back(span);
 
-    // Keep one span older than the window, for the value in force at its start
-    while (spans.size() > 2 && spans[1].cycle < now - lag - 1) void'(spans.pop_front());
+    // Keep one span older than the window, for the value in force at its start. The window
+    // of a response that its link held reaches back to the cycle it was first offered.
+    while (spans.size() > 2 && spans[1].cycle < now - lag - HELD_HISTORY - 1)
+      void'(spans.pop_front());
   endfunction
 
-  // Bounds over the cycles from now - lag to now
-  function void window(longint now, output int low, output int high);
+  // Bounds over the cycles from first - lag to now
+  function void window(longint first, longint now, output int low, output int high);
     low = low_now();
     high = high_now();
     for (int index = spans.size() - 1; index >= 0; index--) begin
-      if (spans[index].cycle >= now - lag) begin
+      if (spans[index].cycle >= first - lag) begin
         if (spans[index].low_min < low) low = spans[index].low_min;
         if (spans[index].high_max > high) high = spans[index].high_max;
       end else begin
@@ -146,17 +149,24 @@ class slv_model_load;
     int low_class;
     int high_class;
     int seen;
+    longint first;
     check = "";
     if (!enabled) return check;
-    window(now, low, high);
+
+    // A message that waits for the link's ready keeps the class it was offered with
+    first = now;
+    if (txn.resp_offer_cycle > 0 && txn.resp_offer_cycle < now)
+      first = (txn.resp_offer_cycle < now - HELD_HISTORY) ? now - HELD_HISTORY
+                                                          : txn.resp_offer_cycle;
+    window(first, now, low, high);
     low_class = class_of(low);
     high_class = class_of(high);
     seen = int'(txn.resp_load_class);
     checked[seen]++;
     if (seen >= low_class && seen <= high_class) return check;
     failures++;
-    check = $sformatf("%0s: %0s at cycle %0d carries load class %0d, but between cycles %0d and %0d %0d to %0s tracker bursts were in memory with %0d requests outstanding, so the class must lie in %0d..%0d (thresholds %0d, %0d, %0d)",
-                      txn.describe(), drs ? "DRS" : "NDR", now, seen, now - lag, now, low,
+    check = $sformatf("%0s: %0s at cycle %0d (offered at %0d) carries load class %0d, but between cycles %0d and %0d %0d to %0s tracker bursts were in memory with %0d requests outstanding, so the class must lie in %0d..%0d (thresholds %0d, %0d, %0d)",
+                      txn.describe(), drs ? "DRS" : "NDR", now, first, seen, first - lag, now, low,
                       upper_known ? $sformatf("%0d", high) : "any number of", outstanding,
                       low_class, high_class, thresholds[0], thresholds[1], thresholds[2]);
     worst_cycle = now;

@@ -4,6 +4,7 @@ class slv_model_write;
   int unsigned serial;
   int host;
   int epoch;
+  int alt_epoch;
   bit base;
   slv_line_t data;
   bit poison;
@@ -20,6 +21,7 @@ class slv_model_write;
     this.serial = serial;
     this.host = host;
     this.epoch = epoch;
+    this.alt_epoch = epoch;
     this.base = 1'b0;
     this.data = data;
     this.poison = poison;
@@ -34,10 +36,17 @@ class slv_model_write;
   function bit surely_before(slv_model_write later);
     if (this == later) return 1'b0;
     if (later.base) return 1'b0;
-    if (this.base) return 1'b1;
-    if (this.epoch != later.epoch) return this.epoch < later.epoch;
+    if (this.base) return this.epoch <= later.alt_epoch;
+
+    // Epochs first, where a write of two possible epochs is ordered by both
+    if (this.epoch < later.alt_epoch) return 1'b1;
+    if (later.epoch < this.alt_epoch) return 1'b0;
     if (this.done_cycle >= 0 && this.done_cycle < later.issue_cycle) return 1'b1;
     return (this.host == later.host) && (this.issue_cycle < later.issue_cycle);
+  endfunction
+
+  function bit overlaps(int low, int high);
+    return alt_epoch <= high && epoch >= low;
   endfunction
 
   function string describe();

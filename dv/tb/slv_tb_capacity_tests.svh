@@ -18,6 +18,8 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
       "interleave_traffic": test_interleave_traffic();
       "range_coherent_refused": test_range_coherent_refused();
       "capacity_random": test_capacity_random();
+      "capacity_random_refusals": test_capacity_random_refusals();
+      "capacity_random_coherent": test_capacity_random_coherent();
       default: super.run_test(name);
     endcase
   endtask
@@ -685,6 +687,429 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
         model.bump("directed checks");
       end
     end
+    check_logs();
+  endtask
+
+  // Result that the register reference gives for a command on a block in the given state
+  function cmd_result_e spec_result(cmd_opcode_e opcode, block_state_e block_state,
+                                    bit [7:0] owners);
+    if ((opcode == CMD_ADD || opcode == CMD_MOVE) && (owners & 8'((1 << num_hosts) - 1)) == 0)
+      return CMD_ERR_NO_OWNER;
+    if (opcode == CMD_ADD) return (block_state == BLOCK_FREE) ? CMD_DONE : CMD_ERR_NOT_FREE;
+    return (block_state == BLOCK_ASSIGNED) ? CMD_DONE : CMD_ERR_NOT_ASSIGNED;
+  endfunction
+
+  // Compare the model's prediction of the last command with the register reference
+  function void expect_prediction(cmd_result_e expected, string what);
+    cmd_result_e predicted;
+    predicted = model.predicted[model.predicted.size() - 1];
+    model.bump("directed checks");
+    if (predicted != expected)
+      model.error($sformatf("%0s: the model predicts %0s, the register reference gives %0s", what,
+                            cmd_result_name(predicted), cmd_result_name(expected)));
+  endfunction
+
+  function void expect_result(int result, cmd_result_e expected, string what);
+    model.bump("directed checks");
+    if (result != int'(expected))
+      model.error($sformatf("%0s gave %0s, expected %0s", what, cmd_result_name(cmd_result_e'(result)),
+                            cmd_result_name(expected)));
+  endfunction
+
+  // Random block of a range whose state is settled and matches
+  function int pick_block(int first, int count, block_state_e wanted, int avoid = -1);
+    int found[$];
+    for (int block = first; block < first + count; block++) begin
+      if (block != avoid && !model.blocks.busy[block] && model.blocks.state[block] == wanted)
+        found.push_back(block);
+    end
+    if (found.size() == 0) return -1;
+    return found[rng.below(found.size())];
+  endfunction
+
+  function bit [7:0] random_owners();
+    return 8'(rng.range(1, (1 << num_hosts) - 1));
+  endfunction
+
+  // Owner set that keeps at least one of the current owners
+  function bit [7:0] overlapping_owners(int block);
+    bit [7:0] current;
+    bit [7:0] owners;
+    current = 8'(model.blocks.owners[block]);
+    do owners = random_owners(); while ((owners & current) == 0);
+    return owners;
+  endfunction
+
+  // Opcode and owners of a random command with no interleave fields
+  task random_command(input int block, output cmd_opcode_e opcode, output bit [7:0] owners);
+    opcode = cmd_opcode_e'(rng.below(3));
+    owners = rng.percent(10) ? (8'hFF << num_hosts) : random_owners();
+    if (opcode == CMD_MOVE && model.blocks.state[block] == BLOCK_ASSIGNED && rng.percent(50))
+      owners = overlapping_owners(block);
+  endtask
+
+  function cmd_opcode_e allowed_opcode(block_state_e found);
+    if (found == BLOCK_FREE) return CMD_ADD;
+    return rng.percent(50) ? CMD_RELEASE : CMD_MOVE;
+  endfunction
+
+  // Write a command while others may be queued, checking the model against the reference
+  task queue_command(input cmd_opcode_e opcode, input int block, input bit [7:0] owners,
+                     input block_state_e found, input string what);
+    issue_command(opcode, block, owners, 1'b0, WAYS_1, 0);
+    expect_prediction(spec_result(opcode, found, owners), what);
+  endtask
+
+  // A command that sanitizes, on an assigned block or a free one not yet sanitized, started and
+  // taken by the manager
+  task start_long_command(input int first, input int count, output int block,
+                          output cmd_opcode_e opcode, output block_state_e after);
+    bit [7:0] owners;
+    block_state_e found;
+    int fresh[$];
+    for (int candidate = first; candidate < first + count; candidate++)
+      if (model.blocks.state[candidate] == BLOCK_FREE && !model.blocks.sanitized[candidate])
+        fresh.push_back(candidate);
+    if (fresh.size() > 0 && rng.percent(30)) block = fresh[rng.below(fresh.size())];
+    else block = pick_block(first, count, BLOCK_ASSIGNED);
+    found = model.blocks.state[block];
+    if (found == BLOCK_FREE) begin
+      opcode = CMD_ADD;
+      owners = random_owners();
+    end else begin
+      opcode = rng.percent(50) ? CMD_RELEASE : CMD_MOVE;
+      owners = overlapping_owners(block);
+    end
+    queue_command(opcode, block, owners, found, "long command");
+    after = (opcode == CMD_RELEASE) ? BLOCK_FREE : BLOCK_ASSIGNED;
+    wait_taken(2_000);
+  endtask
+
+  // Mistaken and queued commands under random traffic on a pool of private blocks
+  task test_capacity_random_refusals();
+    string kinds[$];
+    int pool_base;
+    int pool;
+    int steps;
+    int value;
+    int result;
+    int results_before;
+    slv_model_txn txn;
+    kinds = '{"MOVE to its owners", "MOVE to overlapping owners", "ADD of an active block",
+              "RELEASE or MOVE of a free block", "ADD or MOVE with no owner",
+              "command behind a sanitize", "command while one runs", "command to a full queue"};
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "memory reads matched", "memory writes matched", "sanitized blocks checked",
+                 "command results checked", "directed checks"};
+    foreach (kinds[i]) required.push_back(kinds[i]);
+    required.push_back("queued command done behind a sanitize");
+    steps = 32;
+    if ($value$plusargs("commands=%d", value)) steps = value;
+    min_transactions = num_hosts * 400;
+    pool_base = 64;
+    pool = 2 * num_mports;
+    setup_private(1, 1'b1, WAYS_1, 0, 1'b0, 32);
+
+    // Every host reaches the whole pool through range 1
+    for (int host = 0; host < num_hosts; host++) begin
+      set_range(host, 1, 1'b1, hpa_block(host, 1), hpa_block(host, 1) + pool - 1, pool_base, result);
+      for (int index = 0; index < pool; index++)
+        gens[host].add_block(hpa_block(host, 1) + index, block_shift, 12);
+      gens[host].read_percent = 60;
+      gens[host].wrback_percent = 5;
+      host_ctl[host].lifo_tags = rng.percent(50);
+      host_ctl[host].ready_percent = int'(rng.range(60, 100));
+    end
+    for (int index = 0; index < pool; index += 2)
+      add_block(pool_base + index, random_owners());
+    start_traffic();
+
+    for (int step = 0; step < steps; step++) begin
+      int kind;
+      int block;
+      int other;
+      int assigned;
+      bit [7:0] owners;
+      cmd_opcode_e opcode;
+      block_state_e after;
+      kind = (step < kinds.size()) ? step : int'(rng.below(kinds.size()));
+
+      // Keep about half of the pool assigned
+      assigned = 0;
+      for (int index = 0; index < pool; index++)
+        if (model.blocks.state[pool_base + index] == BLOCK_ASSIGNED) assigned++;
+      if (assigned < pool / 2) begin
+        block = pick_block(pool_base, pool, BLOCK_FREE);
+        fm_command(CMD_ADD, block, random_owners(), 1'b0, WAYS_1, 0, result);
+        expect_result(result, CMD_DONE, "ADD of a free block");
+      end
+      if (assigned == pool) begin
+        block = pick_block(pool_base, pool, BLOCK_ASSIGNED);
+        fm_command(CMD_RELEASE, block, '0, 1'b0, WAYS_1, 0, result);
+        expect_result(result, CMD_DONE, "RELEASE of an assigned block");
+      end
+      $display("cycle %0d: step %0d, %0s", cycle, step, kinds[kind]);
+      model.bump(kinds[kind]);
+
+      case (kind)
+        // MOVE to the owner set it already has
+        0: begin
+          block = pick_block(pool_base, pool, BLOCK_ASSIGNED);
+          fm_command(CMD_MOVE, block, 8'(model.blocks.owners[block]), 1'b0, WAYS_1, 0, result);
+          expect_result(result, CMD_DONE, kinds[kind]);
+        end
+
+        // MOVE that keeps some owners and may add others
+        1: begin
+          block = pick_block(pool_base, pool, BLOCK_ASSIGNED);
+          fm_command(CMD_MOVE, block, overlapping_owners(block), 1'b0, WAYS_1, 0, result);
+          expect_result(result, CMD_DONE, kinds[kind]);
+        end
+
+        // ADD of an assigned block, with any owners and mode
+        2: begin
+          block = pick_block(pool_base, pool, BLOCK_ASSIGNED);
+          fm_command(CMD_ADD, block, random_owners(), rng.percent(30), WAYS_1, 0, result);
+          expect_result(result, CMD_ERR_NOT_FREE, kinds[kind]);
+        end
+
+        // RELEASE or MOVE of a free block
+        3: begin
+          block = pick_block(pool_base, pool, BLOCK_FREE);
+          opcode = rng.percent(50) ? CMD_RELEASE : CMD_MOVE;
+          fm_command(opcode, block, random_owners(), 1'b0, WAYS_1, 0, result);
+          expect_result(result, CMD_ERR_NOT_ASSIGNED, kinds[kind]);
+        end
+
+        // Owner mask with no host of the build, on a block of either state
+        4: begin
+          block = pool_base + int'(rng.below(pool));
+          opcode = rng.percent(50) ? CMD_ADD : CMD_MOVE;
+          fm_command(opcode, block, 8'hFF << num_hosts, 1'b0, WAYS_1, 0, result);
+          expect_result(result, CMD_ERR_NO_OWNER, kinds[kind]);
+        end
+
+        // A second command on a block whose command is sanitizing it
+        5: begin
+          results_before = cmd_results_seen;
+          start_long_command(pool_base, pool, block, opcode, after);
+          expect_busy("while the first command runs");
+          random_command(block, opcode, owners);
+          if (rng.percent(50)) opcode = allowed_opcode(after);
+          queue_command(opcode, block, owners, after, kinds[kind]);
+          if (model.predicted[model.predicted.size() - 1] == CMD_DONE)
+            model.bump("queued command done behind a sanitize");
+          expect_cmd_count(1, "with a command queued behind one on the same block");
+          wait_results(results_before + 2, 400_000);
+        end
+
+        // A command on another block while one runs
+        6: begin
+          results_before = cmd_results_seen;
+          start_long_command(pool_base, pool, block, opcode, after);
+          other = pool_base + int'(rng.below(pool - 1));
+          if (other >= block) other++;
+          random_command(other, opcode, owners);
+          queue_command(opcode, other, owners, model.blocks.state[other], kinds[kind]);
+          expect_cmd_count(1, "with a command queued behind one on another block");
+          wait_results(results_before + 2, 400_000);
+        end
+
+        // Four commands queued behind a running one, then a write to the full queue
+        default: begin
+          int queued;
+          results_before = cmd_results_seen;
+          start_long_command(pool_base, pool, block, opcode, after);
+          random_command(block, opcode, owners);
+          if (rng.percent(50)) opcode = allowed_opcode(after);
+          queue_command(opcode, block, owners, after, "command queued on the running block");
+          if (model.predicted[model.predicted.size() - 1] == CMD_DONE)
+            model.bump("queued command done behind a sanitize");
+          queued = 1;
+          for (int index = 0; queued < 4; index++) begin
+            other = pool_base + (block - pool_base + 1 + index) % pool;
+            random_command(other, opcode, owners);
+            queue_command(opcode, other, owners, model.blocks.state[other], "queued command");
+            queued++;
+          end
+          expect_cmd_count(4, "with the queue full");
+          other = pool_base + int'(rng.below(pool));
+          random_command(other, opcode, owners);
+          issue_command(opcode, other, owners, 1'b0, WAYS_1, 0, 1'b1);
+          expect_cmd_count(4, "after a write to the full queue");
+          wait_results(results_before + 5, 800_000);
+          model.bump("directed checks");
+          if (queue_full_blocks.size() != 0)
+            model.error($sformatf("%0d QUEUE_FULL results missing", queue_full_blocks.size()));
+        end
+      endcase
+      repeat (rng.below(1500)) @(posedge vif.clk);
+    end
+    $display("cycle %0d: %0d steps, %0d QUEUE_FULL results", cycle, steps, queue_full_seen);
+    notes.push_back($sformatf("%0d steps of mistaken and queued commands, %0d QUEUE_FULL results",
+                              steps, queue_full_seen));
+    stop_generators();
+    wait_idle(100_000);
+
+    // Every host reads every block of the pool, checked against the block table of the model
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int index = 0; index < pool; index++) begin
+        do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 1) + index, 1), '0, txn);
+        model.bump("directed checks");
+      end
+    end
+    check_logs();
+  endtask
+
+  // Hosts that may receive a BIInv while a command changes a shared-coherent block
+  function void allow_snoops();
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].allow_bisnp = 1'b0;
+      for (int index = 0; index < shared_count; index++) begin
+        int block;
+        block = shared_base + index;
+        if ((model.blocks.coherent[block] && model.blocks.owners[block][host])
+            || (model.blocks.busy[block] && model.blocks.busy_coherent[block]
+                && model.blocks.busy_owners[block][host]))
+          host_ctl[host].allow_bisnp = 1'b1;
+      end
+    end
+  endfunction
+
+  // Requests of every host to a block that the device has taken and not answered
+  function int in_flight_to(int block);
+    int total;
+    total = 0;
+    for (int host = 0; host < num_hosts; host++) begin
+      foreach (host_ctl[host].outstanding[tag]) begin
+        slv_model_txn txn;
+        txn = host_ctl[host].outstanding[tag];
+        if (txn.issued && txn.decoded && txn.block == block) total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // Random ADD, RELEASE and MOVE on shared-coherent blocks under coherent traffic
+  task test_capacity_random_coherent();
+    bit [7:0] owners;
+    int steps;
+    int value;
+    int result;
+    int in_flight;
+    int commands_done;
+    slv_model_txn txn;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "write-backs accepted", "sanitized blocks checked", "refusals checked",
+                 "read data checked", "command results checked", "directed checks",
+                 "gaining host reads zeros", "losing host refused"};
+    steps = 16;
+    if ($value$plusargs("commands=%d", value)) steps = value;
+    min_transactions = 1_000;
+    do owners = random_owners(); while ($countones(owners) < 2 && num_hosts > 1);
+    setup_coherent(2 * num_mports, owners, 1'b1);
+
+    // Every host sends to the same lines of every shared block, owner or not
+    for (int host = 0; host < num_hosts; host++) begin
+      caches[host].private_percent = 30;
+      caches[host].wrback_percent = 10;
+      for (int index = 0; index < shared_count; index++)
+        for (int offset = 0; offset < 12; offset++)
+          caches[host].lines.push_back(shared_line(host, index, offset * 37 + index));
+      host_ctl[host].lifo_tags = rng.percent(50);
+      host_ctl[host].ready_percent = int'(rng.range(60, 100));
+      gens[host].limit = -1;
+    end
+    shake_hosts();
+    in_flight = 0;
+    commands_done = 0;
+
+    for (int step = 0; step < steps; step++) begin
+      int block;
+      int index;
+      int roll;
+      int gainer;
+      cmd_opcode_e opcode;
+      bit [7:0] new_owners;
+      cmd_result_e expected;
+      block_state_e found;
+      index = int'(rng.below(shared_count));
+      block = shared_base + index;
+      found = model.blocks.state[block];
+      roll = int'(rng.below(100));
+
+      // Mostly commands that the state allows, MOVE often to overlapping owners
+      new_owners = (found == BLOCK_ASSIGNED && rng.percent(50)) ? overlapping_owners(block)
+                                                                 : random_owners();
+      if (roll < 85) begin
+        if (found == BLOCK_FREE) opcode = CMD_ADD;
+        else opcode = (roll < 55) ? CMD_MOVE : CMD_RELEASE;
+      end else begin
+        opcode = cmd_opcode_e'(rng.below(3));
+        if (roll >= 95) new_owners = 8'hFF << num_hosts;
+      end
+      expected = spec_result(opcode, found, new_owners);
+
+      // Traffic from every host. New coherent requests stop during an ADD or MOVE, because a
+      // fill of the new epoch may arrive before the result event has been read.
+      for (int host = 0; host < num_hosts; host++) caches[host].limit = -1;
+      repeat (rng.range(800, 3000)) @(posedge vif.clk);
+      if (opcode != CMD_RELEASE)
+        for (int host = 0; host < num_hosts; host++) caches[host].limit = caches[host].issued;
+      drain_records();
+      in_flight += in_flight_to(block);
+      $display("cycle %0d: command %0d on shared block %0d, owners 0x%0h to 0x%0h, %0d requests in flight",
+               cycle, opcode, block, model.blocks.owners[block], new_owners, in_flight_to(block));
+      fm_command(opcode, block, new_owners, 1'b1, WAYS_1, 0, result);
+      expect_result(result, expected, "command on a shared-coherent block");
+      if (expected != CMD_DONE) continue;
+      commands_done++;
+
+      // Every copy of the block is gone, so the hosts forget it
+      for (int host = 0; host < num_hosts; host++) caches[host].forget_block(block);
+      allow_snoops();
+
+      // A new owner reads zeros, with RdS or RdE, and a host outside the set is refused
+      if (opcode == CMD_RELEASE) continue;
+      gainer = -1;
+      for (int host = 0; host < num_hosts; host++)
+        if (new_owners[host] && (gainer < 0 || rng.percent(50))) gainer = host;
+      for (int offset = 0; offset < 3; offset++) begin
+        take(gainer, index, longint'(offset * 37 + index), rng.percent(50) ? REQ_RDS : REQ_RDE, txn);
+        expect_data(txn, '0, "new owner of a shared-coherent block");
+        model.bump("gaining host reads zeros");
+      end
+      for (int host = 0; host < num_hosts; host++) begin
+        if (new_owners[host]) continue;
+        txn = caches[host].request(shared_line(host, index, 5 * 37 + index), REQ_RDS);
+        wait_txn(txn, 20_000);
+        expect_status(txn, STATUS_ACCESS_ERR, "host outside the new owner set");
+        model.bump("losing host refused");
+        break;
+      end
+    end
+    $display("cycle %0d: %0d commands on shared-coherent blocks, %0d done, %0d requests in flight at them",
+             cycle, steps, commands_done, in_flight);
+    notes.push_back($sformatf("%0d commands on shared-coherent blocks, %0d done, %0d requests in flight at them",
+                              steps, commands_done, in_flight));
+    model.bump("directed checks");
+    if (in_flight == 0) model.error("no request was in flight at any command");
+
+    // Traffic ends, then each assigned line is read back by an owner
+    for (int host = 0; host < num_hosts; host++) caches[host].limit = caches[host].issued;
+    stop_generators();
+    wait_quiet(100_000, "at the end");
+    for (int index = 0; index < shared_count; index++) begin
+      int block;
+      block = shared_base + index;
+      if (model.blocks.state[block] != BLOCK_ASSIGNED) continue;
+      for (int host = 0; host < num_hosts; host++) begin
+        if (!model.blocks.owners[block][host]) continue;
+        read_current(host, index, longint'(index));
+        break;
+      end
+    end
+    record_cache_counts();
     check_logs();
   endtask
 endclass

@@ -26,8 +26,10 @@ class slv_tb_coherent_env extends slv_tb_tests;
     return (avoid_first + 1) % num_hosts;
   endfunction
 
-  // Private blocks, then shared-coherent blocks mapped by every host through range 2
-  task setup_coherent(input int count, input bit [7:0] owners, input bit with_private);
+  // Private blocks, then shared-coherent blocks mapped by every host through range 2. A ways
+  // count of 0 or a negative granule is drawn at random.
+  task setup_coherent(input int count, input bit [7:0] owners, input bit with_private,
+                      input int shared_ways = 0, input int shared_granule = -1);
     int result;
     shared_count = count;
     if (with_private) begin
@@ -39,8 +41,13 @@ class slv_tb_coherent_env extends slv_tb_tests;
     for (int block = shared_base; block < shared_base + count; block += num_mports) begin
       ways_e ways;
       int granule;
-      ways = random_ways();
-      granule = int'(rng.below(GRANULE_MAX + 1));
+      case (shared_ways)
+        1: ways = WAYS_1;
+        2: ways = WAYS_2;
+        4: ways = WAYS_4;
+        default: ways = random_ways();
+      endcase
+      granule = (shared_granule >= 0) ? shared_granule : int'(rng.below(GRANULE_MAX + 1));
       set_interleave(block - block % num_mports, ways, granule);
       $display("shared group of block %0d: %0d ways, granule %0d B", block - block % num_mports,
                model.blocks.ways_count(ways), 256 << granule);

@@ -66,6 +66,8 @@ module slv_tb_host
   // Device-to-host checks
   bit drs_middle;
   int drs_tag;
+  longint ndr_offer_cycle;
+  longint drs_offer_cycle;
   slv_line_t drs_data;
   bit drs_poison;
   bit ndr_was_waiting;
@@ -363,6 +365,10 @@ module slv_tb_host
         fail("DRS valid or message changed before its transfer");
       if (bisnp_was_waiting && (!bisnp_valid || bisnp_msg != bisnp_last))
         fail("BISNP valid or message changed before its transfer");
+      // Note the cycle each response message is first offered
+      if (!ndr_was_waiting) ndr_offer_cycle = cycle;
+      if (!drs_was_waiting) drs_offer_cycle = cycle;
+
       ndr_was_waiting = ndr_valid && !ndr_ready && !in_port_reset;
       drs_was_waiting = drs_valid && !drs_ready && !in_port_reset;
       bisnp_was_waiting = bisnp_valid && !bisnp_ready && !in_port_reset;
@@ -373,8 +379,10 @@ module slv_tb_host
       if (ndr_valid && ndr_ready && !in_port_reset) begin
         link_take(NDR, "NDR");
         ctl.ndr_messages++;
-        if (ctl.outstanding.exists(int'(ndr_msg.tag)))
+        if (ctl.outstanding.exists(int'(ndr_msg.tag))) begin
           ctl.outstanding[int'(ndr_msg.tag)].resp_load_class = ndr_msg.load_class;
+          ctl.outstanding[int'(ndr_msg.tag)].resp_offer_cycle = ndr_offer_cycle;
+        end
         complete(int'(ndr_msg.tag), 1'b0, status_e'(ndr_msg.status), '0, 1'b0);
       end
       if (drs_valid && drs_ready && !in_port_reset) begin
@@ -395,7 +403,10 @@ module slv_tb_host
             fail($sformatf("DRS beats of tags %0d and %0d interleave", drs_tag, drs_msg.tag));
           if (drs_msg.poison != drs_poison)
             fail($sformatf("DRS tag %0d: poison differs between beats", drs_tag));
-          if (ctl.outstanding.exists(drs_tag)) ctl.outstanding[drs_tag].resp_load_class = drs_msg.load_class;
+          if (ctl.outstanding.exists(drs_tag)) begin
+            ctl.outstanding[drs_tag].resp_load_class = drs_msg.load_class;
+            ctl.outstanding[drs_tag].resp_offer_cycle = drs_offer_cycle;
+          end
           complete(drs_tag, 1'b1, STATUS_OK, drs_data, drs_poison | drs_msg.poison);
         end
       end
@@ -507,6 +518,12 @@ module slv_tb_host
             last: rwd_second,
             data: rwd_second ? rwd_txn.data[2*BEAT_W-1:BEAT_W] : rwd_txn.data[BEAT_W-1:0]
         };
+        // Beat 1 may carry any header, because the device takes it from beat 0
+        if (rwd_second && ctl.rwd_beat1_noise) begin
+          rwd_msg.tag <= rwd_txn.tag ^ TAG_W'(7'h2A);
+          rwd_msg.opcode <= rwd_txn.opcode ^ OPCODE_W'(3'h5);
+          rwd_msg.addr <= rwd_txn.addr ^ HPA_LINE_W'(46'h155);
+        end
       end else begin
         rwd_valid <= 1'b0;
       end

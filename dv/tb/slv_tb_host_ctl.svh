@@ -30,6 +30,7 @@ class slv_tb_host_ctl;
   int overrun_requests;
   int rwd_overrun_requests;
   int dup_requests;
+  bit rwd_beat1_noise;
 
   // Record
   slv_model_txn outstanding[int];
@@ -82,6 +83,7 @@ class slv_tb_host_ctl;
     overrun_requests = 0;
     rwd_overrun_requests = 0;
     dup_requests = 0;
+    rwd_beat1_noise = 1'b0;
     keep_finished = 1'b0;
     clear_counts();
   endfunction

@@ -188,8 +188,10 @@ module slv_tb_mem
         entry.due = cycle + mem_ctl.latency;
         entry.data = storage.exists(line) ? storage[line] : '0;
         entry.error_beats = 2'b00;
-        if (poisoned.exists(line) || model.read_error_lines.exists(channel_key(PORT, line)))
+        if (poisoned.exists(line) || model.read_error_lines.exists(channel_key(PORT, line))) begin
           entry.error_beats = 2'(rng.range(1, 3));
+          if (mem_ctl.error_beats != 0) entry.error_beats = 2'(mem_ctl.error_beats);
+        end
         if (ar.id[ID_RAS_BIT]) mem_ctl.scrub_reads++;
         else mem_ctl.reads[PORT]++;
         if (entry.error_beats != 0 && !ar.id[ID_RAS_BIT]) mem_ctl.read_errors++;
@@ -291,6 +293,10 @@ module slv_tb_mem
       // memory refuses W. Against a waiting R burst, W is granted only when its beat is certain
       // to be valid, so a busy bus loses no cycle, and the channel that had the bus last yields.
       if (r_valid && !r_ready) begin
+        w_ready <= 1'b0;
+      end else if (burst_second && mem_ctl.r_gap_percent > 0 && rng.percent(mem_ctl.r_gap_percent)) begin
+        // Idle cycle between the two beats of a burst, which AXI allows
+        r_valid <= 1'b0;
         w_ready <= 1'b0;
       end else if (burst_second) begin
         r_valid <= 1'b1;

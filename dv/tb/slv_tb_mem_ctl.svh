@@ -9,6 +9,8 @@ class slv_tb_mem_ctl;
   int gap_percent;
   bit keep_on_reset;
   axi_resp_e error_resp;
+  int error_beats;
+  int r_gap_percent;
 
   // Record of every port
   int reads[MAX_MPORTS];
@@ -33,6 +35,8 @@ class slv_tb_mem_ctl;
     gap_percent = 20;
     keep_on_reset = 1'b0;
     error_resp = AXI_RESP_SLVERR;
+    error_beats = 0;
+    r_gap_percent = 0;
     read_errors = 0;
     write_errors = 0;
     scrub_reads = 0;

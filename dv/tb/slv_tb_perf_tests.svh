@@ -69,13 +69,16 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     case (name)
       "coherent_hit_rate": test_coherent_hit_rate();
       "coherent_private_mix": test_coherent_private_mix();
+      "coherent_hit_rate_4way": test_coherent_hit_rate(num_mports, 0);
+      "coherent_private_split": test_coherent_private_split();
       default: super.run_test(name);
     endcase
   endtask
 
   // Give each looping host its own lines, half in each pipeline, each held shared by that host
-  // and by its sharer
-  task warm_hits(input int hosts[$], input int sharers[$], input int per_host);
+  // and by its sharer. A pipeline of 0 or 1 takes every line instead.
+  task warm_hits(input int hosts[$], input int sharers[$], input int per_host,
+                 input int only_pipe = -1);
     slv_model_txn txns[$];
     longint offset;
     foreach (hosts[i]) begin
@@ -93,11 +96,17 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     offset = 0;
     foreach (hosts[i]) begin
       int taken[2];
+      int quota[2];
       taken = '{0, 0};
+      quota = '{per_host / 2, per_host / 2};
+      if (only_pipe >= 0) begin
+        quota[only_pipe] = per_host;
+        quota[1 - only_pipe] = 0;
+      end
       while (taken[0] + taken[1] < per_host) begin
         int line_pipe;
         line_pipe = pipe_of(offset);
-        if (taken[line_pipe] < per_host / 2) begin
+        if (taken[line_pipe] < quota[line_pipe]) begin
           hits[hosts[i]].add_line(shared_line(hosts[i], 0, offset), line_pipe);
           txns.push_back(caches[hosts[i]].request(shared_line(hosts[i], 0, offset), REQ_RDS));
           txns.push_back(caches[sharers[i]].request(shared_line(sharers[i], 0, offset), REQ_RDS));
@@ -152,7 +161,7 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
   endtask
 
   // RdS hits from every host: each pipeline accepts one coherent request every two cycles
-  task test_coherent_hit_rate();
+  task test_coherent_hit_rate(input int shared_ways = 0, input int shared_granule = -1);
     int hosts[$];
     int sharers[$];
     int accepted[2];
@@ -162,7 +171,7 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     required = '{"coherent fills checked", "directed checks", "hit rate measured"};
     window = 10_000;
     min_transactions = int'(window) / 4;
-    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b0);
+    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b0, shared_ways, shared_granule);
     for (int host = 0; host < num_hosts; host++) begin
       hosts.push_back(host);
       sharers.push_back((host + 1) % num_hosts);
@@ -272,6 +281,149 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
         model.error($sformatf("pipeline %0d took %0d coherent reads, too few to load its filter",
                               pipe, accepted[pipe]));
     end
+    model.bump("private delivery compared");
+
+    // Stop the private hosts and drain
+    foreach (private_hosts[i]) begin
+      gens[private_hosts[i]].limit = gens[private_hosts[i]].reads_issued
+          + gens[private_hosts[i]].writes_issued;
+      host_ctl[private_hosts[i]].issue_percent = 100;
+    end
+    wait_quiet(50_000, "drain");
+    check_logs();
+  endtask
+
+  function int private_lines(int hosts[$]);
+    int total;
+    total = 0;
+    foreach (hosts[i]) total += host_ctl[hosts[i]].lines_delivered;
+    return total;
+  endfunction
+
+  // Count private delivery in equal slices of a window, after the settle cycles
+  task private_slices(input int hosts[$], input longint settle, input int slices,
+                      input longint slice, output real rates[$]);
+    int start;
+    repeat (settle) @(posedge vif.clk);
+    rates.delete();
+    for (int index = 0; index < slices; index++) begin
+      start = private_lines(hosts);
+      repeat (slice) @(posedge vif.clk);
+      rates.push_back(real'(private_lines(hosts) - start) / real'(slice));
+    end
+  endtask
+
+  // Mean of the slice rates and its standard error
+  function void slice_stats(real rates[$], output real mean, output real error);
+    real sum;
+    real squares;
+    sum = 0.0;
+    foreach (rates[i]) sum += rates[i];
+    mean = sum / real'(rates.size());
+    squares = 0.0;
+    foreach (rates[i]) squares += (rates[i] - mean) * (rates[i] - mean);
+    error = $sqrt(squares / real'(rates.size() - 1) / real'(rates.size()));
+  endfunction
+
+  // Private delivery in pipeline 0 alone, then beside RdS hits that use pipeline 1 only
+  task test_coherent_private_split();
+    int private_hosts[$];
+    int hit_hosts[$];
+    int sharers[$];
+    int accepted[2];
+    int snoops;
+    int misses;
+    int issue_percent;
+    int value;
+    int slices;
+    longint settle;
+    longint slice;
+    longint window;
+    longint mask;
+    real alone_rates[$];
+    real mixed_rates[$];
+    real alone;
+    real mixed;
+    real alone_error;
+    real mixed_error;
+    real ratio;
+    real ratio_error;
+    required = '{"coherent fills checked", "directed checks", "read data checked",
+                 "write completions checked", "private delivery compared"};
+
+    // Use longer slices in the reduced build, whose one private host delivers a quarter of
+    // the lines.
+    settle = 3_000;
+    slices = 12;
+    slice = (num_hosts >= 8) ? 8_000 : 128_000;
+    window = slices * slice;
+    min_transactions = int'(window) / 8;
+    issue_percent = 8;
+    if ($value$plusargs("private_issue=%d", value)) issue_percent = value;
+    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b1, num_mports, 0);
+    for (int host = 0; host < num_hosts; host++) begin
+      if (host < num_hosts / 2) private_hosts.push_back(host);
+      else hit_hosts.push_back(host);
+    end
+    foreach (hit_hosts[i]) sharers.push_back(private_hosts[i % private_hosts.size()]);
+    warm_hits(hit_hosts, sharers, (num_hosts >= 8) ? 32 : 64, 1);
+
+    // Keep every private line in pipeline 0
+    mask = (longint'(1) << lines_shift) - 1;
+    foreach (private_hosts[i]) begin
+      int host;
+      longint kept[$];
+      host = private_hosts[i];
+      foreach (gens[host].good_lines[j])
+        if (pipe_of(gens[host].good_lines[j] & mask) == 0) kept.push_back(gens[host].good_lines[j]);
+      $display("host %0d: %0d of %0d private lines in pipeline 0", host, kept.size(),
+               gens[host].good_lines.size());
+      if (kept.size() == 0) fail_now($sformatf("host %0d has no private line in pipeline 0", host));
+      gens[host].good_lines = kept;
+      caches[host].private_percent = 100;
+      gens[host].limit = -1;
+      host_ctl[host].issue_percent = issue_percent;
+    end
+
+    // Measure the private traffic alone
+    private_slices(private_hosts, settle, slices, slice, alone_rates);
+    slice_stats(alone_rates, alone, alone_error);
+    $display("cycle %0d: private delivery of %0d hosts alone: %0.4f lines per cycle over %0d cycles, standard error %0.4f",
+             cycle, private_hosts.size(), alone, window, alone_error);
+
+    // Measure it again beside the looping hosts
+    fork
+      hit_window(hit_hosts, settle, window, accepted, snoops);
+      private_slices(private_hosts, settle, slices, slice, mixed_rates);
+    join
+    slice_stats(mixed_rates, mixed, mixed_error);
+    misses = 0;
+    foreach (hit_hosts[i]) misses += hits[hit_hosts[i]].misses;
+    ratio = mixed / alone;
+    ratio_error = ratio * $sqrt((alone_error / alone) ** 2 + (mixed_error / mixed) ** 2);
+    $display("private delivery of %0d hosts beside coherent traffic: %0.4f lines per cycle over %0d cycles, standard error %0.4f",
+             private_hosts.size(), mixed, window, mixed_error);
+    $display("private delivery beside the hits is %0.2f%% of that alone, standard error %0.2f%% (at least 97%% needed)",
+             100.0 * ratio, 100.0 * ratio_error);
+    $display("coherent RdS hits of %0d hosts meanwhile: %0.3f and %0.3f per cycle in pipelines 0 and 1",
+             hit_hosts.size(), real'(accepted[0]) / real'(window), real'(accepted[1]) / real'(window));
+    notes.push_back($sformatf("private delivery in pipeline 0 %0.4f lines per cycle alone, %0.4f beside %0.3f RdS hits per cycle in pipeline 1 (%0.2f%%, standard error %0.2f%%)",
+                              alone, mixed, real'(accepted[1]) / real'(window), 100.0 * ratio,
+                              100.0 * ratio_error));
+
+    // A ratio whose standard error exceeds a third of the 3 percent margin cannot tell a pass
+    // from a fail, so it fails too.
+    model.bump("directed checks");
+    if (mixed < 0.97 * alone)
+      model.error($sformatf("private delivery in pipeline 0 fell from %0.4f to %0.4f lines per cycle beside RdS hits in pipeline 1",
+                            alone, mixed));
+    if (ratio_error > 0.01)
+      model.error($sformatf("standard error of the delivery ratio is %0.2f%%, too large for a 3%% margin",
+                            100.0 * ratio_error));
+    if (snoops != 0) model.error($sformatf("%0d BIInvs during a window of RdS hits on shared lines", snoops));
+    if (misses != 0) model.error($sformatf("%0d lines were found not held during the window", misses));
+    if (16 * accepted[1] < window)
+      model.error($sformatf("pipeline 1 took %0d coherent reads, too few to load its filter", accepted[1]));
     model.bump("private delivery compared");
 
     // Stop the private hosts and drain

@@ -1,0 +1,1281 @@
+// Top-level tests at the edges of the interface
+
+class slv_tb_edge_tests extends slv_tb_perf_tests;
+
+  // Outcome wanted by a directed message: a DRS, a poisoned DRS or an NDR status
+  localparam int WANT_DRS = -1;
+  localparam int WANT_POISON = -2;
+
+  // Error kinds of the error table, per channel
+  localparam int REQ_KINDS = 6;
+  localparam int RWD_KINDS = 7;
+
+  slv_model_txn sent_all[$];
+  longint hpa_top;
+
+  function new(virtual slv_tb_ctrl_if vif, int num_hosts, int num_mports, int block_shift);
+    super.new(vif, num_hosts, num_mports, block_shift);
+    hpa_top = (longint'(1) << (52 - block_shift)) - 1;
+  endfunction
+
+  task run_test(string name);
+    case (name)
+      "edge_same_line": test_edge_same_line();
+      "edge_credit_return": test_edge_credit_return();
+      "edge_credit_coherent": test_edge_credit_coherent();
+      "edge_credit_single": test_edge_credit_single();
+      "edge_error_rows": test_edge_error_rows();
+      "edge_port_reset_stages": test_edge_port_reset_stages();
+      "edge_axi_order": test_edge_axi_order(1'b0);
+      "edge_axi_r_gap": test_edge_axi_order(1'b1);
+      "edge_interleave_edges": test_edge_interleave_edges();
+      "edge_tag_reuse_errors": test_edge_tag_reuse_errors();
+      "edge_range_commit": test_edge_range_commit();
+      "edge_rwd_beat1_header": test_edge_rwd_beat1_header();
+      "edge_init_credits": test_edge_init_credits();
+      default: super.run_test(name);
+    endcase
+  endtask
+
+  // Queue a message and keep it for the record check
+  function slv_model_txn queue(int host, bit rwd, int opcode, longint addr, slv_line_t data = '0,
+                               bit [1:0] poison_beats = 2'b00);
+    slv_model_txn txn;
+    txn = host_ctl[host].send(rwd, 3'(opcode), HPA_LINE_W'(addr), data, poison_beats);
+    sent_all.push_back(txn);
+    return txn;
+  endfunction
+
+  task wait_list(input slv_model_txn txns[$], input longint limit);
+    foreach (txns[i]) wait_txn(txns[i], limit);
+  endtask
+
+  // Note the record each answered message must leave
+  function void note_all();
+    foreach (sent_all[i]) note(sent_all[i]);
+    sent_all.delete();
+  endfunction
+
+  function void expect_outcome(slv_model_txn txn, int want, string what);
+    if (want == WANT_DRS) expect_clean(txn, what);
+    else if (want == WANT_POISON) expect_poison(txn, what);
+    else expect_status(txn, status_e'(want), what);
+  endfunction
+
+  // Every credit the device granted is back with an idle host
+  task expect_credits_home(input string what);
+    repeat (40) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      model.bump("credit returns checked");
+      if (host_ctl[host].req_credits != REQ_CREDITS || host_ctl[host].rwd_credits != RWD_CREDITS
+          || host_ctl[host].birsp_credits != BIRSP_CREDITS)
+        model.error($sformatf("%0s: host %0d holds %0d REQ, %0d RWD and %0d BIRSP credits, expected %0d, %0d and %0d",
+                              what, host, host_ctl[host].req_credits, host_ctl[host].rwd_credits,
+                              host_ctl[host].birsp_credits, REQ_CREDITS, RWD_CREDITS,
+                              BIRSP_CREDITS));
+    end
+  endtask
+
+  // Idle reads in both pipelines of every host find no entry left behind
+  task expect_device_empty(input string what);
+    slv_model_txn txn;
+    reg_write(REG_LOAD_THRESHOLD0, 3);
+    reg_write(REG_LOAD_THRESHOLD1, 6);
+    reg_write(REG_LOAD_THRESHOLD2, 9);
+    repeat (300) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int offset = 40; offset < 42; offset++) begin
+        do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), offset), '0, txn);
+        model.bump("idle load classes checked");
+        if (!txn.done || txn.resp_load_class != 0)
+          model.error($sformatf("%0s: idle read of host %0d in pipeline %0d reports load class %0d with thresholds 3, 6 and 9, so tracker entries or memory requests were left behind",
+                                what, host, pipe_of(offset), txn.resp_load_class));
+      end
+    end
+    reg_write(REG_LOAD_THRESHOLD0, 32);
+    reg_write(REG_LOAD_THRESHOLD1, 64);
+    reg_write(REG_LOAD_THRESHOLD2, 96);
+  endtask
+
+  function void start_hosts(int first, int last);
+    for (int host = first; host <= last && host < num_hosts; host++) begin
+      gens[host].limit = -1;
+      host_ctl[host].gen = gens[host];
+    end
+  endfunction
+
+  function int bursts_in_memory();
+    int total;
+    total = 0;
+    for (int port = 0; port < num_mports; port++) total += mem_ctl.outstanding[port];
+    return total;
+  endfunction
+
+  function int answered(int host);
+    return host_ctl[host].reads_done + host_ctl[host].writes_done + host_ctl[host].errors_answered;
+  endfunction
+
+  // Same-line races: one host's read and write at every offset, two hosts, then random
+  task test_edge_same_line();
+    slv_model_txn first;
+    slv_model_txn second;
+    slv_model_txn txn;
+    slv_tb_private_gen hot[2];
+    slv_line_t data;
+    slv_line_t older;
+    required = '{"read data checked", "write completions checked", "memory reads matched",
+                 "memory writes matched", "directed checks"};
+    min_transactions = 600;
+    setup_ras(1'b0, 32);
+
+    // A read and a write of one line from REQ and RWD, 0 to 24 cycles apart, both orders
+    for (int gap = 0; gap <= 24; gap++) begin
+      for (int order = 0; order < 4; order++) begin
+        bit write_first;
+        int reader;
+        longint offset;
+        write_first = order[0];
+        reader = order[1] ? 1 : 0;
+        offset = longint'(gap % 4);
+        data = rng.line();
+        if (gap == 0) begin
+          first = queue(0, 1'b1, RWD_WRNC, ras_line(0, offset), data);
+          second = queue(reader, 1'b0, gap % 3, ras_line(reader, offset));
+        end else if (write_first) begin
+          first = queue(0, 1'b1, RWD_WRNC, ras_line(0, offset), data);
+          while (!first.issued) @(posedge vif.clk);
+          repeat (gap) @(posedge vif.clk);
+          second = queue(reader, 1'b0, gap % 3, ras_line(reader, offset));
+        end else begin
+          second = queue(reader, 1'b0, gap % 3, ras_line(reader, offset));
+          while (!second.issued) @(posedge vif.clk);
+          repeat (gap) @(posedge vif.clk);
+          first = queue(0, 1'b1, RWD_WRNC, ras_line(0, offset), data);
+        end
+        wait_txn(first, 20_000);
+        wait_txn(second, 20_000);
+        expect_status(first, STATUS_OK, "write racing a read of its line");
+        expect_clean(second, "read racing a write of its line");
+
+        // Once both are answered the write is visible to both hosts
+        do_request(1 - reader, 1'b0, REQ_RDNC, ras_line(1 - reader, offset), '0, txn);
+        expect_data(txn, data, "read after a raced write and read were answered");
+      end
+    end
+    $display("cycle %0d: read and write races done", cycle);
+
+    // Two writes of one host on RWD in consecutive transfers: the second wins
+    for (int round = 0; round < 16; round++) begin
+      longint offset;
+      offset = longint'(4 + round % 4);
+      older = rng.line();
+      data = rng.line();
+      first = queue(round % 2, 1'b1, RWD_WRNC, ras_line(round % 2, offset), older);
+      second = queue(round % 2, 1'b1, RWD_WRNC, ras_line(round % 2, offset), data);
+      txn = queue(round % 2, 1'b0, REQ_RDS, ras_line(round % 2, offset));
+      wait_txn(first, 20_000);
+      wait_txn(second, 20_000);
+      wait_txn(txn, 20_000);
+      do_request(1 - round % 2, 1'b0, REQ_RDNC, ras_line(1 - round % 2, offset), '0, txn);
+      expect_data(txn, data, "read after two writes of one host on one channel");
+
+      // A write of the other host after the first one's NDR wins over it
+      do_request(round % 2, 1'b1, RWD_WRNC, ras_line(round % 2, offset), older, txn);
+      do_request(1 - round % 2, 1'b1, RWD_WRNC, ras_line(1 - round % 2, offset), data, txn);
+      do_request(round % 2, 1'b0, REQ_RDE, ras_line(round % 2, offset), '0, txn);
+      expect_data(txn, data, "read after writes of two hosts, the second sent after the first NDR");
+    end
+
+    // Both owners hammer four lines in both pipelines while the other hosts run
+    for (int host = 0; host < 2; host++) begin
+      hot[host] = new(seed + 77, host);
+      for (int offset = 0; offset < 4; offset++) hot[host].good_lines.push_back(ras_line(host, offset));
+      hot[host].read_percent = 50;
+      hot[host].wrback_percent = 10;
+      host_ctl[host].lifo_tags = host[0];
+      gens[host] = hot[host];
+    end
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].ready_percent = int'(rng.range(40, 100));
+    mem_ctl.latency = 24;
+    run_traffic(400, 1_000_000);
+    mem_ctl.latency = 80;
+    run_traffic(200, 1_000_000);
+    note_all();
+    check_ras_logs(0);
+  endtask
+
+  // Reset every port so that each link grants the given counts again
+  task regrant_links(input int ndr, input int drs, input int bisnp);
+    longint started;
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].link_ndr_credits = ndr;
+      host_ctl[host].link_drs_credits = drs;
+      host_ctl[host].link_bisnp_credits = bisnp;
+    end
+    reg_write(REG_PORT_RESET, 32'((1 << num_hosts) - 1));
+    repeat (20) @(posedge vif.clk);
+    reg_write(REG_PORT_RESET, 32'h0);
+    started = cycle;
+    for (int host = 0; host < num_hosts; host++) begin
+      while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
+        @(posedge vif.clk);
+        if (cycle - started > 100_000) fail_now($sformatf("host port %0d stayed in reset", host));
+      end
+    end
+    repeat (20) @(posedge vif.clk);
+    drain_events();
+  endtask
+
+  // Credits of every channel run out and come back under random backpressure on both sides
+  task test_edge_credit_return();
+    slv_model_txn txns[$];
+    int req_dry;
+    int rwd_dry;
+    int credits;
+    int withhold;
+    int initial_credits;
+    int configs[$];
+    longint started;
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "credit returns checked", "idle load classes checked", "directed checks"};
+    min_transactions = num_hosts * 300;
+    if (!$value$plusargs("link_credits=%d", credits)) credits = 2;
+    if (!$value$plusargs("link_withhold=%d", withhold)) withhold = 20;
+    if ($value$plusargs("link_initial=%d", initial_credits)) begin
+      for (int host = 0; host < num_hosts; host++) begin
+        host_ctl[host].link_ndr_credits = initial_credits;
+        host_ctl[host].link_drs_credits = initial_credits;
+        host_ctl[host].link_bisnp_credits = initial_credits;
+      end
+    end
+    setup_private(1, 1'b1, WAYS_1, 0, 1'b1, 64);
+
+    // A single link credit on NDR, on DRS, and on both
+    configs = '{1, 16, 16, 1, 1, 1};
+    for (int index = 0; index < configs.size(); index += 2) begin
+      int unanswered;
+      regrant_links(configs[index], configs[index + 1], 8);
+      txns.delete();
+      for (int host = 0; host < num_hosts; host++) begin
+        for (int line = 0; line < 24; line++)
+          txns.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 200 + line)));
+        for (int line = 0; line < 12; line++)
+          txns.push_back(queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 240 + line),
+                               rng.line()));
+        for (int line = 0; line < 8; line++)
+          txns.push_back(queue(host, 1'b0, REQ_RDS, line_addr(hpa_block(host, 0) + 'h8, line)));
+      end
+      started = cycle;
+      do begin
+        repeat (16) @(posedge vif.clk);
+        unanswered = 0;
+        foreach (txns[i]) if (!txns[i].done && !txns[i].abandoned) unanswered++;
+      end while (unanswered > 0 && cycle - started < 10_000);
+      model.bump("directed checks");
+      if (unanswered > 0) begin
+        model.error($sformatf("link granting %0d NDR and %0d DRS credits: %0d of %0d requests unanswered after %0d cycles, with %0d bursts in memory",
+                              configs[index], configs[index + 1], unanswered, txns.size(),
+                              cycle - started, bursts_in_memory()));
+        regrant_links(16, 16, 8);
+        wait_list(txns, 20_000);
+      end else begin
+        $display("cycle %0d: link granting %0d NDR and %0d DRS credits: every request answered",
+                 cycle, configs[index], configs[index + 1]);
+      end
+    end
+    txns.delete();
+
+    // Few link credits, granted with long random gaps, under random traffic
+    regrant_links(credits, credits, credits);
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].withhold_per_mille = withhold;
+      host_ctl[host].withhold_max = 300;
+      gens[host].bad_opcode_per_mille = 30;
+      gens[host].decode_per_mille = 60;
+      gens[host].access_per_mille = 60;
+      gens[host].read_percent = 55;
+      host_ctl[host].ready_percent = int'(rng.range(30, 100));
+      host_ctl[host].credit_gap_percent = int'(rng.range(20, 70));
+      host_ctl[host].dup_requests = 1;
+      host_ctl[host].overrun_requests = 1;
+    end
+    mem_ctl.ar_ready_percent = 30;
+    mem_ctl.aw_ready_percent = 30;
+    mem_ctl.w_ready_percent = 50;
+    mem_ctl.gap_percent = 50;
+    drain_logs = 1'b1;
+    run_traffic(150, 2_000_000);
+    expect_credits_home("after starved link credits");
+
+    // Memory stalled: REQ and RWD credits run dry, then all come back
+    mem_ctl.ar_ready_percent = 0;
+    mem_ctl.aw_ready_percent = 0;
+    mem_ctl.w_ready_percent = 0;
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].withhold_per_mille = 0;
+      host_ctl[host].ready_percent = 100;
+      for (int index = 0; index < 64; index++)
+        txns.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), index)));
+      for (int index = 0; index < 16; index++)
+        txns.push_back(queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 64 + index),
+                             rng.line()));
+    end
+    req_dry = 0;
+    rwd_dry = 0;
+    started = cycle;
+    while (cycle - started < 3000) begin
+      @(posedge vif.clk);
+      for (int host = 0; host < num_hosts; host++) begin
+        if (host_ctl[host].req_credits == 0 && host_ctl[host].req_queue.size() > 0) req_dry |= 1 << host;
+        if (host_ctl[host].rwd_credits == 0 && host_ctl[host].rwd_queue.size() > 0) rwd_dry |= 1 << host;
+      end
+    end
+    $display("cycle %0d: memory stalled, REQ credits ran out on hosts 0x%0h, RWD credits on 0x%0h",
+             cycle, req_dry, rwd_dry);
+    model.bump("directed checks");
+    if (req_dry == 0 || rwd_dry == 0)
+      model.error("with memory stalled no host ran out of REQ or RWD credits, so the test did not exhaust them");
+    mem_ctl.noisy();
+    wait_list(txns, 100_000);
+    txns.delete();
+    expect_credits_home("after the memory stall");
+
+    // Responses withheld by host 0's link for 3,000 cycles, then released
+    host_ctl[0].withhold_per_mille = 1000;
+    host_ctl[0].withhold_max = 50;
+    for (int index = 0; index < 40; index++) begin
+      txns.push_back(queue(0, 1'b0, REQ_RDS, line_addr(hpa_block(0, 0), index)));
+      txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 100 + index), rng.line()));
+      txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 3), index)));
+    end
+    start_hosts(1, num_hosts - 1);
+    repeat (3000) @(posedge vif.clk);
+    model.bump("directed checks");
+    if (host_ctl[0].outstanding.size() == 0)
+      model.error("host 0 has nothing outstanding while its link withholds every credit");
+    host_ctl[0].withhold_per_mille = 3;
+    host_ctl[0].withhold_max = 100;
+    wait_list(txns, 100_000);
+    stop_generators();
+    wait_idle(100_000);
+    expect_credits_home("after link credits withheld");
+    expect_device_empty("after credit exhaustion");
+    check_logs();
+  endtask
+
+  // Random traffic while each link holds one credit per channel from the global reset on
+  task test_edge_credit_single();
+    int withhold;
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "credit returns checked", "idle load classes checked"};
+    min_transactions = num_hosts * 150;
+    if (!$value$plusargs("link_withhold=%d", withhold)) withhold = 20;
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].link_ndr_credits = 1;
+      host_ctl[host].link_drs_credits = 1;
+      host_ctl[host].link_bisnp_credits = 1;
+      host_ctl[host].withhold_per_mille = withhold;
+      host_ctl[host].withhold_max = 300;
+    end
+    setup_private(1, 1'b1, WAYS_1, 0, 1'b1, 64);
+    for (int host = 0; host < num_hosts; host++) begin
+      gens[host].bad_opcode_per_mille = 30;
+      gens[host].decode_per_mille = 60;
+      gens[host].access_per_mille = 60;
+      gens[host].read_percent = 55;
+      host_ctl[host].ready_percent = int'(rng.range(30, 100));
+      host_ctl[host].credit_gap_percent = int'(rng.range(20, 70));
+      host_ctl[host].dup_requests = 1;
+      host_ctl[host].overrun_requests = 1;
+    end
+    mem_ctl.ar_ready_percent = 30;
+    mem_ctl.aw_ready_percent = 30;
+    mem_ctl.w_ready_percent = 50;
+    mem_ctl.gap_percent = 50;
+    drain_logs = 1'b1;
+    run_traffic(150, 2_000_000);
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].withhold_per_mille = 0;
+    expect_credits_home("after traffic on single link credits");
+    expect_device_empty("after traffic on single link credits");
+    check_logs();
+  endtask
+
+  // Random coherent traffic while the link grants two NDR and DRS credits and one BISNP credit
+  task test_edge_credit_coherent();
+    int credits;
+    int bisnp_credits;
+    if (!$value$plusargs("link_credits=%d", credits)) credits = 2;
+    if (!$value$plusargs("link_bisnp=%d", bisnp_credits)) bisnp_credits = 1;
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].link_ndr_credits = credits;
+      host_ctl[host].link_drs_credits = credits;
+      host_ctl[host].link_bisnp_credits = bisnp_credits;
+      host_ctl[host].withhold_per_mille = 10;
+      host_ctl[host].withhold_max = 200;
+    end
+    test_coherent_random();
+    required.push_back("credit returns checked");
+    expect_credits_home("after coherent traffic");
+  endtask
+
+  // One message of an error-table row; want is the outcome the table gives
+  function slv_model_txn error_kind(int host, bit rwd, int kind, output int want);
+    longint offset;
+    offset = longint'(rng.below(16));
+    if (!rwd) begin
+      case (kind)
+        0: begin
+          want = WANT_DRS;
+          return queue(host, 1'b0, int'(rng.below(2)), ras_line(host, 32 + offset));
+        end
+        1: begin
+          want = int'(STATUS_DECODE_ERR);
+          return queue(host, 1'b0, int'(rng.below(3)), line_addr(hpa_block(host, 0) + 1, offset));
+        end
+        2: begin
+          want = int'(STATUS_ACCESS_ERR);
+          return queue(host, 1'b0, int'(rng.below(3)), line_addr(hpa_block(host, 2), offset));
+        end
+        3: begin
+          want = int'(STATUS_OPCODE_ERR);
+          return queue(host, 1'b0, int'(rng.range(3, 7)),
+                       line_addr(hpa_block(host, rng.percent(50) ? 2 : 1), offset));
+        end
+        4: begin
+          want = WANT_POISON;
+          return queue(host, 1'b0, int'(rng.below(2)), ras_line(host, 9));
+        end
+        default: begin
+          want = int'(STATUS_DECODE_ERR);
+          return queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 0) - 1);
+        end
+      endcase
+    end
+    case (kind)
+      0: begin
+        want = int'(STATUS_OK);
+        return queue(host, 1'b1, RWD_WRNC, ras_line(host, 32 + offset), rng.line());
+      end
+      1: begin
+        want = int'(STATUS_DECODE_ERR);
+        return queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0) + 1, offset), rng.line());
+      end
+      2: begin
+        want = int'(STATUS_ACCESS_ERR);
+        return queue(host, 1'b1, int'(rng.below(2)), line_addr(hpa_block(host, 2), offset),
+                     rng.line());
+      end
+      3: begin
+        want = int'(STATUS_OPCODE_ERR);
+        return queue(host, 1'b1, int'(rng.range(2, 7)), ras_line(host, 32 + offset), rng.line(),
+                     2'(rng.below(4)));
+      end
+      4: begin
+        // Host 1 owns the shared-coherent block, host 0 reaches no block there
+        want = int'(host == 1 ? STATUS_ACCESS_ERR : STATUS_DECODE_ERR);
+        return queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 3), offset), rng.line());
+      end
+      5: begin
+        want = int'(STATUS_WRITE_ERR);
+        return queue(host, 1'b1, RWD_WRNC, ras_line(host, 10 + 2 * host), rng.line(),
+                     2'(rng.below(4)));
+      end
+      default: begin
+        want = int'(STATUS_OK);
+        return queue(host, 1'b1, RWD_WRNC, ras_line(host, 48 + 8 * host + offset % 8), rng.line(),
+                     2'(rng.range(1, 3)));
+      end
+    endcase
+  endfunction
+
+  // Every row of the error table alone, in pairs in one cycle, then back to back
+  task test_edge_error_rows();
+    int result;
+    int port;
+    longint channel_addr;
+    int want;
+    int wants[$];
+    slv_model_txn txn;
+    slv_model_txn txns[$];
+    slv_model_txn base[$];
+    slv_model_txn dups[$];
+    slv_model_txn fills[$];
+    int coherent_block;
+    int top_block;
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "poisoned reads checked", "directed checks", "error record fields checked",
+                 "credit returns checked"};
+    min_transactions = 300;
+    setup_ras(1'b0, 16);
+    coherent_block = free_block + 12;
+    top_block = free_block + 4;
+
+    // Host 0: range 2 onto host 1's block, range 3 at the top of the HPA space.
+    // Host 1: range 2 onto a free block, range 3 onto a shared-coherent block of its own.
+    set_range(0, 2, 1'b1, hpa_block(0, 2), hpa_block(0, 2), host_first_block[1], result);
+    set_range(0, 3, 1'b1, hpa_top, hpa_top, top_block, result);
+    add_block(top_block, 8'b01);
+    set_range(1, 2, 1'b1, hpa_block(1, 2), hpa_block(1, 2), free_block + 9, result);
+    set_range(1, 3, 1'b1, hpa_block(1, 3), hpa_block(1, 3), coherent_block, result);
+    fm_command(CMD_ADD, coherent_block, 8'b10, 1'b1, WAYS_1, 0, result);
+    poison_in_memory(9, port, channel_addr);
+    for (int offset = 10; offset <= 12; offset += 2) begin
+      model.map.to_channel(ras_device_line(offset), port, channel_addr);
+      model.inject_write_error(port, channel_addr);
+    end
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+
+    // Range edges: first and last line decode, the lines either side do not
+    for (int host = 0; host < 2; host++) begin
+      txns.delete();
+      txns.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 0)));
+      txns.push_back(queue(host, 1'b0, REQ_RDS, line_addr(hpa_block(host, 0), (1 << lines_shift) - 1)));
+      txns.push_back(queue(host, 1'b0, REQ_RDE, line_addr(hpa_block(host, 0), 0) - 1));
+      txns.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0) + 1, 0)));
+      txns.push_back(queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 0) - 1, rng.line()));
+      txns.push_back(queue(host, 1'b1, RWD_WRBACK, line_addr(hpa_block(host, 0) + 1, 0), rng.line()));
+      wait_list(txns, 20_000);
+      expect_clean(txns[0], "first line of a range");
+      expect_clean(txns[1], "last line of a range");
+      for (int i = 2; i < 6; i++) expect_status(txns[i], STATUS_DECODE_ERR, "line next to a range");
+    end
+    txns.delete();
+    txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_top, (1 << lines_shift) - 1), rng.line()));
+    txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_top, (1 << lines_shift) - 1)));
+    txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_top - 1, (1 << lines_shift) - 1)));
+    txns.push_back(queue(1, 1'b0, REQ_RDNC, line_addr(hpa_top, 0)));
+    wait_list(txns, 20_000);
+    expect_status(txns[0], STATUS_OK, "write of the last line of the HPA space");
+    expect_clean(txns[1], "read of the last line of the HPA space");
+    expect_status(txns[2], STATUS_DECODE_ERR, "line below a range at the top of the HPA space");
+    expect_status(txns[3], STATUS_DECODE_ERR, "top line of the HPA space of another host");
+
+    // Shared-coherent block of host 1: WrNC and an illegal WrBack refused, RdS served
+    do_request(1, 1'b1, RWD_WRNC, line_addr(hpa_block(1, 3), 5), rng.line(), txn);
+    expect_status(txn, STATUS_ACCESS_ERR, "WrNC to a shared-coherent block");
+    do_request(1, 1'b1, RWD_WRBACK, line_addr(hpa_block(1, 3), 6), rng.line(), txn);
+    expect_status(txn, STATUS_ACCESS_ERR, "WrBack of a line the host does not own");
+    do_request(1, 1'b0, REQ_RDS, line_addr(hpa_block(1, 3), 6), '0, txn);
+    expect_data(txn, '0, "RdS of a shared-coherent line after refused writes");
+
+    // Each row alone, on both hosts and both memory error responses
+    for (int round = 0; round < 2; round++) begin
+      mem_ctl.error_resp = round ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      for (int host = 0; host < 2; host++) begin
+        for (int kind = 0; kind < REQ_KINDS; kind++) begin
+          txn = error_kind(host, 1'b0, kind, want);
+          wait_txn(txn, 20_000);
+          expect_outcome(txn, want, $sformatf("REQ error row %0d alone", kind));
+        end
+        for (int kind = 0; kind < RWD_KINDS; kind++) begin
+          txn = error_kind(host, 1'b1, kind, want);
+          wait_txn(txn, 20_000);
+          expect_outcome(txn, want, $sformatf("RWD error row %0d alone", kind));
+        end
+        drain_events();
+        drain_records();
+      end
+    end
+    mem_ctl.error_resp = AXI_RESP_SLVERR;
+    $display("cycle %0d: every error row alone done", cycle);
+
+    // Every REQ row beside every RWD row, offered in the same cycle on both hosts
+    for (int req_kind = 0; req_kind < REQ_KINDS; req_kind++) begin
+      for (int rwd_kind = 0; rwd_kind < RWD_KINDS; rwd_kind++) begin
+        txns.delete();
+        wants.delete();
+        for (int host = 0; host < 2; host++) begin
+          txns.push_back(error_kind(host, 1'b0, req_kind, want));
+          wants.push_back(want);
+          txns.push_back(error_kind(host, 1'b1, rwd_kind, want));
+          wants.push_back(want);
+        end
+        wait_list(txns, 20_000);
+        foreach (txns[i])
+          expect_outcome(txns[i], wants[i], $sformatf("rows %0d and %0d together", req_kind, rwd_kind));
+        drain_events();
+        drain_records();
+      end
+    end
+    $display("cycle %0d: error rows in pairs done", cycle);
+
+    // Back to back: every row in random order in consecutive cycles on both hosts
+    for (int round = 0; round < 4; round++) begin
+      txns.delete();
+      wants.delete();
+      for (int index = 0; index < 24; index++) begin
+        for (int host = 0; host < 2; host++) begin
+          txns.push_back(error_kind(host, 1'b0, (index * 5 + round + host) % REQ_KINDS, want));
+          wants.push_back(want);
+          if (index % 2 == 0) begin
+            txns.push_back(error_kind(host, 1'b1, (index * 3 + round + host) % RWD_KINDS, want));
+            wants.push_back(want);
+          end
+        end
+      end
+      wait_list(txns, 50_000);
+      foreach (txns[i]) expect_outcome(txns[i], wants[i], "error rows back to back");
+      drain_events();
+      drain_records();
+    end
+    $display("cycle %0d: error rows back to back done", cycle);
+
+    // Protocol errors of every host at once: duplicates behind held requests, bad BIRSPs
+    for (int burst = 0; burst < 2; burst++) begin
+      base.delete();
+      dups.delete();
+      for (int host = 0; host < num_hosts; host++) begin
+        host_ctl[host].drs_ready_percent = 0;
+        host_ctl[host].ndr_ready_percent = 0;
+        base.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 8 + burst)));
+        base.push_back(queue(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 10 + burst),
+                             rng.line()));
+      end
+      wait_issued(base, 5_000, "held requests");
+      for (int host = 0; host < num_hosts; host++) begin
+        txn = queue(host, burst[0], burst ? RWD_WRNC : REQ_RDNC, line_addr(hpa_block(host, 0), 20),
+                    rng.line());
+        txn.want_tag = int'(base[2 * host].tag);
+        txn.dup = 1'b1;
+        dups.push_back(txn);
+        if (burst == 0) begin
+          host_ctl[host].biack_ready.push_back(host[0] ? 'h7F : 'h1F - host);
+          bad_birsp_sent[host]++;
+          want_host(ERR_PROTOCOL, host, host[0] ? 'h7F : 'h1F - host);
+        end else begin
+          txn = queue(host, 1'b0, REQ_RDS, line_addr(hpa_block(host, 0), 21));
+          txn.want_tag = int'(base[2 * host + 1].tag);
+          txn.dup = 1'b1;
+          dups.push_back(txn);
+        end
+      end
+      wait_issued(dups, 20_000, "duplicates");
+      foreach (dups[i]) begin
+        model.bump("directed checks");
+        if (!dups[i].dup) model.error($sformatf("%0s was not sent as a duplicate", dups[i].describe()));
+        else want_host(ERR_PROTOCOL, dups[i].host, int'(dups[i].tag));
+      end
+      repeat (200) @(posedge vif.clk);
+      for (int host = 0; host < num_hosts; host++) begin
+        host_ctl[host].drs_ready_percent = -1;
+        host_ctl[host].ndr_ready_percent = -1;
+      end
+      wait_list(base, 20_000);
+      repeat (200) @(posedge vif.clk);
+      foreach (dups[i]) begin
+        model.bump("directed checks");
+        if (dups[i].done) model.error($sformatf("duplicate %0s was answered", dups[i].describe()));
+      end
+      drain_events();
+      drain_records();
+    end
+
+    // Overruns on REQ and RWD of hosts 0 and 1 at once, behind a throttle
+    for (int host = 0; host < 2; host++) begin
+      set_qos(host, 1, 16, 1, 0, 0);
+      host_ctl[host].overrun_requests = 1;
+      host_ctl[host].rwd_overrun_requests = 1;
+      for (int index = 0; index < 40; index++)
+        fills.push_back(queue(host, 1'b0, REQ_RDNC, ras_line(host, 32 + index % 16)));
+      for (int index = 0; index < 24; index++)
+        fills.push_back(queue(host, 1'b1, RWD_WRNC, ras_line(host, 32 + index % 16), rng.line()));
+    end
+    wait_issued(fills, 100_000, "throttled requests");
+    for (int host = 0; host < 2; host++) set_qos(host, 1, 0, 16, 0, 0);
+    wait_list(fills, 50_000);
+    foreach (fills[i]) if (fills[i].overrun) want_host(ERR_PROTOCOL, fills[i].host, int'(fills[i].tag));
+    model.bump("directed checks");
+    if (sum_hosts("overruns") != 4)
+      model.error($sformatf("%0d messages went out without a credit, the test needs 4", sum_hosts("overruns")));
+    wait_idle(50_000);
+    note_all();
+    expect_credits_home("after the error rows");
+    check_ras_logs(0);
+  endtask
+
+  // Reset a port and wait for its end
+  task port_reset(input int host, input bit by_register, input string stage);
+    bit [31:0] word;
+    longint started;
+    $display("cycle %0d: port reset of host %0d %0s, %0d tags outstanding, %0d REQ and %0d RWD queued",
+             cycle, host, stage, host_ctl[host].outstanding.size(), host_ctl[host].req_queue.size(),
+             host_ctl[host].rwd_queue.size());
+    if (by_register) begin
+      reg_write(REG_PORT_RESET, 32'(1 << host));
+    end else begin
+      vif.port_reset_req[host] <= 1'b1;
+      @(posedge vif.clk);
+      @(posedge vif.clk);
+      model.bump("directed checks");
+      if (!vif.port_reset_active[host])
+        model.error($sformatf("%0s: port reset active did not rise the cycle after the request", stage));
+    end
+    repeat (30) @(posedge vif.clk);
+    reg_read(REG_PORT_RESET_ACTIVE, word);
+    model.bump("directed checks");
+    if (!word[host]) model.error($sformatf("%0s: PORT_RESET_ACTIVE bit %0d clear during the reset", stage, host));
+  endtask
+
+  task port_release(input int host, input bit by_register, input string stage);
+    longint started;
+    if (by_register) reg_write(REG_PORT_RESET, 32'h0);
+    else vif.port_reset_req[host] <= 1'b0;
+    started = cycle;
+    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", stage, host));
+    end
+    $display("cycle %0d: host port %0d left reset %0d cycles after its release", cycle, host,
+             cycle - started);
+  endtask
+
+  // A port reset with requests at each stage while the other hosts run
+  task test_edge_port_reset_stages();
+    slv_model_txn txns[$];
+    slv_model_txn txn;
+    int answered_before[MAX_HOSTS];
+    int cuts;
+    string stage;
+    required = '{"read data checked", "write completions checked", "requests abandoned",
+                 "directed checks", "credit returns checked", "idle load classes checked",
+                 "DRS line cut between its beats"};
+    min_transactions = 2_000;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 128);
+    start_hosts(1, num_hosts - 1);
+    host_ctl[0].keep_finished = 1'b0;
+    repeat (500) @(posedge vif.clk);
+    cuts = 0;
+    for (int step = 0; step < 10 && !(step >= 6 && cuts > 0); step++) begin
+      int kind;
+      bit by_register;
+      kind = step < 6 ? step : 5;
+      by_register = step[0];
+      txns.delete();
+      case (kind)
+        0: begin
+          stage = "with requests waiting for a grant";
+          set_qos(0, 1, 1, 1, 0, 0);
+          for (int index = 0; index < 16; index++)
+            txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), index)));
+          for (int index = 0; index < 6; index++)
+            txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 16 + index), rng.line()));
+          repeat (400) @(posedge vif.clk);
+        end
+        1: begin
+          stage = "with requests in the tracker and memory refusing addresses";
+          mem_ctl.ar_ready_percent = 0;
+          mem_ctl.aw_ready_percent = 0;
+          for (int index = 0; index < 16; index++)
+            txns.push_back(queue(0, 1'b0, REQ_RDS, line_addr(hpa_block(0, 0), 32 + index)));
+          for (int index = 0; index < 6; index++)
+            txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 48 + index), rng.line()));
+          repeat (200) @(posedge vif.clk);
+        end
+        2: begin
+          stage = "with bursts in memory";
+          mem_ctl.latency = 600;
+          for (int index = 0; index < 24; index++)
+            txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 64 + index)));
+          for (int index = 0; index < 8; index++)
+            txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 88 + index), rng.line()));
+          wait_issued(txns, 5_000, "reads and writes for memory");
+          repeat (150) @(posedge vif.clk);
+        end
+        3: begin
+          stage = "with DRS lines waiting for a link credit";
+          host_ctl[0].withhold_per_mille = 1000;
+          host_ctl[0].withhold_max = 50;
+          for (int index = 0; index < 40; index++)
+            txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 100 + index)));
+          repeat (800) @(posedge vif.clk);
+        end
+        4: begin
+          stage = "with NDRs waiting for a link credit";
+          host_ctl[0].withhold_per_mille = 1000;
+          host_ctl[0].withhold_max = 50;
+          for (int index = 0; index < 24; index++) begin
+            txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 140 + index), rng.line()));
+            txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 3), index)));
+          end
+          repeat (800) @(posedge vif.clk);
+        end
+        default: begin
+          slv_tb_host_ctl ctl;
+          longint started;
+          stage = "between the two beats of a DRS line";
+          host_ctl[0].drs_ready_percent = 10;
+          for (int index = 0; index < 30; index++)
+            txns.push_back(queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 200 + index)));
+          ctl = host_ctl[0];
+          txn = null;
+          started = cycle;
+          while (txn == null && cycle - started < 5_000) begin
+            @(posedge vif.clk);
+            foreach (ctl.outstanding[tag])
+              if (ctl.outstanding[tag].first_beat_cycle >= cycle - 1) txn = ctl.outstanding[tag];
+          end
+          by_register = 1'b0;
+        end
+      endcase
+      for (int host = 1; host < num_hosts; host++) answered_before[host] = answered(host);
+      port_reset(0, by_register, stage);
+
+      // Undo the stall inside the reset
+      set_qos(0, 1, 0, 16, 0, 0);
+      mem_ctl.noisy();
+      mem_ctl.latency = 80;
+      host_ctl[0].withhold_per_mille = 3;
+      host_ctl[0].withhold_max = 100;
+      host_ctl[0].drs_ready_percent = -1;
+      port_release(0, by_register, stage);
+      if (kind == 5 && txn != null && txn.abandoned && !txn.done) begin
+        cuts++;
+        model.bump("DRS line cut between its beats");
+      end
+      for (int host = 1; host < num_hosts; host++) begin
+        model.bump("directed checks");
+        if (answered(host) == answered_before[host])
+          model.error($sformatf("%0s: host %0d completed nothing during host 0's port reset", stage, host));
+      end
+
+      // Queued requests go out after the reset, and the port works at full credit
+      wait_list(txns, 100_000);
+      while (!host_ctl[0].idle()) @(posedge vif.clk);
+      expect_credits_home_one(0, stage);
+      begin
+        slv_line_t data;
+        data = rng.line();
+        do_request(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 300 + step), data, txn);
+        do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 300 + step), '0, txn);
+        expect_data(txn, data, {"write and read after a port reset ", stage});
+      end
+      drain_events();
+    end
+
+    // Both reset sources: the port leaves reset only once both requests are low
+    stage = "from the link and PORT_RESET together";
+    for (int index = 0; index < 20; index++)
+      txns.push_back(queue(0, index % 2, index % 2 ? RWD_WRNC : REQ_RDNC,
+                           line_addr(hpa_block(0, 0), 400 + index), rng.line()));
+    port_reset(0, 1'b0, stage);
+    reg_write(REG_PORT_RESET, 32'h1);
+    vif.port_reset_req[0] <= 1'b0;
+    repeat (400) @(posedge vif.clk);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[0])
+      model.error("port reset ended while PORT_RESET still requested it");
+    port_release(0, 1'b1, stage);
+    wait_list(txns, 100_000);
+    stop_generators();
+    wait_idle(100_000);
+    expect_credits_home("after the port resets");
+    expect_device_empty("after the port resets");
+    check_logs();
+  endtask
+
+  task expect_credits_home_one(input int host, input string what);
+    repeat (40) @(posedge vif.clk);
+    model.bump("credit returns checked");
+    if (host_ctl[host].req_credits != REQ_CREDITS || host_ctl[host].rwd_credits != RWD_CREDITS
+        || host_ctl[host].birsp_credits != BIRSP_CREDITS)
+      model.error($sformatf("%0s: host %0d holds %0d REQ, %0d RWD and %0d BIRSP credits after the reset",
+                            what, host, host_ctl[host].req_credits, host_ctl[host].rwd_credits,
+                            host_ctl[host].birsp_credits));
+  endtask
+
+  // Memory responses in every order and timing AXI allows, with errors on each beat
+  task test_edge_axi_order(input bit r_gaps);
+    int port;
+    longint channel_addr;
+    slv_model_txn txn;
+    slv_model_txn txns[$];
+    slv_tb_private_gen hot[2];
+    required = '{"read data checked", "write completions checked", "poisoned reads checked",
+                 "memory reads matched", "memory writes matched", "directed checks",
+                 "error record fields checked"};
+    min_transactions = 1_000;
+    setup_ras(1'b0, 32);
+    if (r_gaps) mem_ctl.r_gap_percent = 50;
+    poison_in_memory(9, port, channel_addr);
+    model.map.to_channel(ras_device_line(10), port, channel_addr);
+    model.inject_write_error(port, channel_addr);
+    for (int host = 0; host < 2; host++) begin
+      hot[host] = new(seed + 91, host);
+      for (int offset = 16; offset < 48; offset++) hot[host].good_lines.push_back(ras_line(host, offset));
+      gens[host] = hot[host];
+    end
+
+    for (int phase = 0; phase < 4; phase++) begin
+      case (phase)
+        0: begin
+          mem_ctl.in_order = 1'b1;
+          mem_ctl.quiet();
+          mem_ctl.latency = 2;
+        end
+        1: begin
+          mem_ctl.in_order = 1'b0;
+          mem_ctl.noisy();
+          mem_ctl.latency = 200;
+          mem_ctl.gap_percent = 90;
+        end
+        2: begin
+          mem_ctl.quiet();
+          mem_ctl.latency = 6;
+          mem_ctl.ar_ready_percent = 20;
+          mem_ctl.aw_ready_percent = 90;
+          mem_ctl.w_ready_percent = 20;
+        end
+        default: begin
+          mem_ctl.noisy();
+          mem_ctl.latency = 40;
+        end
+      endcase
+      if (r_gaps) mem_ctl.r_gap_percent = 50;
+      $display("cycle %0d: memory phase %0d, latency %0d, %0s", cycle, phase, mem_ctl.latency,
+               mem_ctl.in_order ? "in order" : "any order");
+
+      // Failing reads with the error on beat 0, beat 1 or both, and failing writes, among clean ones
+      for (int beats = 1; beats <= 3; beats++) begin
+        for (int resp = 0; resp < 2; resp++) begin
+          mem_ctl.error_beats = beats;
+          mem_ctl.error_resp = resp ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+          txns.delete();
+          for (int host = 0; host < 2; host++) begin
+            txns.push_back(queue(host, 1'b0, int'(rng.below(3)), ras_line(host, 9)));
+            txns.push_back(queue(host, 1'b0, REQ_RDNC, ras_line(host, 8)));
+            txns.push_back(queue(host, 1'b1, RWD_WRNC, ras_line(host, 10), rng.line()));
+            txns.push_back(queue(host, 1'b0, REQ_RDS, ras_line(host, 9)));
+            txns.push_back(queue(host, 1'b1, RWD_WRNC, ras_line(host, 11 + host), rng.line()));
+          end
+          wait_list(txns, 50_000);
+          for (int host = 0; host < 2; host++) begin
+            expect_poison(txns[host * 5], $sformatf("read with an error on beats 0b%0b", beats));
+            expect_clean(txns[host * 5 + 1], "clean neighbour of a failing line");
+            expect_status(txns[host * 5 + 2], STATUS_WRITE_ERR, "write answered with an error");
+            expect_poison(txns[host * 5 + 3], $sformatf("second read with an error on beats 0b%0b", beats));
+            expect_status(txns[host * 5 + 4], STATUS_OK, "clean write beside failing ones");
+          end
+          drain_events();
+          drain_records();
+        end
+      end
+      mem_ctl.error_beats = 0;
+      mem_ctl.error_resp = AXI_RESP_SLVERR;
+
+      // Random traffic in this memory timing
+      run_traffic(120, 1_000_000);
+    end
+    mem_ctl.r_gap_percent = 0;
+    note_all();
+    check_ras_logs(0);
+  endtask
+
+  // Lines on both sides of every granule edge at the start and end of each block of a group
+  task test_edge_interleave_edges();
+    int result;
+    int group;
+    int modes;
+    slv_line_t written[longint];
+    slv_model_txn txns[$];
+    required = '{"read data checked", "write completions checked", "memory writes matched",
+                 "memory reads matched", "directed checks", "command results checked"};
+    modes = num_mports >= 4 ? 3 : 2;
+    min_transactions = ((modes - 1) * (GRANULE_MAX + 1) + 1) * 40;
+    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 16);
+    group = 1000;
+    set_range(0, 1, 1'b1, hpa_block(0, 1), hpa_block(0, 1) + num_mports - 1, group, result);
+    for (int mode = 0; mode < modes; mode++) begin
+      // One way maps a whole block to one channel, so its granule changes nothing
+      for (int granule = 0; granule <= (mode == 0 ? 0 : GRANULE_MAX); granule++) begin
+        int granule_lines;
+        int lines;
+        granule_lines = 4 << granule;
+        lines = 1 << lines_shift;
+        for (int block = group; block < group + num_mports; block++)
+          if (model.blocks.state[block] != BLOCK_FREE) fm_command(CMD_RELEASE, block, '0, 1'b0, WAYS_1, 0, result);
+        fm_command(CMD_SET_INTERLEAVE, group, '0, 1'b0, ways_e'(mode), granule, result);
+        model.bump("directed checks");
+        if (result != CMD_DONE) model.error($sformatf("SET_INTERLEAVE of a free group gave %0d", result));
+        for (int block = group; block < group + num_mports; block++) add_block(block, 8'b1);
+
+        // Write both sides of three granule edges at each end of every block, then read them
+        written.delete();
+        txns.delete();
+        for (int block = 0; block < num_mports; block++) begin
+          int offsets[$];
+          for (int edge_index = 0; edge_index < 3; edge_index++) begin
+            offsets.push_back(edge_index * granule_lines);
+            offsets.push_back(edge_index * granule_lines + granule_lines - 1);
+            offsets.push_back(lines - (edge_index + 1) * granule_lines);
+            offsets.push_back(lines - (edge_index + 1) * granule_lines + granule_lines - 1);
+          end
+          foreach (offsets[i]) begin
+            longint addr;
+            slv_line_t data;
+            addr = line_addr(hpa_block(0, 1) + block, offsets[i]);
+            data = rng.line();
+            written[addr] = data;
+            txns.push_back(queue(0, 1'b1, RWD_WRNC, addr, data));
+          end
+        end
+        wait_list(txns, 50_000);
+        foreach (txns[i]) expect_status(txns[i], STATUS_OK, "write at a granule edge");
+        txns.delete();
+        foreach (written[addr]) txns.push_back(queue(0, 1'b0, REQ_RDNC, addr));
+        wait_list(txns, 50_000);
+        foreach (txns[i])
+          expect_data(txns[i], written[longint'(txns[i].addr)],
+                      $sformatf("read at a granule edge, %0d ways, granule %0d B",
+                                model.blocks.ways_count(ways_e'(mode)), 256 << granule));
+      end
+    end
+    sent_all.delete();
+    check_logs();
+  endtask
+
+  // A tag reused in the cycle after every kind of response, on REQ and on RWD
+  task test_edge_tag_reuse_errors();
+    int result;
+    int port;
+    longint channel_addr;
+    int want;
+    slv_model_txn first;
+    slv_model_txn second;
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "poisoned reads checked", "directed checks", "error record fields checked"};
+    min_transactions = 40;
+    setup_ras(1'b0, 16);
+    set_range(0, 2, 1'b1, hpa_block(0, 2), hpa_block(0, 2), host_first_block[1], result);
+    poison_in_memory(9, port, channel_addr);
+    model.map.to_channel(ras_device_line(10), port, channel_addr);
+    model.inject_write_error(port, channel_addr);
+    host_ctl[0].quiet();
+    for (int round = 0; round < 2 * (REQ_KINDS - 1 + RWD_KINDS - 1); round++) begin
+      bit first_rwd;
+      int kind;
+      int tag;
+      bit second_rwd;
+      int index;
+      index = round / 2;
+      first_rwd = index >= REQ_KINDS - 1;
+      kind = first_rwd ? index - (REQ_KINDS - 1) : index;
+      second_rwd = round[0];
+      tag = (3 + 9 * round) % NUM_TAGS;
+
+      // Hold the answer until the reuse is queued, then let it go
+      host_ctl[0].ndr_ready_percent = 0;
+      host_ctl[0].drs_ready_percent = 0;
+      first = error_kind(0, first_rwd, kind, want);
+      first.want_tag = tag;
+      while (!first.issued) @(posedge vif.clk);
+      second = queue(0, second_rwd, second_rwd ? RWD_WRNC : REQ_RDNC, ras_line(0, 40 + round % 8),
+                     rng.line());
+      second.want_tag = tag;
+      repeat (120) @(posedge vif.clk);
+      host_ctl[0].ndr_ready_percent = 100;
+      host_ctl[0].drs_ready_percent = 100;
+      wait_txn(first, 20_000);
+      wait_txn(second, 20_000);
+      expect_outcome(first, want, $sformatf("%0s row %0d before a tag reuse", first_rwd ? "RWD" : "REQ", kind));
+      model.bump("directed checks");
+      if (second.issue_cycle != first.resp_cycle + 1)
+        model.error($sformatf("tag %0d: %0s row %0d answered at cycle %0d, reuse on %0s transferred at cycle %0d, expected the next cycle",
+                              tag, first_rwd ? "RWD" : "REQ", kind, first.resp_cycle,
+                              second_rwd ? "RWD" : "REQ", second.issue_cycle));
+      expect_outcome(second, second_rwd ? int'(STATUS_OK) : WANT_DRS, "request that reuses a tag");
+    end
+    host_ctl[0].ndr_ready_percent = -1;
+    host_ctl[0].drs_ready_percent = -1;
+    note_all();
+    check_ras_logs(0);
+  endtask
+
+  // Stage and commit a range without the read-back, so that a request can follow at once
+  task commit_range_now(input int host, input int index, input bit enable, input longint hpa_base,
+                        input int dpa_base);
+    range_t value;
+    value = '{enable: enable, hpa_base: HPA_BLOCK_W'(hpa_base), hpa_limit: HPA_BLOCK_W'(hpa_base),
+              dpa_base: BLOCK_IDX_W'(dpa_base)};
+    reg_write(REG_RANGE_HPA_BASE_LO, hpa_base[31:0]);
+    reg_write(REG_RANGE_HPA_BASE_HI, 32'(hpa_base[35:32]));
+    reg_write(REG_RANGE_HPA_LIMIT_LO, hpa_base[31:0]);
+    reg_write(REG_RANGE_HPA_LIMIT_HI, 32'(hpa_base[35:32]));
+    reg_write(REG_RANGE_DPA_BASE, 32'(dpa_base));
+    reg_write(REG_RANGE_ENABLE, 32'(enable));
+    reg_write(REG_RANGE_SELECT, (32'(host) << 8) | 32'(index));
+    model.bump("directed checks");
+    if (model.range_commit(host, index, value) != 0) model.error("model refuses a range the test means to commit");
+    reg_write(REG_RANGE_COMMIT, 32'h1);
+  endtask
+
+  // Requests right after a decoder range commit use the new range, under traffic
+  task test_edge_range_commit();
+    int result;
+    int targets[2];
+    slv_line_t marks[2][8];
+    slv_model_txn txn;
+    slv_model_txn txns[$];
+    bit [31:0] word;
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "directed checks", "range commits checked"};
+    min_transactions = 400;
+    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 64);
+    targets[0] = free_block + 1;
+    targets[1] = free_block + 2;
+    foreach (targets[i]) add_block(targets[i], 8'b1);
+
+    // Mark eight lines of each block through range 1
+    foreach (targets[i]) begin
+      set_range(0, 1, 1'b1, hpa_block(0, 1), hpa_block(0, 1), targets[i], result);
+      for (int offset = 0; offset < 8; offset++) begin
+        marks[i][offset] = rng.line();
+        do_request(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 1), offset), marks[i][offset], txn);
+      end
+    end
+    start_hosts(0, num_hosts - 1);
+
+    // Move range 1 between the blocks, to another HPA block and off, reading at once
+    for (int round = 0; round < 18; round++) begin
+      int choice;
+      longint window;
+      longint old_window;
+      bit old_enable;
+      old_window = model.ranges.ranges[0][1].hpa_base;
+      old_enable = model.ranges.ranges[0][1].enable;
+      choice = round % 3;
+      window = hpa_block(0, 1) + (round % 2);
+      commit_range_now(0, 1, choice != 2, window, targets[choice == 2 ? 0 : choice]);
+      txns.delete();
+      for (int offset = 0; offset < 4; offset++) begin
+        txn = new();
+        txn.host = 0;
+        txn.rwd = 1'b0;
+        txn.opcode = REQ_RDNC;
+        txn.addr = HPA_LINE_W'(line_addr(window, (round + offset) % 8));
+        host_ctl[0].req_queue.push_front(txn);
+        txns.push_back(txn);
+      end
+      if (old_enable && old_window != window) begin
+        txn = new();
+        txn.host = 0;
+        txn.rwd = 1'b0;
+        txn.opcode = REQ_RDS;
+        txn.addr = HPA_LINE_W'(line_addr(old_window, 1));
+        host_ctl[0].req_queue.push_front(txn);
+        txns.push_back(txn);
+      end
+      wait_list(txns, 20_000);
+      for (int i = 0; i < 4; i++) begin
+        if (choice == 2) expect_status(txns[i], STATUS_DECODE_ERR, "read right after the range was disabled");
+        else expect_data(txns[i], marks[choice][(round + i) % 8], "read right after a range commit");
+      end
+      if (txns.size() > 4) expect_status(txns[4], STATUS_DECODE_ERR, "read of the old window right after a commit");
+      reg_read(REG_RANGE_COMMIT, word);
+      model.bump("range commits checked");
+      if (word[3:0] != 0) model.error($sformatf("range commit result %0d, expected accepted", word[3:0]));
+      check_range_view(0, 1);
+    end
+    stop_generators();
+    wait_idle(50_000);
+    check_logs();
+  endtask
+
+  // Beat 1 of every RWD carries a different tag, opcode and address
+  task test_edge_rwd_beat1_header();
+    int per_host;
+    required = '{"read data checked", "write completions checked", "memory reads matched",
+                 "memory writes matched", "refusals checked", "poisoned reads checked"};
+    per_host = 400;
+    min_transactions = num_hosts * per_host * 9 / 10;
+    setup_private(2, 1'b1, WAYS_1, 0, 1'b1, 64);
+    for (int host = 0; host < num_hosts; host++) begin
+      gens[host].bad_opcode_per_mille = 20;
+      gens[host].decode_per_mille = 20;
+      gens[host].access_per_mille = 20;
+      gens[host].poison_per_mille = 40;
+      gens[host].wrback_percent = 20;
+      gens[host].read_percent = 40;
+      host_ctl[host].rwd_beat1_noise = 1'b1;
+      host_ctl[host].ready_percent = int'(rng.range(60, 100));
+    end
+    drain_logs = 1'b1;
+    run_traffic(per_host, 2_000_000);
+    check_logs();
+  endtask
+
+  // No credit before INIT_DONE, exactly the granted counts after it, after every global reset
+  task init_credits(input string what);
+    bit [31:0] status;
+    longint last_clear;
+    longint started;
+    last_clear = -1;
+    started = cycle;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_INIT_DONE]) last_clear = cycle;
+      if (cycle - started > 100_000) fail_now("INIT_DONE did not rise");
+    end while (!status[STATUS_INIT_DONE]);
+    if (last_clear >= 0) model.bump("INIT_DONE seen clear");
+    repeat (60) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      model.bump("directed checks");
+      if (host_ctl[host].first_credit_cycle < 0) begin
+        model.error($sformatf("%0s: host %0d got no REQ credit", what, host));
+        continue;
+      end
+      // The read that still showed INIT_DONE clear sampled the register up to 2 cycles earlier
+      if (host_ctl[host].first_credit_cycle < last_clear - 2)
+        model.error($sformatf("%0s: host %0d got its first credit at cycle %0d, while STATUS read INIT_DONE clear at cycle %0d",
+                              what, host, host_ctl[host].first_credit_cycle, last_clear));
+      if (host_ctl[host].full_credit_cycle - host_ctl[host].first_credit_cycle != REQ_CREDITS - 1)
+        model.error($sformatf("%0s: host %0d REQ credits took %0d cycles, not one a cycle", what, host,
+                              host_ctl[host].full_credit_cycle - host_ctl[host].first_credit_cycle + 1));
+    end
+    expect_credits_home(what);
+  endtask
+
+  task test_edge_init_credits();
+    slv_model_txn txns[$];
+    required = '{"directed checks", "credit returns checked", "read data checked",
+                 "INIT_DONE seen clear"};
+    min_transactions = 100;
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].first_credit_cycle = -1;
+    init_credits("after power-on reset");
+    for (int round = 0; round < 3; round++) begin
+      int result;
+
+      // Blocks and ranges again after a reset; the generators keep their random streams
+      if (round == 0) begin
+        setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 32);
+      end else begin
+        wait_init();
+        for (int host = 0; host < num_hosts; host++) begin
+          set_range(host, 0, 1'b1, hpa_block(host, 0), hpa_block(host, 0), host_first_block[host],
+                    result);
+          add_block(host_first_block[host], 8'(1 << host));
+        end
+      end
+      start_hosts(0, num_hosts - 1);
+      repeat (1500 + 700 * round) @(posedge vif.clk);
+      for (int host = 0; host < num_hosts; host++) host_ctl[host].gen = null;
+      global_reset(1'b1, 3 + 5 * round);
+      clear_tallies();
+      for (int host = 0; host < num_hosts; host++) begin
+        host_ctl[host].first_credit_cycle = -1;
+        txns.push_back(queue(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 3)));
+      end
+      init_credits($sformatf("after global reset %0d", round + 1));
+      wait_list(txns, 20_000);
+      foreach (txns[i]) expect_status(txns[i], STATUS_DECODE_ERR, "read sent before any range after a reset");
+      txns.delete();
+      if (round < 2) begin
+        global_reset(1'b1, 4);
+        clear_tallies();
+        init_credits("after a reset of an idle device");
+      end
+    end
+    sent_all.delete();
+    check_logs();
+  endtask
+
+endclass
