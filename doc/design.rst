@@ -945,7 +945,7 @@ and cycle ``b`` is the B transfer.
      - Work
    * - 0
      - host port
-     - Tag check, RWD line allocated, beat 0 stored, header queued
+     - Tag check, RWD line allocated, beat 0 and header stored, line index queued
    * - 1
      - host port
      - Beat 1 stored, line poison formed

@@ -115,7 +115,7 @@ Findings
      - medium
      - The bank count is a parameter (2 in the reduced build). ``make pnr``
        runs unit by unit when the reduced build exceeds 40,000 cells.
-     - ``make pnr`` cell count: the reduced build has 162,119 cells, so it
+     - ``make pnr`` cell count: the reduced build has 258,719 cells, so it
        runs unit by unit
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can

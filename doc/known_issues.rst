@@ -17,20 +17,23 @@ Features not built
      - Reason and effect
    * - Tests that kill some mutants
      - These deliberate test bugs survive the unit tests named in their rows
-       of the mutant table: M045, M048 and M054. They are listed with their
-       reasons in ``dv/mutants/known_survivors.tsv``, and ``make mutants``
-       reports them without failing. M045 changes a reset value that is
-       overwritten before any reader can see it, M048 changes a payload only
-       while its valid is low, and M054 sizes an arbiter for a fourth
-       requester that never requests.
+       of the mutant table: M045, M048, M054, M062 and M063. They are listed
+       with their reasons in ``dv/mutants/known_survivors.tsv``, and
+       ``make mutants`` reports them without failing. M045 and M062 change a
+       reset value that is overwritten before any reader can see it, M063
+       changes a reset value that is loaded again before it is read, M048
+       changes a payload only while its valid is low, and M054 sizes an
+       arbiter for a fourth requester that never requests.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) is bounded at depth 31.
-       Its covers reach an ADD, a host write and a losing host's read handed
-       over during a MOVE, but a read by the gaining host after a MOVE needs
-       about 50 steps, which the engines did not reach. The host ports, the
-       snoop filter, the RAS unit and the registers are stand-ins in its
-       harness. The same property runs at full size in every top-level test
-       through ``dv/chk/slv_owner_chk.sv``.
+       Its cover task reaches a read by the gaining host after a MOVE at
+       step 73 of a scripted trace, so such reads are reachable, but they lie
+       beyond the proof's depth and are not proved. A deeper run is out of
+       reach, because the run time of ``abc bmc3`` triples with each step from
+       step 28, and an ``abc pdr`` run proved none of the assertions in 19
+       minutes. The host ports, the snoop filter, the RAS unit and the
+       registers are stand-ins in its harness. The same property runs at full
+       size in every top-level test through ``dv/chk/slv_owner_chk.sv``.
 
 Failing tests
 -------------
@@ -69,17 +72,37 @@ Failing tests
        unused grants over, and a cap of four rounds reached about 90% in a
        model of the arbiter. The top-level test ``qos_weighted_share`` passes
        (worst host 92.3%).
+   * - ``qos_weighted_share_s4``
+     - With seed 4, host 7 (weight 4) gets 89.4% of its weighted share in its
+       worst 8,192-cycle window, against 90%, and 397 of 32,769 windows fall
+       short. Seeds 1 to 3 pass (worst hosts 92.3%, 91.1% and 92.9%). The
+       shortfall is taken to be the grant stage's, as in
+       ``qos_full_supply_loop``, which has not been shown.
+   * - ``load_class_random_reduced_s22``
+     - At a memory latency of 250 cycles the test's twelve rounds, which have
+       a fixed length in cycles, carry 4,573 to 5,826 transactions, under the
+       test's own floor of 8,000. Every load class check passes.
+   * - ``coherent_hit_rate_4way_reduced``
+     - With the shared block on both memory ports, RdS hits are accepted at
+       0.241 a cycle per pipeline against 0.5, for the entry-pool reason given
+       for ``coherent_hit_rate_reduced``.
    * - ``coherent_private_mix``
      - Beside RdS hits at 0.668 a cycle, the private delivery of four hosts
        falls to 0.655 from 0.719 lines a cycle alone (91%, and the test asks
-       for 97%). The coherent hits run in both pipelines and their reads share
-       the memory ports with the private traffic. The specification asks
-       that private traffic keep its rate with coherent traffic in the other
-       pipeline, which this test does not isolate.
+       for 97%, a figure of its own that no document states). The hit reads
+       fill the entry pools of both pipelines, so every REQ head of pipeline 0
+       is refused in 43% of cycles, and they keep the data buses of memory
+       ports 0 and 1 busy 97% of the time. The private hosts whose blocks lie
+       on those two ports lose 16%, the others keep 97 to 98%.
    * - ``coherent_hit_rate_reduced``
-     - RdS hits are accepted at 0.239 a cycle per pipeline. No coherent read
-       waits in the tracker meanwhile, so the limit lies before the lookup
-       path, and it has not been found.
+     - RdS hits are accepted at 0.239 a cycle per pipeline against 0.5. The
+       grant stage refuses every REQ head in 76% of cycles, because the 26
+       entries left for REQ in each reduced pipeline (32 less the eviction
+       and RWD reserves) are each held about 105 cycles, of which 90 are in
+       the memory port and memory. That allows at most 26 / 105 = 0.25 a
+       cycle. The seed also gives the shared block one interleave way, and
+       one memory port's data bus carries 0.5 lines a cycle for both
+       pipelines together.
 
 Missed targets
 --------------
@@ -91,11 +114,27 @@ Missed targets
    * - Target
      - Best figure and reason
    * - 450 MHz clock (``make synth``, slow corner, before placement)
-     - Worst setup slack of data paths -535.6 ps in the first attempt, whose
-       worst path ran from the data buffer's DRS pick through the host port's
-       take into the bank read arbitration. The device-to-host channels are
-       now registered. The second attempt, with the snoop filter, had not
-       finished when this list was written, so the target stays missed.
+     - Missed after three attempts. The first measured -535.6 ps, on a path
+       from the data buffer's DRS pick through the host port's take into the
+       bank read arbitration, and the device-to-host channels were then
+       registered. The second, with the snoop filter and before the six-line
+       RWD buffer, met setup with 59.2 ps to spare, which is the best figure,
+       and its worst hold slack was -1.7 ps at a register-file write port with
+       an ideal clock. The third, with the six-line RWD buffer, measured
+       -79.9 ps on a path from one host port's RWD line mover through the data
+       buffer's write bank arbiters into another host port's RWD credit
+       account. Registering the freed-line count cuts that path but lowers
+       the RWD rate to 0.923 of a beat a cycle (``hport_rate_rwd``), so it was
+       not kept. The path from the memory port's write fetch into the data
+       buffer's slot state was cut after the third run and has not been timed
+       in a full synthesis.
+   * - At most 100,000 flip-flops at full size (``make synth``)
+     - Not shown to be met. ``make synth`` counted 101,372 on the design
+       with the six-line RWD buffer. The host ports now keep REQ headers in
+       one store for both pipelines and RWD headers beside their lines, which
+       takes a synthesis of ``slv_hport`` alone from 6,247 to 5,522
+       flip-flops per port. That would put the whole design near 95,600, but
+       ``make synth`` has not run on it.
    * - Ten minutes for lint, elaboration and tests on a clean checkout
        (``.ci/run``)
      - Best figure 876 seconds, after the builds were shared between tests
@@ -113,20 +152,19 @@ Not run
    * - Check
      - State
    * - ``make pnr``
-     - Not finished. The reduced build synthesizes to 162,119 cells, above
+     - Not finished. The reduced build synthesizes to 258,719 cells, above
        the 40,000 of a whole-block run, so ``make pnr`` takes it unit by unit.
        The latest run of ``slv_hport`` (26,559 cells) placed it, built the
        clock tree and routed it globally with no setup or hold violation at
        the slow corner (worst setup slack 382.8 ps), and was still in
        detailed routing when this list was written. No unit has reached a
        routed, DRC-clean result, so the layout target is missed after two
-       attempts. The gate-level reset check also needs a testbench in
-       ``dv/gate/``, which is not written.
+       attempts. The gate-level check (``make gate``) passed on the
+       synthesized netlist of a revision before this list's host port
+       changes, as described in Verification, Gate-level check.
    * - ``make synth``
-     - The run with the snoop filter and this list's RTL had not finished, so
-       the flip-flop count and the timing figure in the README are of the
-       design before the filter. ``make synth`` now also prints the worst
-       path of each unit.
+     - Not run on the current RTL. The figures in Missed targets come from
+       runs on earlier revisions, as stated there.
    * - ``make coverage``
      - Not run, and it does not yet read the test plan's cover points.
    * - ``make formal`` and ``make model`` in CI
@@ -159,20 +197,18 @@ Weaknesses found by reading
      - If no decoder range of a host holds a block, a BIInv for a line of the
        block goes out with a wrong address. The registers keep the ranges of
        a host that owns a shared-coherent block from changing.
-   * - ``slv_sf``
-     - The condition of flush completion that no flush operation is still in
-       the set pipeline has no test that fails without it.
-   * - ``slv_sf``
-     - The way record and the tag functions are written out in both
-       ``slv_sf_decide.sv`` and ``slv_sf_lookup.sv``.
    * - ``slv_mport``
      - A host write that finds no free place in the write pool blocks the
        reads behind it in that pipeline's input queue, which can stall the
        tracker's issue register (50 to 85 cycles per port in 12,000 in
        ``private_accept``).
    * - ``slv_trk``
-     - The order proof ties every filter lookup to ``SF_PROCEED``, so the
-       eviction path is covered by the unit and top-level tests only.
+     - The order proof's filter stand-in gives every outcome the filter
+       allows, but the proof does not check that an eviction holds the older
+       entries of its victim's hash that had not passed the filter, and it
+       proves no progress, so an entry left waiting after ``SF_RETRY`` would
+       not fail it. EVICT_RESERVE is 1 in the proof, so two live evictions
+       are not explored there.
    * - ``slv_trk``
      - The filter's ready reaches the payload RAM's read arbiter and address
        through the lookup register's refill in the same cycle. This path has
@@ -187,12 +223,24 @@ Weaknesses found by reading
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
    * - Formal proofs
-     - The tracker proof is bounded at depth 10, the host port proof at depth
+     - The tracker proof is bounded at depth 12, the host port proof at depth
        16, the filter inclusion proof at depth 20 and the owner-set proof at
        depth 31. The filter proof reaches nine of its ten covers within its
        depth, and a read completed by ``sf_trk_bi_done`` first occurs at step
        23. The write-back progress proof holds for arbiter weights 0 and 1
        only, with every host unregulated.
+   * - Top-level checks
+     - The capacity random tests exempt writes that may belong to a block's
+       new tenure (including those of a host in both the old and new owner
+       sets) from the check that a host write lands after its line's sanitize,
+       and reads by such hosts accept data of either tenure. The coherent
+       variant stops new coherent requests during each ADD and MOVE, so only
+       requests already in flight meet those commands.
+   * - Top-level checks
+     - ``coherent_hit_rate`` reaches 0.500 a cycle per pipeline because its
+       seed gives the shared block two interleave ways. With one way it
+       measures 0.25, the limit of one memory port's data bus, so the test
+       measures the filter only when the memory side is wide enough.
    * - Top-level checks
      - The load class check allows the class of any cycle in the last four
        before a response (``+load_lag``), and its upper bound is loose, so it

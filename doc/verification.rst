@@ -15,7 +15,7 @@ device, one host model per host port, one AXI4 memory model per memory port and
 a control interface that carries the clock, the global reset, APB and the
 link-side port reset requests. The tests are methods of a chain of classes,
 one file an area, from ``slv_tb_tests`` (``dv/tb/slv_tb_tests.svh``) to
-``slv_tb_perf_tests`` (``dv/tb/slv_tb_perf_tests.svh``), which the top
+``slv_tb_edge_tests`` (``dv/tb/slv_tb_edge_tests.svh``), which the top
 instantiates. The base class ``slv_tb_env`` holds the APB requester, the
 fabric manager tasks and the final verdict.
 
@@ -35,8 +35,9 @@ fabric manager tasks and the final verdict.
        low at random. Answers BIInv with BIAck. Can send a duplicate tag on
        REQ or RWD, or a REQ or RWD message without a credit, on purpose. An
        overrun message waits for the credit that the device returns for it
-       and spends that credit. Counts DRS beats, RWD beats and NDR messages
-       for the rate figures.
+       and spends that credit. Can send a different header on RWD beat 1,
+       which the device must ignore. Counts DRS beats, RWD beats and NDR
+       messages for the rate figures.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
@@ -54,7 +55,8 @@ fabric manager tasks and the final verdict.
      - SLVERR on one or both R beats for a set of channel lines, BRESP SLVERR
        (and no store) for another set, poison stored from ``aw.user[0]`` and
        returned as SLVERR. A test can set ``error_resp`` to DECERR to answer
-       every injected error with DECERR instead.
+       every injected error with DECERR instead, choose which R beat carries
+       the error, and put idle cycles between the two R beats of a burst.
    * - APB requester
      - ``dv/tb/slv_tb_apb.svh``
      - One transfer at a time. Every register task fails the test on ``pslverr``.
@@ -149,6 +151,14 @@ new owner set also lets the request succeed, the request is recorded on its
 line in the new epoch, and a write that had not yet reached memory no
 longer surely takes effect.
 
+A host in the owner sets before and after a MOVE may be served in either
+epoch, so its reads may return a value of either epoch and its writes never
+surely take effect. A command written while a command on the same block
+runs waits in the queue, and the model predicts its result from the state
+that the running command leaves. Until the first of the two results, a
+request to that block may meet the old state, the state between the two
+commands or the final one.
+
 The specification leaves the order between channels and hosts free, so a read
 may return any value that some legal order allows. A write is surely before
 another when its NDR preceded the other's request transfer, or when both come
@@ -178,11 +188,14 @@ cannot be smaller than the bursts in memory. It cannot be larger than twice
 the outstanding requests less the bursts in memory, because every entry in
 use belongs to an unanswered request and a queued memory request holds an
 entry that is not in memory. The class of a response must lie between the
-classes of these two bounds, taken over the last 4 cycles before it leaves
-(``+load_lag=N``), because the device registers the total and the class on
-their way to the ports and stamps the class as the response enters its output
-register. After a port reset the upper bound is dropped, because the
-ports do not show when the abandoned requests end inside the device.
+classes of these two bounds, taken from 4 cycles (``+load_lag=N``) before
+its last message is first offered to the cycle it leaves, because the device
+registers the total and the class on their way to the ports and stamps the
+class as the response enters its output register. The message must then stay
+unchanged while the link holds ready low, so the class of a held response
+can be that of the cycle it was offered. After a port reset the upper bound
+is dropped, because the ports do not show when the abandoned requests end
+inside the device.
 
 Once a test has programmed the scrub registers, every scrub AR must read the
 next device line of the walk. The walk goes through the programmed range in
@@ -213,10 +226,12 @@ test by hand, build and start it as::
 
 ``+verbose`` prints every command, event and error record. ``+requests=N``,
 ``+dups=N`` and ``+overruns=N`` change the load of ``private_random``.
-``+commands=N`` sets the number of commands of ``capacity_random``,
+``+commands=N`` sets the number of commands of ``capacity_random`` and its
+``_refusals`` and ``_coherent`` variants,
 ``+ways=N`` limits ``interleave_traffic`` to one interleave width, and
 ``+private_issue=N`` sets the issue rate of the private hosts of
-``coherent_private_mix`` in percent. ``+max_cycles=N`` caps the cycle limit of
+``coherent_private_mix`` (12 by default) and ``coherent_private_split`` (8 by
+default) in percent. ``+max_cycles=N`` caps the cycle limit of
 any test. A test prints its progress every 20,000 cycles and ends with a line
 that starts with ``PASS`` or ``FAIL``. A test passes only if no check failed,
 every check it needs ran at least once and it checked its minimum number of
@@ -266,12 +281,14 @@ twin share a row, and so do the seeds of one test.
      - Every response and memory access, delivery of at least 1.8 lines a
        cycle over 12,000 steady cycles, idle added latency of at most 14 cycles
      - passes
-   * - ``private_random_s1`` to ``_s3``, ``private_random_reduced_s1``,
-       ``_s2``
+   * - ``private_random_s1`` to ``_s4``, ``_s21``,
+       ``private_random_reduced_s1``, ``_s2``, ``_s22``
      - Random interleave per group (1, 2 and 4 ways, every granule), decode,
        access and opcode errors, poisoned reads and writes, write errors,
        duplicate tags, credit overrun, WrBack, a block shared by two hosts,
-       tags reused last freed first, full and reduced builds
+       tags reused last freed first, full and reduced builds, memory
+       latencies of 4 (``_s21``) and 250 cycles (``_reduced_s22``) and
+       in-order memory (``_s3``)
      - Every response, memory access, event and error record, and that every
        injected error happened
      - passes
@@ -337,8 +354,8 @@ still to come.
    * - Test
      - Covers
      - Status
-   * - ``coherent_random_s1``, ``_s2``, ``coherent_random_reduced_s1``,
-       ``_s2``
+   * - ``coherent_random_s1`` to ``_s3``, ``coherent_random_reduced_s1``,
+       ``_s2``, ``_s23``
      - Random RdNC, RdS, RdE and WrBack from every host on a few shared lines,
        mixed with private traffic, full and reduced builds
      - passes
@@ -394,7 +411,9 @@ keeps each line's holders by the filter actions of the interface
 specification. Its tests cover hits, misses, evictions, WrBack legal through
 the filter or the table, illegal WrBack, a full table, an eviction whose
 victim shares its requester's hash, a marked way, the port-reset walk, the
-block flush, the clear after reset and random traffic, at full size on both
+block flush, a flush whose last operations are still in the set pipeline
+when the table empties (``flush_drain``), the clear after reset and random
+traffic, at full size on both
 pipelines, at reduced size, with one pipeline, with 16 sets and with 64 KB
 blocks.
 
@@ -467,12 +486,44 @@ the result.
        range still decodes, the other host's overlap checks, the commit after
        the release accepted
      - passes
-   * - ``capacity_random_s1``, ``_s2``, ``capacity_random_reduced_s1``
+   * - ``capacity_random_s1`` to ``_s3``, ``capacity_random_reduced_s1``,
+       ``_s2``, ``_s22``
      - 40 commands on a pool of blocks that every host reaches, mostly those
        that the block's state allows, some at random and some with unknown
        opcodes, under random traffic from every host
      - Every response, memory access, sanitize and command result, then a
        read by every host of every block of the pool
+     - passes
+   * - ``capacity_random_refusals_s1`` to ``_s3``,
+       ``capacity_random_refusals_reduced_s1``, ``_s2``
+     - 32 steps on the pool and traffic of ``capacity_random``. Each step is
+       one of these: MOVE to the owner set the block already has, MOVE to an
+       owner set that keeps some of the owners, ADD of an assigned block,
+       RELEASE or MOVE of a free block, ADD or MOVE whose owner mask names no
+       host of the build, a command written behind a sanitizing command on
+       the same block, a command on another block while one runs, and four
+       commands queued behind a running one followed by a write to the full
+       queue.
+     - Each result event against the model and against the result that the
+       Register reference gives for the block's state, CMD_COUNT while
+       commands wait, one ``QUEUE_FULL`` event for the write to the full
+       queue and no other effect of it, every response, memory access and
+       sanitize, then a read by every host of every block of the pool
+     - passes
+   * - ``capacity_random_coherent_s1`` to ``_s3``,
+       ``capacity_random_coherent_reduced_s1``, ``_s2``
+     - 16 commands on shared-coherent blocks that every host reads and
+       writes through its cache (RdNC, RdS, RdE, WrBack, BIInv answered),
+       owner or not. Most are ADD, RELEASE and MOVE that the state allows,
+       half of the MOVEs keep some owners, and the rest are random or name no
+       host. Coherent traffic runs through each RELEASE. Before an ADD or
+       MOVE new coherent requests stop, so only the requests in flight meet
+       the command.
+     - Every response against the memory image and the coherent view of the
+       model, the WrBacks that the flush draws, command results, zeros read
+       with RdS or RdE by a new owner, ``STATUS_ACCESS_ERR`` for a host
+       outside the new owner set, the read-back of each assigned block at the
+       end
      - passes
    * - ``sanitize_full_block``
      - ADD of a 256 MB block after reset, 4-way interleave, old data placed on
@@ -498,12 +549,13 @@ from the credits each host has received.
      - Covers
      - Checks
      - Status
-   * - ``qos_weighted_share``, ``_reduced``
+   * - ``qos_weighted_share``, ``_s2``, ``_s4``, ``_reduced``,
+       ``qos_weighted_share_reduced_s2``
      - Every host saturating both pipelines at weights 1 to 4 (1 and 3 in the
        reduced build), 2:1 reads to writes
      - Each host gets at least 90% of its weighted share in every 8,192-cycle
        window over 40,960 cycles
-     - passes
+     - fails at full size with seed 4 (known issue 6), passes otherwise
    * - ``qos_rate_limit``, ``_reduced``
      - Regulated hosts at several rates and bursts, reads only or mixed, whose
        traffic is switched on and off, among saturating unregulated hosts, in
@@ -527,11 +579,13 @@ from the credits each host has received.
      - QOS_MIN read back, IRQ_STATUS.QOS_REFUSED, one QOS_REFUSED event with
        host, value and the pools passed for each refused write
      - passes
-   * - ``load_class_random``, ``_reduced``
+   * - ``load_class_random``, ``_s2``, ``load_class_random_reduced``,
+       ``_reduced_s2``, ``_reduced_s22``, ``_reduced_s30``
      - Twelve rounds of traffic from a random set of hosts with random
        outstanding limits and ready, and idle gaps between them
      - Load class of every response, each of the four classes seen
-     - passes
+     - fails in ``_reduced_s22`` at a 250-cycle memory latency (known issue
+       9), passes otherwise
    * - ``load_class_held``, ``_reduced``
      - A response held by its link from an idle device until the device is
        busy, and from a busy device until it is idle, then idle reads
@@ -601,7 +655,7 @@ caused.
      - Covers
      - Checks
      - Status
-   * - ``ras_poison_read``, ``_reduced``
+   * - ``ras_poison_read``, ``_s2``, ``_reduced``, ``_reduced_s2``
      - A line that fails in memory, read by both owners with RdNC, RdS and
        RdE, and in batches with a clean neighbour, with SLVERR and DECERR,
        under background traffic
@@ -737,6 +791,153 @@ is a filter hit without a back-invalidate.
      - Private delivery beside the hits is at least 97% of that alone, each
        pipeline takes at least one coherent read every 16 cycles, no BIInv
      - fails at full size (known issue 5), passes reduced
+   * - ``coherent_hit_rate_4way``, ``_reduced``
+     - As ``coherent_hit_rate``, with the shared block interleaved over every
+       memory port at a 256 B granule, so that no single memory port limits
+       the rate
+     - Each pipeline accepts at least one RdS hit every two cycles over
+       10,000 cycles (Design description, Snoop filter), with no BIInv and
+       no line found not held
+     - passes at full size, fails reduced (known issue 4)
+   * - ``coherent_private_split``, ``_reduced``
+     - Half of the hosts send private traffic to lines of pipeline 0 only, at
+       an issue rate of 8%, first alone and then beside RdS hits of the other
+       half on lines of pipeline 1 only. The shared block is interleaved over
+       every memory port at a 256 B granule.
+     - Private delivery beside the hits is at least 97% of that alone. Each
+       is measured over 96,000 cycles at full size and 1,536,000 cycles
+       reduced, in 12 equal slices, and the standard error of the ratio,
+       taken from the slices, must stay below 1%. Pipeline 1 takes at least
+       one coherent read every 16 cycles, with no BIInv and no line found
+       not held. The 97% is this test's own figure, because no document
+       states one for mixed traffic.
+     - passes
+
+Interface edges
+~~~~~~~~~~~~~~~
+
+These tests aim at the corners of the Interface specification: requests that
+meet on one line, channels whose credits run out, every row of the error
+table, port resets at each stage of a request, memory responses in every
+order that AXI allows, and the first cycle in which a tag, a range or a credit
+may be used. Every response is checked against the reference model, and the
+error records by host and tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Checks
+     - Status
+   * - ``edge_same_line``, ``_reduced``
+     - A WrNC of one line and a read of it from REQ, sent in one cycle or 1 to
+       24 cycles apart in both orders, by the writer and by a second owner.
+       Two WrNC of one host sent back to back, and WrNC of two hosts. Then
+       both owners on four lines in both pipelines among the other hosts'
+       traffic, at 24 and 80 cycles of memory latency.
+     - Each racing read returns a value that some legal order allows, and a
+       read sent after both answers returns the write. The later of two
+       writes of one host, or of a write sent after the other's NDR, is the
+       one read back.
+     - passes
+   * - ``edge_credit_return``, ``_reduced``
+     - The link grants one NDR credit, one DRS credit, or one of each, with
+       the device-to-host traffic of every host. Then two credits per channel
+       with withheld grants, random ready and memory backpressure under random
+       traffic with errors, duplicates and overruns. Memory refusing every
+       address until REQ and RWD credits run out, and host 0's link
+       withholding every credit for 3,000 cycles.
+     - Every request answered in each setting, every REQ, RWD and BIRSP
+       credit back with its host once it is idle, no message without a link
+       credit, idle reads in both pipelines in load class 0 at thresholds 3,
+       6 and 9
+     - passes
+   * - ``edge_credit_single``, ``_reduced``
+     - Random traffic with errors, duplicates and overruns while each link
+       holds one NDR, one DRS and one BISNP credit from the global reset on,
+       with withheld grants and memory backpressure
+     - Every request answered, every credit back with its host, idle reads in
+       load class 0 at thresholds 3, 6 and 9
+     - passes
+   * - ``edge_credit_coherent``, ``_reduced``
+     - ``coherent_random`` while each link grants two NDR and DRS credits and
+       one BISNP credit, with withheld grants
+     - The checks of ``coherent_random``, and every credit back with its host
+     - passes
+   * - ``edge_error_rows``, ``_reduced``
+     - The first and last line of a range and the lines on either side, a
+       range at the top of the HPA space, WrNC and an illegal WrBack to a
+       shared-coherent block. Every error row of REQ and RWD alone, every REQ
+       row beside every RWD row in one cycle, and all rows back to back, with
+       SLVERR and DECERR. Duplicate tags on REQ against REQ and RWD and on RWD
+       against REQ, and bad BIRSPs, from every host at once. Overruns on REQ
+       and RWD of two hosts at once.
+     - The status of each row, duplicates never answered, one event and one
+       PROTOCOL, POISON_READ or WRITE record per error with its host and tag,
+       no record lost, every credit back
+     - passes
+   * - ``edge_port_reset_stages``, ``_reduced``
+     - A port reset with host 0's requests waiting for a grant, in the
+       tracker while memory refuses addresses, in memory, with DRS or NDR
+       waiting for a link credit, and between the two beats of a DRS line,
+       from the link and through PORT_RESET, then from both at once
+     - Reset active the cycle after a link request and in PORT_RESET_ACTIVE,
+       the port kept in reset by PORT_RESET after the link request falls, the
+       other hosts answered during the reset, full credits and correct data
+       afterwards, idle reads in load class 0 at thresholds 3, 6 and 9
+     - passes
+   * - ``edge_axi_order``, ``_reduced``
+     - Memory in order at a latency of 2, in any order at 200 with long gaps,
+       at 6 with AR and W ready at 20%, then at 40. In each, reads failing on
+       beat 0, beat 1 or both and failing writes, with SLVERR and DECERR,
+       beside clean neighbours, then random traffic
+     - Poisoned DRS on both beats for each failing read, clean data for the
+       neighbours, ``STATUS_WRITE_ERR``, one record per failure with host and
+       tag
+     - passes
+   * - ``edge_axi_r_gap``, ``_reduced``
+     - As ``edge_axi_order``, with an idle cycle between the two R beats of
+       half of the bursts
+     - As ``edge_axi_order``
+     - passes
+   * - ``edge_interleave_edges``, ``_reduced``
+     - One group at 1 way, and at 2 and 4 ways with every granule, lines on
+       both sides of the first and last three granule edges of each block
+     - Every write reaches the channel line of the mapping, every line reads
+       back its own data
+     - passes
+   * - ``edge_tag_reuse_errors``, ``_reduced``
+     - A tag reused on REQ and on RWD right after a DRS, a poisoned DRS, an
+       NDR with ``STATUS_OK``, ``STATUS_WRITE_ERR``, and each refusal
+     - The reuse transfers in the cycle after the response and is answered
+       correctly
+     - passes
+   * - ``edge_range_commit``, ``_reduced``
+     - A range moved between two blocks, to another HPA block and off, with
+       reads queued the cycle after the commit's APB transfer, under traffic
+       from every host
+     - Each read uses the new range: the data of the new block, or
+       ``STATUS_DECODE_ERR`` for the old window and a disabled range
+     - passes
+   * - ``edge_rwd_beat1_header``, ``_reduced``
+     - Random traffic with every error, in which the second RWD beat carries a
+       different tag, opcode and address
+     - Every response and memory access, as ``private_random``
+     - passes
+   * - ``edge_init_credits``, ``_reduced``
+     - Power-on reset, and global resets under traffic and on an idle device,
+       with a read queued before INIT_DONE
+     - No REQ credit before STATUS shows INIT_DONE, which must be seen clear
+       first, REQ credits one a cycle, exactly 8 REQ, 4 RWD and 4 BIRSP
+       credits, the early read answered with ``STATUS_DECODE_ERR``
+     - passes
+
+These behaviours of the Interface specification still have no top-level test:
+outputs held at their reset values while ``rst_n`` is low, ready held low
+during initialisation, a REQ and an RWD that carry the same new tag in one
+cycle, requests that reach the device while a range commit is in progress,
+and a port reset during a RELEASE or MOVE of the host's block.
 
 Measured figures
 ----------------
@@ -786,6 +987,163 @@ Each figure below is printed by the test named beside it every time
      - 0.655 lines a cycle beside hits at 0.668 a cycle, 0.719 alone
        (known issue 5)
      - ``make test TESTS=coherent_private_mix``
+   * - Coherent RdS hits accepted per pipeline, shared block on every memory
+       port
+     - 0.5 lookups a cycle
+     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 4)
+     - ``make test TESTS=coherent_hit_rate_4way``
+   * - Private delivery in pipeline 0 beside coherent RdS hits in pipeline 1
+     - none in the specification (the test requires 97% of the delivery
+       alone)
+     - 99.95% (0.4759 lines a cycle beside hits at 0.500 a cycle, 0.4761
+       alone, standard error 0.65%), reduced build 99.45% (standard error
+       0.39%)
+     - ``make test TESTS=coherent_private_split``
+
+Gate-level check
+----------------
+
+``make gate`` simulates the synthesized netlist of the reduced build in Icarus
+Verilog. The netlist is the Yosys output of the OpenROAD flow
+(``1_2_yosys.v``) and is named by ``GATE_NETLIST``, which defaults to the one
+that ``make pnr`` writes. The ASAP7 RVT cell models come from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and
+``dv/gate/asap7_macro_models.v`` models the fakeram and fakeregfile macros.
+The testbench is ``slv_gate_reset_tb`` in ``dv/gate/slv_gate_reset_tb.sv``.
+Nothing in the netlist is initialised, so every flip-flop and every macro word
+starts at X.
+
+To synthesize the reduced build into a folder of your own and check it, run::
+
+   TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 \
+     DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/gate/orfs synth
+   make gate GATE_NETLIST=$PWD/build/gate/orfs/results/asap7/slv_reduced/base/1_2_yosys.v
+
+The run prints its progress and ends with a line that starts with ``PASS`` or
+``FAIL``. Its cycle watchdog fails it at 40,000 cycles. Without
+``SLV_GATE_NETLIST`` defined, the testbench instantiates the RTL with the
+reduced parameters instead, so the same test can be built with Verilator
+(``-f rtl/slv.f``, with or without ``+define+SLV_ASAP7_MACROS`` and the macro
+models).
+
+Reset check
+~~~~~~~~~~~
+
+The testbench holds ``rst_n`` low for 16 cycles with the clock running and
+every input idle, and then releases it. From the second reset cycle to the end
+of the run it checks in every cycle that each control output below is 0 or 1,
+and it prints the first bit that is X or Z by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Outputs, every bit
+   * - Host ports
+     - ``slv_lnk_req_ready``, ``slv_lnk_rwd_ready``, ``slv_lnk_birsp_ready``,
+       ``slv_lnk_req_credit``, ``slv_lnk_rwd_credit``,
+       ``slv_lnk_birsp_credit``, ``slv_lnk_ndr_valid``, ``slv_lnk_drs_valid``,
+       ``slv_lnk_bisnp_valid``, ``slv_lnk_port_reset_active``
+   * - Memory ports
+     - ``slv_mem_aw_valid``, ``slv_mem_w_valid``, ``slv_mem_ar_valid``,
+       ``slv_mem_b_ready``, ``slv_mem_r_ready``
+   * - APB and interrupt
+     - ``slv_apb_pready``, ``slv_apb_pslverr``, ``slv_irq``
+
+Port test
+~~~~~~~~~
+
+After reset the testbench acts as the link block of both hosts, as the AXI
+memory of both memory ports and as the fabric manager on APB. It drives inputs
+at the falling clock edge, and its expected values come from the Interface
+specification and the Register reference for the reduced build. No block is
+assigned, because every ADD after a global reset sanitizes a 256 MB block,
+which takes about a million cycles and is far beyond what Icarus can simulate
+on this netlist in a run. The test therefore checks the outcomes that need no
+assigned block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What is checked
+   * - Initialisation
+     - STATUS is read until INIT_DONE is set. No host port raises ready or
+       returns a credit before a STATUS read has shown INIT_DONE, and each
+       host port then grants exactly 8 REQ, 4 RWD and 4 BIRSP credits.
+   * - Reset values
+     - Every register of the Register reference for both hosts, among them
+       PARAM_PORTS 0x04020202, PARAM_POOLS 0x00400040, PARAM_BLOCKS
+       0x001C0800, LOAD_THRESHOLD 8, 16 and 24, the QoS registers, the error
+       counters and all eight decoder ranges.
+   * - Refused transfers
+     - ``pslverr`` and read data zero for an unmapped address, an unaligned
+       address and registers of host 2. A write to ID changes nothing.
+   * - Write and read-back
+     - QoS weight, rate and burst of host 1, LOAD_THRESHOLD0 (9 bits), scrub
+       start, end and interval, IRQ_ENABLE (5 bits).
+   * - QoS minimums
+     - A QOS_MIN setting at the limits of 26 entries and 28 slots is kept.
+       Writes past either limit leave the register unchanged and log
+       EVT_QOS_REFUSED with the pool bits and the value. IRQ_STATUS.QOS_REFUSED
+       is set and ``slv_irq`` follows it.
+   * - Decoder ranges
+     - One commit accepted, refusals with results 1, 2, 4 and 5 (twice), each
+       with EVT_RANGE_REFUSED naming the host, range and reason, a disabled
+       overlapping range accepted, and the range registers read back.
+   * - Commands
+     - RELEASE and MOVE of a free block (NOT_ASSIGNED), ADD with no existing
+       owner (NO_OWNER, twice), SET_INTERLEAVE with ways codes 2 and 3
+       (BAD_WAYS) and granule 5 (BAD_GRANULE), opcode 7 (BAD_OPCODE) and a
+       SET_INTERLEAVE of a free group (DONE). Each logs EVT_CMD_RESULT with its
+       result and block and sets IRQ_STATUS.CMD_DONE.
+   * - Refused traffic
+     - Host 0 sends 19 REQ and 10 RWD messages (RdNC, RdS, RdE, WrNC, WrBack
+       and unknown opcodes) to a range whose block is free and to addresses
+       outside every range. Each tag gets exactly one NDR with its status
+       (ACCESS_ERR, DECODE_ERR or OPCODE_ERR) and load class 0. While 3 NDR
+       credits are granted, exactly 3 NDR arrive, and the rest follow once
+       more credits are granted. The link block drops NDR ready one cycle in four, and a
+       refused NDR must stay valid and unchanged.
+   * - Protocol errors
+     - Host 1, holding no NDR credit, sends a RdNC and then a REQ and an RWD
+       with the same tag and a BIAck with a tag that names no back-invalidate.
+       The three are dropped and give two EVT_DUP_TAG and one EVT_BAD_BIRSP
+       events, three ERR_PROTOCOL records with host and tag, PORT_ERR_COUNT0
+       0x0101 and PORT_ERR_COUNT1 0x0100, and IRQ_STATUS EVENT and ERROR. The
+       RdNC gets exactly one NDR once a credit is granted, and its tag is then
+       accepted again. Writing one clears a counter and IRQ_STATUS.
+   * - End of the run
+     - Every credit is back with the host. No NDR was sent without a credit,
+       and no DRS, BISNP or AXI transfer took place on any port.
+
+Read data, memory port traffic, sanitize, back-invalidates, port resets and
+credit overruns are therefore not exercised on the netlist, and the AXI memory
+model of the testbench only stands by.
+
+The macro models follow how ``slv_ram_1p`` and ``slv_ram_1r1w`` drive the
+macros. A fakeram writes when ``ce_in`` and ``we_in`` are set, reads when only
+``ce_in`` is set, and otherwise holds its output. A fakeregfile writes the bits
+of ``wmask_in`` and returns X for a read of the word written in the same cycle.
+An X on an enable or an address makes the word, or the whole array if the
+address is unknown, and the read output X.
+
+Result
+~~~~~~
+
+The check was run on the netlist of revision 1b06fa5, which synthesized to
+258,719 cells with two fakeram7_2048x39, two fakeram7_64x256 and eight
+fakeregfile_64x64 macros. It passed. Every control output was 0 or 1 from the
+second reset cycle to the end of the run, STATUS read INIT_DONE 2,055 cycles
+after reset, and all 5,535 checks of the run passed in 3,574 cycles.
+``make gate`` used 10 minutes of CPU time. On a heavily loaded machine it
+took 27 minutes 22 seconds of wall-clock time, of which the simulation took
+1,528 s (2.3 cycles a second). An earlier run of the same checks on a less
+loaded machine took 13 minutes 43 seconds. The same testbench also passes on
+the RTL of that revision, built with Verilator both with and without
+``SLV_ASAP7_MACROS``. The netlist run also passed once with a variant of the
+macro models that makes the read output X in every cycle without a read, so
+this result does not rest on the macros holding their output.
 
 Known issues
 ------------
@@ -810,13 +1168,33 @@ given there.
 #. The reduced build accepts RdS hits at 0.239 a cycle per pipeline with no
    coherent read waiting in the tracker, so the limit lies before the lookup
    path. The full build accepts 0.500 a cycle in each pipeline.
+   ``coherent_hit_rate_4way_reduced`` measures 0.241 with the shared block on
+   both memory ports, which rules out a memory port as the limit. A REQ head
+   is granted only while fewer than 26 of a pipeline's 32 entries are charged
+   (eviction reserve 2, RWD reserve 4). At 0.241 a cycle each hit therefore
+   holds its entry about 108 cycles at the 80-cycle memory latency, and one
+   hit every two cycles would need about 54 entries.
 #. In ``coherent_private_mix`` at full size, beside RdS hits at 0.668 a cycle,
    private delivery falls to 0.655 from 0.719 lines a cycle alone (91%,
    against the test's 97%). The hits run in both pipelines and share the
    memory ports with the private traffic.
+#. In ``qos_weighted_share_s4`` at full size, host 7 (weight 4) gets 2,689
+   grants against a weighted share of 3,006.8 in its worst 8,192-cycle
+   window, which is 89.4% against the target of 90%. 397 of the 32,769
+   windows fall short. Over the 40,960 measured cycles the device accepts
+   13,824 requests from host 7 and 14,803 from host 3, which has the same
+   weight. Host 7 never has more than 71 of its 128 tags outstanding. Seeds
+   2 and 3 pass, with worst hosts at 91.1% and 92.9%.
+#. ``load_class_random_reduced_s22`` runs at a 250-cycle memory latency
+   (``+latency=250``). Its twelve rounds have a fixed length in cycles, so
+   they carry only 5,735 transactions, under the test's floor of 8,000.
+   Every load class check passes and each class is seen.
 
 The following are not covered by the top-level tests: decoder range writes
-under traffic, scrub reads and sanitize writes sharing a memory port,
+while requests are in flight (requests right after a commit are covered),
+scrub reads and sanitize writes sharing a memory port,
 ERROR_OVERFLOW and EVENT_OVERFLOW saturation, BIRSP overrun, the order of
-error records raised in the same cycle, and seeds other than 1 for most
+error records raised in the same cycle (they are matched by host and tag),
+a port reset during a RELEASE or MOVE, a REQ and an RWD with the same new tag
+in one cycle, and seeds other than 1 for most
 tests.

@@ -79,39 +79,52 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size, before the snoop filter landed | at most 100,000 | 69,954 | `make synth` |
-| Standard cells at full size (ASAP7, before placement), before the snoop filter landed | none | 819,044 | `make synth` |
-| Worst setup slack of data paths at 450 MHz, slow corner, before placement, before the snoop filter landed | 0 ps or more | -535.6 ps (missed) | `make synth` |
+| Flip-flops at full size, measured before the host ports' shared header stores | at most 100,000 | 101,372 (missed; the current RTL has not been measured) | `make synth` |
+| Standard cells at full size (ASAP7, before placement), same run | none | 1,219,624 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before placement, same run | 0 ps or more | -79.9 ps (missed) | `make synth` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
-| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 92.3% | `make test` (`qos_weighted_share`) |
-| Coherent RdS hits accepted per pipeline, full build | one per two cycles | 0.500 a cycle in each pipeline | `make test` (`coherent_hit_rate`) |
+| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 92.3%, 91.1% and 92.9% with seeds 1 to 3, 89.4% with seed 4 (missed) | `make test` (`qos_weighted_share`, `qos_weighted_share_s2`, `_s4`) |
+| Coherent RdS hits accepted per pipeline, full build, shared block on every memory port | one per two cycles | 0.500 a cycle in each pipeline | `make test` (`coherent_hit_rate_4way`) |
+| Private delivery in one pipeline beside RdS hits in the other, full build | none (the test asks 97% of the rate alone) | 99.95% | `make test` (`coherent_private_split`) |
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
 | Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, filter inclusion, owner sets | all pass | 6 of 6 jobs pass when run one by one, four of them bounded (depths 16, 10, 20 and 31) | `make formal` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, filter inclusion, owner sets | all pass | 6 of 6 jobs pass when run one by one, four of them bounded (depths 16, 12, 20 and 31) | `make formal` |
+| Reduced netlist from unknown values in Icarus: every control output known after reset, one port test | passes | passes, on a netlist of a revision before the host ports' link credit registers | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
 `make test` prints the delivery and latency figures each time it runs
-`private_accept`. `make synth` has not finished a run since the snoop filter
-landed. The reduced build has 162,119 cells, so `make pnr` takes it unit by
-unit, and no unit has finished layout yet (see Known issues).
+`private_accept`. The `make synth` figures come from the last finished run,
+on the design with the six-line RWD buffer and before the host ports' shared
+header stores and the memory port's fetch register, and `make synth` prints
+the worst path of each unit. The reduced build has 258,719 cells, so
+`make pnr` takes it unit by unit, and no unit has finished layout yet (see
+Known issues).
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
-- The 450 MHz clock misses its target (worst setup slack -535.6 ps before
-  placement in the last finished run, which predates the snoop filter).
+- The 450 MHz clock misses its target (-79.9 ps before placement in the last
+  finished run; the best run met setup with 59.2 ps to spare before the
+  six-line RWD buffer was added).
+- The flip-flop count was 101,372 in the last finished run, over the limit of
+  100,000. The host ports have since been made smaller, which a synthesis of
+  the host port alone puts at 722 flip-flops less per port, but the whole
+  design has not been measured again.
 - `make pnr` has not finished a unit, and `make coverage` has not been run.
 - `.ci/run` takes longer than the ten minutes aimed at (best 876 seconds).
-- A few tests are listed as known issues (`xfail:` in the test lists): the
+- Some tests are listed as known issues (`xfail:` in the test lists): the
   top-level full-block sanitize, which cannot finish in its time limit (unit
   tests sanitize a whole block instead), three port-rate tests of the reduced
-  build, two weighted-share cases with full pools or minimums set, the
-  reduced coherent hit rate, and private delivery beside coherent hits.
-- The filter inclusion and owner-set proofs are bounded, and the owner-set
-  proof does not reach a read by the gaining host after a MOVE.
+  build, weighted-share cases with full pools, minimums set or seed 4, a
+  load-class seed whose rounds carry too few transactions at a 250-cycle
+  latency, the reduced coherent hit rates, and private delivery beside
+  coherent hits in both pipelines.
+- The filter inclusion, tracker and owner-set proofs are bounded. The
+  owner-set cover reaches a read by the gaining host after a MOVE at step 73,
+  beyond the proof's depth of 31.
