@@ -1165,19 +1165,21 @@ given there.
    and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
    cover the memory model's 80-cycle latency at one line every two cycles.
    With ``+latency=40`` all three channels reach 1.000.
-#. The reduced build accepts RdS hits at 0.239 a cycle per pipeline with no
-   coherent read waiting in the tracker, so the limit lies before the lookup
-   path. The full build accepts 0.500 a cycle in each pipeline.
-   ``coherent_hit_rate_4way_reduced`` measures 0.241 with the shared block on
-   both memory ports, which rules out a memory port as the limit. A REQ head
-   is granted only while fewer than 26 of a pipeline's 32 entries are charged
-   (eviction reserve 2, RWD reserve 4). At 0.241 a cycle each hit therefore
-   holds its entry about 108 cycles at the 80-cycle memory latency, and one
-   hit every two cycles would need about 54 entries.
+#. The reduced build accepts RdS hits at 0.239 a cycle per pipeline
+   (``coherent_hit_rate_reduced``) and at 0.241 with the shared block on both
+   memory ports (``coherent_hit_rate_4way_reduced``). The full build accepts
+   0.500 a cycle in each pipeline. In the reduced build the grant stage
+   refuses every REQ head in 76% of cycles, because a REQ head is granted only
+   while fewer than 26 of a pipeline's 32 entries are charged (eviction
+   reserve 2, RWD reserve 4), and each hit holds its entry about 105 to 108
+   cycles at the 80-cycle memory latency. One hit every two cycles would need
+   about 54 entries.
 #. In ``coherent_private_mix`` at full size, beside RdS hits at 0.668 a cycle,
    private delivery falls to 0.655 from 0.719 lines a cycle alone (91%,
-   against the test's 97%). The hits run in both pipelines and share the
-   memory ports with the private traffic.
+   against the test's own 97%). The hits run in both pipelines, fill both
+   entry pools and keep the data buses of memory ports 0 and 1 busy 97% of
+   the time. ``coherent_private_split``, with the hits in the other pipeline,
+   measures 99.95%.
 #. In ``qos_weighted_share_s4`` at full size, host 7 (weight 4) gets 2,689
    grants against a weighted share of 3,006.8 in its worst 8,192-cycle
    window, which is 89.4% against the target of 90%. 397 of the 32,769
@@ -1197,4 +1199,4 @@ ERROR_OVERFLOW and EVENT_OVERFLOW saturation, BIRSP overrun, the order of
 error records raised in the same cycle (they are matched by host and tag),
 a port reset during a RELEASE or MOVE, a REQ and an RWD with the same new tag
 in one cycle, and seeds other than 1 for most
-tests.
+directed tests.
