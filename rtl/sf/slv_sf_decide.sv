@@ -74,13 +74,14 @@ module slv_sf_decide
 );
 
   typedef slv_sf_pkg::way_format#(
-      .PIPE       (PIPE),
       .NUM_PIPES  (NUM_PIPES),
       .NUM_HOSTS  (NUM_HOSTS),
       .SETS       (SETS),
       .BLOCK_SHIFT(BLOCK_SHIFT)
   ) sf_way;
   typedef sf_way::way_t way_t;
+
+  localparam int unsigned WAY_TAG_W = slv_sf_pkg::way_tag_width(NUM_PIPES, SETS, BLOCK_SHIFT);
 
   localparam int unsigned WAY_USED_W = slv_sf_pkg::way_used_width(
       NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT
@@ -148,7 +149,8 @@ module slv_sf_decide
     fill_way_s3.mark = 1'b0;
     fill_way_s3.owned = (decide_lookup_s3.op == OP_RDE);
     fill_way_s3.sharers = requester_bit_s3;
-    fill_way_s3.tag = sf_way::tag_of(decide_lookup_s3.dpa_line);
+    fill_way_s3.tag =
+        WAY_TAG_W'(slv_sf_pkg::tag_bits(decide_lookup_s3.dpa_line, NUM_PIPES, SETS, BLOCK_SHIFT));
   end
 
   // Decide the operation
@@ -185,7 +187,14 @@ module slv_sf_decide
         select_s3 = decide_flush_first_s3;
         invalidate_s3 = flush_way_s3.sharers;
         decide_table_start_s3 = 1'b1;
-        decide_table_start_line_s3 = sf_way::line_of(flush_way_s3.tag, decide_set_s3);
+        decide_table_start_line_s3 = slv_sf_pkg::line_of_way(
+          DPA_LINE_W'(flush_way_s3.tag),
+          DPA_LINE_W'(decide_set_s3),
+          1'(PIPE),
+          NUM_PIPES,
+          SETS,
+          BLOCK_SHIFT
+        );
         decide_table_start_owner_valid_s3 = flush_way_s3.owned;
         decide_table_start_owner_s3 = host_of(flush_way_s3.sharers);
         decide_table_start_tracked_s3 = 1'b0;
@@ -216,7 +225,11 @@ module slv_sf_decide
                 mark: 1'b0,
                 owned: evict_read_exclusive_s3,
                 sharers: NUM_HOSTS'(1) << evict_read_host_s3,
-                tag: sf_way::tag_of(evict_read_line_s3)
+                tag:
+                WAY_TAG_W
+                '(
+                slv_sf_pkg::tag_bits(evict_read_line_s3, NUM_PIPES, SETS, BLOCK_SHIFT)
+                )
             };
             invalidate_s3 = evict_sharers_s3;
             decide_table_start_s3 = 1'b1;
@@ -301,7 +314,14 @@ module slv_sf_decide
   assign decide_table_start_hosts_s3 = invalidate_s3;
   assign decide_table_start_entry_s3 = decide_lookup_s3.entry;
 
-  assign decide_evict_open_victim_s3 = sf_way::line_of(victim_way_s3.tag, decide_set_s3);
+  assign decide_evict_open_victim_s3 = slv_sf_pkg::line_of_way(
+      DPA_LINE_W'(victim_way_s3.tag),
+      DPA_LINE_W'(decide_set_s3),
+      1'(PIPE),
+      NUM_PIPES,
+      SETS,
+      BLOCK_SHIFT
+  );
   assign decide_evict_open_way_s3 = way_of(decide_victim_s3);
 
   assign decide_victim_advance_s3 = decide_evict_open_s3;

@@ -70,7 +70,6 @@ module slv_sf_lookup
 );
 
   typedef slv_sf_pkg::way_format#(
-      .PIPE       (PIPE),
       .NUM_PIPES  (NUM_PIPES),
       .NUM_HOSTS  (NUM_HOSTS),
       .SETS       (SETS),
@@ -242,7 +241,9 @@ module slv_sf_lookup
   logic [WAYS-1:0] hit_s2;
   logic [WAYS-1:0] flush_candidate_s2;
 
-  assign request_tag_s2 = sf_way::tag_of(operation_s2.lookup.dpa_line);
+  assign request_tag_s2 = WAY_TAG_W'(slv_sf_pkg::tag_bits(
+      operation_s2.lookup.dpa_line, NUM_PIPES, SETS, BLOCK_SHIFT
+  ));
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
@@ -250,7 +251,8 @@ module slv_sf_lookup
       unmarked_s2[way] = !ways_s2[way].mark;
       hit_s2[way] = occupied_s2[way] && (ways_s2[way].tag == request_tag_s2);
       flush_candidate_s2[way] = (ways_s2[way].sharers != '0) && !ways_s2[way].mark &&
-          (sf_way::block_of(ways_s2[way].tag, operation_s2.set) == walk_block);
+          (slv_sf_pkg::block_of_way(DPA_LINE_W'(ways_s2[way].tag), DPA_LINE_W'(operation_s2.set),
+                                    NUM_PIPES, SETS, BLOCK_SHIFT) == walk_block);
     end
   end
 

@@ -36,20 +36,47 @@ package slv_sf_pkg;
     return (used > 32) ? used : 32;
   endfunction
 
-  // Way record and tag arithmetic of one filter half
+  // Tag arithmetic of one filter half
+  // The functions take the half's parameters as arguments and work on full line widths, and
+  // callers cut the result to their tag width. Yosys's SystemVerilog frontend fails on static
+  // functions of a parameterized class when a design holds both halves.
+  function automatic logic [DPA_LINE_W-1:0] tag_bits(
+      input logic [DPA_LINE_W-1:0] line, input int unsigned num_pipes, input int unsigned sets,
+      input int unsigned block_shift);
+    return line >> (set_width(sets) + pipe_drop(num_pipes, sets, block_shift));
+  endfunction
+
+  // The bit left out of the tag lies inside the block offset
+  function automatic logic [BLOCK_IDX_W-1:0] block_of_way(
+      input logic [DPA_LINE_W-1:0] tag, input logic [DPA_LINE_W-1:0] set,
+      input int unsigned num_pipes, input int unsigned sets, input int unsigned block_shift);
+    logic [DPA_LINE_W-1:0] line;
+    line = (tag << (set_width(sets) + pipe_drop(num_pipes, sets, block_shift))) | set;
+    return BLOCK_IDX_W'(line >> (block_shift - LINE_SHIFT));
+  endfunction
+
+  // Rebuild a line, recomputing the bit that the pipeline parity fixes
+  function automatic logic [DPA_LINE_W-1:0] line_of_way(
+      input logic [DPA_LINE_W-1:0] tag, input logic [DPA_LINE_W-1:0] set, input logic pipe,
+      input int unsigned num_pipes, input int unsigned sets, input int unsigned block_shift);
+    logic [DPA_LINE_W-1:0] line;
+    line = (tag << (set_width(sets) + pipe_drop(num_pipes, sets, block_shift))) | set;
+    if (pipe_drop(num_pipes, sets, block_shift) != 0) begin
+      line[set_width(sets)] = pipe ^ pipe_of_line(line, block_shift, num_pipes);
+    end
+    return line;
+  endfunction
+
+  // Way record of one filter half
   /* verilator lint_off DECLFILENAME */
   // The class belongs to the filter package and is named for what it holds.
   virtual class way_format #(
-      parameter int unsigned PIPE        = 0,
       parameter int unsigned NUM_PIPES   = 2,
       parameter int unsigned NUM_HOSTS   = 8,
       parameter int unsigned SETS        = 1024,
       parameter int unsigned BLOCK_SHIFT = 28
   );
     /* verilator lint_on DECLFILENAME */
-    localparam int unsigned SET_W = set_width(SETS);
-    localparam int unsigned BLOCK_LINES_SHIFT = BLOCK_SHIFT - LINE_SHIFT;
-    localparam int unsigned PIPE_DROP = pipe_drop(NUM_PIPES, SETS, BLOCK_SHIFT);
     localparam int unsigned WAY_TAG_W = way_tag_width(NUM_PIPES, SETS, BLOCK_SHIFT);
 
     typedef struct packed {
@@ -58,29 +85,6 @@ package slv_sf_pkg;
       logic [NUM_HOSTS-1:0] sharers;
       logic [WAY_TAG_W-1:0] tag;
     } way_t;
-
-    static function automatic logic [WAY_TAG_W-1:0] tag_of(input logic [DPA_LINE_W-1:0] line);
-      return WAY_TAG_W'(line >> (SET_W + PIPE_DROP));
-    endfunction
-
-    // The bit left out of the tag lies inside the block offset
-    static function automatic logic [BLOCK_IDX_W-1:0] block_of(input logic [WAY_TAG_W-1:0] tag,
-                                                               input logic [SET_W-1:0] set);
-      logic [DPA_LINE_W-1:0] line;
-      line = (DPA_LINE_W'(tag) << (SET_W + PIPE_DROP)) | DPA_LINE_W'(set);
-      return BLOCK_IDX_W'(line >> BLOCK_LINES_SHIFT);
-    endfunction
-
-    // Rebuild a line, recomputing the bit that the pipeline parity fixes
-    static function automatic logic [DPA_LINE_W-1:0] line_of(input logic [WAY_TAG_W-1:0] tag,
-                                                             input logic [SET_W-1:0] set);
-      logic [DPA_LINE_W-1:0] line;
-      line = (DPA_LINE_W'(tag) << (SET_W + PIPE_DROP)) | DPA_LINE_W'(set);
-      if (PIPE_DROP != 0) begin
-        line[SET_W] = PIPE[0] ^ pipe_of_line(line, BLOCK_SHIFT, NUM_PIPES);
-      end
-      return line;
-    endfunction
   endclass
 
 endpackage
