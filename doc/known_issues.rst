@@ -113,28 +113,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - 450 MHz clock (``make synth``, slow corner, before placement)
-     - Missed after three attempts. The first measured -535.6 ps, on a path
-       from the data buffer's DRS pick through the host port's take into the
-       bank read arbitration, and the device-to-host channels were then
-       registered. The second, with the snoop filter and before the six-line
-       RWD buffer, met setup with 59.2 ps to spare, which is the best figure,
-       and its worst hold slack was -1.7 ps at a register-file write port with
-       an ideal clock. The third, with the six-line RWD buffer, measured
-       -79.9 ps on a path from one host port's RWD line mover through the data
-       buffer's write bank arbiters into another host port's RWD credit
-       account. Registering the freed-line count cuts that path but lowers
-       the RWD rate to 0.923 of a beat a cycle (``hport_rate_rwd``), so it was
-       not kept. The path from the memory port's write fetch into the data
-       buffer's slot state was cut after the third run and has not been timed
-       in a full synthesis.
-   * - At most 100,000 flip-flops at full size (``make synth``)
-     - Not shown to be met. ``make synth`` counted 101,372 on the design
-       with the six-line RWD buffer. The host ports now keep REQ headers in
-       one store for both pipelines and RWD headers beside their lines, which
-       takes a synthesis of ``slv_hport`` alone from 6,247 to 5,522
-       flip-flops per port. That would put the whole design near 95,600, but
-       ``make synth`` has not run on it.
    * - Ten minutes for lint, elaboration and tests on a clean checkout
        (``.ci/run``)
      - Best figure 876 seconds, after the builds were shared between tests
@@ -154,17 +132,29 @@ Not run
    * - ``make pnr``
      - Not finished. The reduced build synthesizes to 258,719 cells, above
        the 40,000 of a whole-block run, so ``make pnr`` takes it unit by unit.
-       The latest run of ``slv_hport`` (26,559 cells) placed it, built the
-       clock tree and routed it globally with no setup or hold violation at
-       the slow corner (worst setup slack 382.8 ps), and was still in
-       detailed routing when this list was written. No unit has reached a
+       The latest run of ``slv_hport``, on a revision before this list's
+       host port changes, placed it, built the clock tree, repaired hold with
+       996 buffers and routed it globally with no setup or hold violation at
+       the slow corner (clock slack 432.8 ps). It was stopped in the first
+       pass of detailed routing, with 2,819 violations at 70% of that pass. No unit has reached a
        routed, DRC-clean result, so the layout target is missed after two
        attempts. The gate-level check (``make gate``) passed on the
        synthesized netlist of a revision before this list's host port
        changes, as described in Verification, Gate-level check.
    * - ``make synth``
-     - Not run on the current RTL. The figures in Missed targets come from
-       runs on earlier revisions, as stated there.
+     - Not run on the landed RTL, so neither the flip-flop limit nor the
+       450 MHz clock is shown for it. The last run was on the revision with
+       this list's data buffer and memory port changes, before the host
+       ports' shared header stores and link credit registers. It counted
+       101,580 flip-flops, over the limit of 100,000, met setup at 450 MHz
+       before placement with 23.9 ps to spare (worst path into a host port's
+       RWD credit account through the data buffer's write arbiters), and had
+       a worst hold slack of -1.6 ps at a register-file write port with an
+       ideal clock. The header stores take a synthesis of ``slv_hport`` alone
+       from 6,247 to 5,522 flip-flops per port, which would put the design
+       near 95,800. Earlier runs measured -535.6 ps, +59.2 ps (before the
+       six-line RWD buffer) and -79.9 ps (with it, before the data buffer
+       change).
    * - ``make coverage``
      - Not run, and it does not yet read the test plan's cover points.
    * - ``make formal`` and ``make model`` in CI

@@ -79,9 +79,9 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size, measured before the host ports' shared header stores | at most 100,000 | 101,372 (missed; the current RTL has not been measured) | `make synth` |
-| Standard cells at full size (ASAP7, before placement), same run | none | 1,219,624 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before placement, same run | 0 ps or more | -79.9 ps (missed) | `make synth` |
+| Flip-flops at full size, measured before the host ports' shared header stores | at most 100,000 | 101,580 (over; the landed RTL has not been measured) | `make synth` |
+| Standard cells at full size (ASAP7, before placement), same run | none | 1,222,455 | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, before placement, same run | 0 ps or more | 23.9 ps (worst hold slack -1.6 ps with an ideal clock) | `make synth` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
@@ -99,23 +99,20 @@ its target is listed in Known issues.
 
 `make test` prints the delivery and latency figures each time it runs
 `private_accept`. The `make synth` figures come from the last finished run,
-on the design with the six-line RWD buffer and before the host ports' shared
-header stores and the memory port's fetch register, and `make synth` prints
-the worst path of each unit. The reduced build has 258,719 cells, so
-`make pnr` takes it unit by unit, and no unit has finished layout yet (see
-Known issues).
+on the design before the host ports' shared header stores and link credit
+registers, and `make synth` prints the worst path of each unit. The reduced
+build has 258,719 cells, so `make pnr` takes it unit by unit, and no unit has
+finished layout yet (see Known issues).
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
-- The 450 MHz clock misses its target (-79.9 ps before placement in the last
-  finished run; the best run met setup with 59.2 ps to spare before the
-  six-line RWD buffer was added).
-- The flip-flop count was 101,372 in the last finished run, over the limit of
-  100,000. The host ports have since been made smaller, which a synthesis of
-  the host port alone puts at 722 flip-flops less per port, but the whole
-  design has not been measured again.
+- `make synth` has not run on the landed RTL. The last run counted 101,580
+  flip-flops, over the limit of 100,000, and met setup at 450 MHz before
+  placement with 23.9 ps to spare. The host ports have since been made
+  smaller, which a synthesis of the host port alone puts at 722 flip-flops
+  less per port.
 - `make pnr` has not finished a unit, and `make coverage` has not been run.
 - `.ci/run` takes longer than the ten minutes aimed at (best 876 seconds).
 - Some tests are listed as known issues (`xfail:` in the test lists): the
