@@ -17,13 +17,14 @@ Features not built
      - Reason and effect
    * - Tests that kill some mutants
      - These deliberate test bugs survive the unit tests named in their rows
-       of the mutant table: M045, M048, M054, M062 and M063. They are listed
-       with their reasons in ``dv/mutants/known_survivors.tsv``, and
-       ``make mutants`` reports them without failing. M045 and M062 change a
-       reset value that is overwritten before any reader can see it, M063
-       changes a reset value that is loaded again before it is read, M048
-       changes a payload only while its valid is low, and M054 sizes an
-       arbiter for a fourth requester that never requests.
+       of the mutant table: M048, M054, M062 and M063. They are listed with
+       their reasons in ``dv/mutants/known_survivors.tsv``, and
+       ``make mutants`` reports them without failing. M062 changes a reset
+       value that is overwritten before any reader can see it (as M045 did
+       before its line moved), M063 changes a reset value that is loaded
+       again before it is read, M048 changes a payload only while its valid
+       is low, and M054 sizes an arbiter for a fourth requester that never
+       requests.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) is bounded at depth 31.
        Its cover task reaches a read by the gaining host after a MOVE at
