@@ -3,12 +3,12 @@
 module slv_qos_formal
   import slv_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS   = 2,
+    parameter int unsigned NUM_HOSTS = 2,
     parameter int unsigned TRK_ENTRIES = 4,
-    parameter int unsigned DBUF_SLOTS  = 4,
+    parameter int unsigned DBUF_SLOTS = 4,
     parameter int unsigned RWD_RESERVE = 1,
     parameter int unsigned EVICT_RESERVE = 1,
-    parameter int unsigned WAIT_BOUND  = 16
+    parameter int unsigned WAIT_BOUND = 16
 ) (
     input logic clk,
 
@@ -46,11 +46,11 @@ module slv_qos_formal
   end
 
   // Unit under proof
-  logic      [NUM_HOSTS-1:0][0:0]                   req_pop;
-  logic      [NUM_HOSTS-1:0][0:0]                   rwd_pop;
-  logic      [          0:0]                        qos_dec_valid;
-  pipe_req_t [          0:0]                        qos_dec_req;
-  logic      [LOAD_CLASS_W-1:0]                     load_class;
+  logic      [   NUM_HOSTS-1:0][0:0] req_pop;
+  logic      [   NUM_HOSTS-1:0][0:0] rwd_pop;
+  logic      [             0:0]      qos_dec_valid;
+  pipe_req_t [             0:0]      qos_dec_req;
+  logic      [LOAD_CLASS_W-1:0]      load_class;
 
   slv_qos #(
       .NUM_HOSTS    (NUM_HOSTS),
@@ -92,7 +92,7 @@ module slv_qos_formal
 
   always_comb begin
     entry_total = '0;
-    slot_total = '0;
+    slot_total  = '0;
     req_granted = 1'b0;
     rwd_granted = 1'b0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -199,9 +199,45 @@ module slv_qos_formal
   end
 `endif
 
+  // Bound each arbiter credit
+  // The credit lies between one weight of debt and two weights of turns.
+  localparam int unsigned CREDIT_W = $bits(host_weight[0]) + 2;
+  localparam int unsigned CHECK_W = CREDIT_W + 2;
+
+  logic other_host;
+  logic signed [CHECK_W-1:0] credit[NUM_HOSTS];
+  logic signed [CHECK_W-1:0] round_turns[NUM_HOSTS];
+  logic floor_grant;
+  logic held_round_grant;
+
+  assign other_host = !watch_host;
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      credit[host] = CHECK_W'($signed(u_qos.g_arb[0].u_wrr.credit_q[host]));
+      round_turns[host] = (weight_q[host] == '0) ? CHECK_W'(1) : CHECK_W'(weight_q[host]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        assert (credit[host] >= -round_turns[host]);
+        assert (credit[host] <= 2 * round_turns[host]);
+      end
+    end
+  end
+
+  // Grant a write at the debt floor, or in debt while a refused host holds the round open
+  assign floor_grant = rwd_pop[watch_host][0] && (credit[watch_host] == -round_turns[watch_host]);
+  assign held_round_grant = rwd_pop[watch_host][0] && (credit[watch_host] <= 0) &&
+      (req_valid[other_host] || rwd_valid[other_host]) && (credit[other_host] > 0);
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n) begin
+      cover (floor_grant);
+      cover (held_round_grant);
       cover (rwd_pop[watch_host][0] && (entry_total == COUNT_LOCAL_W'(ENTRY_LIMIT - RWD_RESERVE)) &&
              (entry_held_q[watch_host] == '0));
       cover (wait_q == WAIT_W'(WAIT_BOUND - 1));

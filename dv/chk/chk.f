@@ -10,6 +10,7 @@ dv/chk/slv_dbuf_binds.sv
 dv/chk/slv_mport_chk.sv
 dv/chk/slv_mport_binds.sv
 dv/chk/slv_qos_chk.sv
+dv/chk/slv_qos_wrr_chk.sv
 dv/chk/slv_qos_binds.sv
 dv/chk/slv_decode_chk.sv
 dv/chk/slv_decode_binds.sv

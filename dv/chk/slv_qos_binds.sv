@@ -20,6 +20,7 @@ bind slv_qos slv_qos_chk #(
     .qos_dec_valid           (qos_dec_valid),
     .qos_dec_req             (qos_dec_req),
     .dcm_qos_hold            (dcm_qos_hold),
+    .dbuf_qos_slot           (dbuf_qos_slot),
     .trk_qos_entry_free_count(trk_qos_entry_free_count),
     .dbuf_qos_slot_free_count(dbuf_qos_slot_free_count),
     .csr_qos_host_cfg        (csr_qos_host_cfg),
@@ -28,3 +29,8 @@ bind slv_qos slv_qos_chk #(
     .mport_qos_queue_count   (mport_qos_queue_count),
     .qos_hport_load_class    (qos_hport_load_class)
 );
+
+bind slv_qos_wrr slv_qos_wrr_chk #(
+    .NUM_HOSTS(NUM_HOSTS),
+    .WEIGHT_W (WEIGHT_W)
+) u_slv_qos_wrr_chk (.*);

@@ -25,6 +25,8 @@ module slv_qos_chk
     input pipe_req_t [NUM_PIPES-1:0] qos_dec_req,
     input logic                      dcm_qos_hold,
 
+    input logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_qos_slot,
+
     input logic [NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] trk_qos_entry_free_count,
     input logic [NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] dbuf_qos_slot_free_count,
 
@@ -126,8 +128,7 @@ module slv_qos_chk
               hport_qos_req[host][pipe].op;
           expected_next.hpa_line = qos_hport_rwd_pop[host][pipe] ?
               hport_qos_rwd[host][pipe].hpa_line : hport_qos_req[host][pipe].hpa_line;
-          expected_next.rwd_buf = qos_hport_rwd_pop[host][pipe] ?
-              hport_qos_rwd[host][pipe].rwd_buf : hport_qos_req[host][pipe].rwd_buf;
+          expected_next.slot = dbuf_qos_slot[pipe];
         end
       end
     end
@@ -332,6 +333,60 @@ module slv_qos_chk
     grant_within_bucket :
     assert property (regulated |-> (256 * longint'(host_spent[host]) <= level_q))
     else $error("host %0d: %0d grants with %0d/256 tokens", host, host_spent[host], level_q);
+  end
+
+  // Hold each regulated host to rate x T + burst + 1 over every interval
+  // The grants left are tracked in 1/256 tokens as the minimum over all interval starts. A change
+  // of rate or burst starts every interval afresh, so the bound applies to each setting.
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_rate
+    longint allowance_q;
+    longint allowance_now;
+    longint allowance_full;
+    longint allowance_next;
+    logic regulated;
+    logic setting_changed;
+    logic [$bits(csr_qos_host_cfg[host].rate)-1:0] rate_q;
+    logic [$bits(csr_qos_host_cfg[host].burst)-1:0] burst_q;
+
+    assign regulated = (csr_qos_host_cfg[host].rate != '0);
+    assign setting_changed = (csr_qos_host_cfg[host].rate != rate_q)
+                             || (csr_qos_host_cfg[host].burst != burst_q);
+    assign allowance_full = 256 * (longint'(csr_qos_host_cfg[host].burst) + 1)
+                            + longint'(csr_qos_host_cfg[host].rate);
+    assign allowance_now = (!regulated || setting_changed) ? allowance_full : allowance_q;
+
+    always_comb begin
+      allowance_next = allowance_now - 256 * longint'(host_spent[host]);
+      if (allowance_next > allowance_full - longint'(csr_qos_host_cfg[host].rate)) begin
+        allowance_next = allowance_full - longint'(csr_qos_host_cfg[host].rate);
+      end
+      allowance_next += longint'(csr_qos_host_cfg[host].rate);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        allowance_q <= 0;
+        rate_q <= '0;
+        burst_q <= '0;
+      end else begin
+        allowance_q <= allowance_next;
+        rate_q <= csr_qos_host_cfg[host].rate;
+        burst_q <= csr_qos_host_cfg[host].burst;
+      end
+    end
+
+    regulated_rate_bound :
+    assert property (regulated && (host_spent[host] != '0)
+                     |-> (256 * longint'(host_spent[host]) <= allowance_now))
+    else
+      $error(
+          "host %0d: %0d grants with %0d/256 left of rate %0d/256 x T + burst %0d + 1",
+          host,
+          host_spent[host],
+          allowance_now,
+          csr_qos_host_cfg[host].rate,
+          csr_qos_host_cfg[host].burst
+      );
   end
 
   // Check the load class two cycles after its inputs

@@ -27,6 +27,13 @@ module slv_qos
     output pipe_req_t [NUM_PIPES-1:0] qos_dec_req,
     input  logic                      dcm_qos_hold,
 
+    // Free slot each grant takes
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The slot charge guarantees a free slot for every grant, and the bound checker asserts it.
+    input logic [NUM_PIPES-1:0]                 dbuf_qos_slot_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_qos_slot,
+
     // Entry and slot returns per host
     input logic [NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] trk_qos_entry_free_count,
     input logic [NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] dbuf_qos_slot_free_count,
@@ -149,10 +156,12 @@ module slv_qos
 
   // Gate hosts on their tokens
   // A host eligible in both pipelines needs one token for its preferred pipeline and two for the
-  // other, so two grants in one cycle are always paid for.
+  // other, so two grants in one cycle are always paid for. A head refused by the pools still counts
+  // as waiting for the arbiter's rounds, but a head held back by its bucket does not.
   logic [NUM_HOSTS-1:0] eligible_in_both_g;
   logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] token_ok_g;
   logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] arb_request_g;
+  logic [NUM_PIPES-1:0][NUM_HOSTS-1:0] arb_waiting_g;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -169,6 +178,9 @@ module slv_qos
           token_ok_g[pipe][host] = bucket_has_one[host];
         end
         arb_request_g[pipe][host] = host_eligible_g[pipe][host] && token_ok_g[pipe][host];
+        arb_waiting_g[pipe][host] = (hport_qos_req_valid[host][pipe]
+                                  || hport_qos_rwd_valid[host][pipe])
+                                  && (bucket_unregulated[host] || bucket_has_one[host]);
       end
     end
   end
@@ -185,6 +197,7 @@ module slv_qos
         .clk            (clk),
         .rst_n          (rst_n),
         .wrr_request    (arb_request_g[pipe]),
+        .wrr_waiting    (arb_waiting_g[pipe]),
         .wrr_weight     (host_weight),
         .wrr_advance    (!dcm_qos_hold),
         .wrr_grant      (grant_host_g[pipe]),
@@ -283,7 +296,7 @@ module slv_qos
       grant_g.tag = granted_head_g.tag;
       grant_g.op = granted_head_g.op;
       grant_g.hpa_line = granted_head_g.hpa_line;
-      grant_g.rwd_buf = granted_head_g.rwd_buf;
+      grant_g.slot = dbuf_qos_slot[pipe];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -9,6 +9,7 @@ module slv_qos_wrr #(
     input logic rst_n,
 
     input logic [NUM_HOSTS-1:0]               wrr_request,
+    input logic [NUM_HOSTS-1:0]               wrr_waiting,
     input logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] wrr_weight,
     input logic                               wrr_advance,
 
@@ -17,26 +18,40 @@ module slv_qos_wrr #(
     output logic                  wrr_grant_valid
 );
 
-  localparam int unsigned CREDIT_W = WEIGHT_W + 1;
+  // Signed credit from one weight of debt up to two weights of turns
+  localparam int unsigned CREDIT_W = WEIGHT_W + 2;
 
   logic [NUM_HOSTS-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_HOSTS-1:0][CREDIT_W-1:0] weight_one;
   logic [NUM_HOSTS-1:0] has_credit;
+  logic [NUM_HOSTS-1:0] above_weight;
+  logic [NUM_HOSTS-1:0] above_floor;
+  logic [NUM_HOSTS-1:0] refill_above_floor;
   logic [NUM_HOSTS-1:0] credited_request;
   logic [NUM_HOSTS-1:0] round_request;
   logic new_round;
   logic credit_enable;
 
-  // Prefer hosts with grants left in this round
-  // When no requesting host has any left, a new round starts and every host is refilled.
+  // Compare each credit with its bounds
+  // The compares are made on the registered credit, so none of them waits for the refill sum.
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      has_credit[host] = (credit_q[host] != '0);
+      weight_one[host] = (wrr_weight[host] == '0) ? CREDIT_W'(1) : CREDIT_W'(wrr_weight[host]);
+      has_credit[host] = $signed(credit_q[host]) > 0;
+      above_weight[host] = $signed(credit_q[host]) > $signed(weight_one[host]);
+      above_floor[host] = $signed(credit_q[host]) > -$signed(weight_one[host]);
+      refill_above_floor[host] = $signed(credit_q[host]) > -$signed(weight_one[host] << 1);
     end
   end
 
-  assign credited_request = wrr_request & has_credit;
-  assign new_round = (credited_request == '0);
-  assign round_request = new_round ? wrr_request : credited_request;
+  // Start a round once no waiting host has credit
+  // A host whose head is refused by the pools still counts as waiting, so it holds the round open
+  // and keeps its turns while the eligible hosts run into debt.
+  assign new_round = ((wrr_waiting & has_credit) == '0);
+
+  // Serve hosts with credit, then any eligible host
+  assign credited_request = wrr_request & (new_round ? above_floor : has_credit);
+  assign round_request = (credited_request != '0) ? credited_request : wrr_request;
 
   slv_rr_arb #(
       .N(NUM_HOSTS)
@@ -50,32 +65,37 @@ module slv_qos_wrr #(
       .arb_grant_valid(wrr_grant_valid)
   );
 
-  // Spend or refill the credits
-  // A refill adds the weight to what is left, up to two weights. A host that was briefly without
-  // a head when the round ended thus keeps the grants it missed. A weight of zero counts as one.
+  // Refill at a new round and charge the grant
+  // A grant at the debt floor is not charged. An eligible host in debt is then still served
+  // while a refused host holds the round open, and its debt stays within one weight.
   assign credit_enable = wrr_advance && wrr_grant_valid;
 
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    logic [CREDIT_W-1:0] weight_one;
-    logic [CREDIT_W-1:0] credit_cap;
-    logic [  CREDIT_W:0] credit_sum;
-    logic [CREDIT_W-1:0] credit_refill;
-    logic [CREDIT_W-1:0] credit_start;
-    logic [CREDIT_W-1:0] credit_next;
+    logic signed [CREDIT_W-1:0] credit_start;
+    logic signed [CREDIT_W-1:0] credit_spent;
+    logic signed [CREDIT_W-1:0] credit_next;
+    logic charge;
 
-    assign weight_one = (wrr_weight[host] == '0) ? CREDIT_W'(1) : CREDIT_W'(wrr_weight[host]);
-    assign credit_cap = {weight_one[CREDIT_W-2:0], 1'b0};
-    assign credit_sum = (CREDIT_W + 1)'(credit_q[host]) + (CREDIT_W + 1)'(weight_one);
-    assign credit_refill = (credit_sum > (CREDIT_W + 1)'(credit_cap)) ? credit_cap :
-        CREDIT_W'(credit_sum);
-    assign credit_start = new_round ? credit_refill : credit_q[host];
-    assign credit_next = credit_start - CREDIT_W'(wrr_grant[host]);
+    always_comb begin
+      if (!new_round) begin
+        credit_start = $signed(credit_q[host]);
+      end else if (above_weight[host]) begin
+        credit_start = $signed(weight_one[host] << 1);
+      end else begin
+        credit_start = $signed(credit_q[host]) + $signed(weight_one[host]);
+      end
+    end
+
+    // Take the charge after the arbiter as a select
+    assign credit_spent = credit_start - CREDIT_W'(1);
+    assign charge = wrr_grant[host] && (new_round ? refill_above_floor[host] : above_floor[host]);
+    assign credit_next = charge ? credit_spent : credit_start;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_q[host] <= '0;
       end else if (credit_enable) begin
-        credit_q[host] <= credit_next;
+        credit_q[host] <= CREDIT_W'(credit_next);
       end
     end
   end

@@ -19,6 +19,7 @@ dv/chk/slv_ram_1p_chk.sv
 dv/chk/slv_ram_1r1w_chk.sv
 dv/chk/slv_common_binds.sv
 dv/chk/slv_qos_chk.sv
+dv/chk/slv_qos_wrr_chk.sv
 dv/chk/slv_qos_binds.sv
 dv/chk/slv_qos_proof_chk.sv
 dv/unit/qos/slv_qos_tb.sv

@@ -42,6 +42,7 @@ module slv_qos_tb
   logic          [   NUM_PIPES-1:0]                     qos_dec_valid;
   pipe_req_t     [   NUM_PIPES-1:0]                     qos_dec_req;
   logic                                                 dcm_qos_hold;
+  logic          [   NUM_PIPES-1:0][SLOT_IDX_W-1:0]     dbuf_qos_slot;
   logic          [   NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] trk_qos_entry_free_count;
   logic          [   NUM_PIPES-1:0][NUM_HOSTS-1:0][3:0] dbuf_qos_slot_free_count;
   qos_host_cfg_t [   NUM_HOSTS-1:0]                     csr_qos_host_cfg;
@@ -70,6 +71,8 @@ module slv_qos_tb
       .qos_dec_valid           (qos_dec_valid),
       .qos_dec_req             (qos_dec_req),
       .dcm_qos_hold            (dcm_qos_hold),
+      .dbuf_qos_slot_valid     ('1),
+      .dbuf_qos_slot           (dbuf_qos_slot),
       .trk_qos_entry_free_count(trk_qos_entry_free_count),
       .dbuf_qos_slot_free_count(dbuf_qos_slot_free_count),
       .csr_qos_host_cfg        (csr_qos_host_cfg),
@@ -124,6 +127,10 @@ module slv_qos_tb
   bit [NUM_HOSTS-1:0] grant_history[NUM_PIPES][WINDOW];
   int unsigned window_grants[NUM_PIPES][NUM_HOSTS];
   longint windows_checked;
+  real worst_share;
+  int worst_host;
+  bit share_skip[NUM_HOSTS];
+  int peak_used[POOLS][NUM_PIPES][NUM_HOSTS];
   longint share_start;
   bit share_by_host;
 
@@ -144,6 +151,10 @@ module slv_qos_tb
     errors++;
     $display("[%0d] ERROR: %s", cycle, message);
     if (errors >= 20) begin
+      if (windows_checked != 0) begin
+        $display("worst share so far: host %0d at %0.1f%% of its weighted share", worst_host,
+                 100.0 * worst_share);
+      end
       $display("FAIL: %s stopped after %0d errors", test_name, errors);
       $finish;
     end
@@ -230,13 +241,20 @@ module slv_qos_tb
     return sum;
   endfunction
 
+  // Weights of the hosts whose shares are checked
+  function automatic int unsigned share_weight_sum();
+    int unsigned sum;
+    sum = 0;
+    for (int host = 0; host < NUM_HOSTS; host++) if (!share_skip[host]) sum += weight_of(host);
+    return sum;
+  endfunction
+
   function automatic host_req_t random_head(input bit rwd);
     host_req_t head;
     head.tag = TAG_W'(draw(NUM_TAGS));
     if (rwd) head.op = chance(50) ? OP_WRNC : OP_WRBACK;
     else head.op = (draw(3) == 0) ? OP_RDNC : (draw(2) == 0) ? OP_RDS : OP_RDE;
     head.hpa_line = {$urandom(), $urandom()};
-    head.rwd_buf  = RWD_BUF_W'(draw(4));
     return head;
   endfunction
 
@@ -312,8 +330,7 @@ module slv_qos_tb
               hport_qos_req[host][pipe].op;
           expect_req[pipe].hpa_line = granted_rwd[pipe][host] ?
               hport_qos_rwd[host][pipe].hpa_line : hport_qos_req[host][pipe].hpa_line;
-          expect_req[pipe].rwd_buf = granted_rwd[pipe][host] ? hport_qos_rwd[host][pipe].rwd_buf :
-              hport_qos_req[host][pipe].rwd_buf;
+          expect_req[pipe].slot = dbuf_qos_slot[pipe];
         end
       end
       if (pops[pipe] > 1)
@@ -391,6 +408,9 @@ module slv_qos_tb
         last_grant_cycle = cycle;
         for (int pool = 0; pool < POOLS; pool++) begin
           used[pool][pipe][host]++;
+          if (used[pool][pipe][host] > peak_used[pool][pipe][host]) begin
+            peak_used[pool][pipe][host] = used[pool][pipe][host];
+          end
           free_due[pool][pipe][host].push_back(cycle + free_latency_min + draw(
                                                free_latency_max - free_latency_min + 1));
         end
@@ -481,6 +501,18 @@ module slv_qos_tb
     end
   endtask
 
+  // Keep the lowest fraction of a weighted share seen in any window
+  function automatic void note_share(input int unsigned host, input longint got,
+                                     input longint total);
+    real fraction;
+    if (total == 0) return;
+    fraction = real'(got) * real'(share_weight_sum()) / (real'(total) * real'(weight_of(host)));
+    if (fraction < worst_share) begin
+      worst_share = fraction;
+      worst_host  = host;
+    end
+  endfunction
+
   // Each saturating host must get 90% of its weighted part of the window's grants
   task automatic check_share();
     int unsigned slot;
@@ -497,7 +529,7 @@ module slv_qos_tb
         window_grants[pipe][host] += now[host];
         window_grants[pipe][host] -= grant_history[pipe][slot][host];
         host_grants[host] += window_grants[pipe][host];
-        all_grants += window_grants[pipe][host];
+        if (!share_skip[host]) all_grants += window_grants[pipe][host];
       end
       grant_history[pipe][slot] = now;
       if ((cycle < share_start + WINDOW) || share_by_host) continue;
@@ -506,6 +538,7 @@ module slv_qos_tb
       windows_checked++;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         longint share_scaled;
+        note_share(host, window_grants[pipe][host], total);
         share_scaled = total * weight_of(host) * SHARE_PERCENT;
         if (longint'(window_grants[pipe][host]) * weight_sum() * 100 < share_scaled) begin
           fail($sformatf(
@@ -526,7 +559,9 @@ module slv_qos_tb
     if ((cycle < share_start + WINDOW) || !share_by_host) return;
     windows_checked++;
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      if (host_grants[host] * weight_sum() * 100 < all_grants * weight_of(
+      if (share_skip[host]) continue;
+      note_share(host, host_grants[host], all_grants);
+      if (host_grants[host] * share_weight_sum() * 100 < all_grants * weight_of(
               host
           ) * SHARE_PERCENT) begin
         fail($sformatf(
@@ -549,6 +584,7 @@ module slv_qos_tb
       hport_qos_req <= '0;
       hport_qos_rwd <= '0;
       dcm_qos_hold <= 1'b0;
+      dbuf_qos_slot <= '0;
       trk_qos_entry_free_count <= '0;
       dbuf_qos_slot_free_count <= '0;
     end else begin
@@ -595,6 +631,9 @@ module slv_qos_tb
         hold_left = 1 + draw(6);
       end
       dcm_qos_hold <= (hold_left != 0);
+
+      // Offer a slot per pipeline, which the grant carries to decode
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) dbuf_qos_slot[pipe] <= SLOT_IDX_W'($urandom);
 
       // Return entries and slots whose time has come
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -765,12 +804,16 @@ module slv_qos_tb
   // Every host saturates its link credits, and shares count both pipelines
   task automatic run_supply();
     int unsigned lifetime;
-    int unsigned weights  [8];
+    int unsigned weights[8];
+    string minimums;
+    int unsigned light_min;
     weights = '{1, 2, 3, 4, 1, 3, 2, 4};
     if (!$value$plusargs("lifetime=%d", lifetime)) lifetime = 60;
     if (!$value$plusargs("send_delay=%d", send_delay)) send_delay = 3;
     if (!$value$plusargs("req_return=%d", req_return_delay)) req_return_delay = 3;
     if (!$value$plusargs("rwd_return=%d", rwd_return_delay)) rwd_return_delay = 12;
+    if (!$value$plusargs("minimums=%s", minimums)) minimums = "none";
+    if (!$value$plusargs("light_min=%d", light_min)) light_min = 0;
     for (int host = 0; host < NUM_HOSTS; host++) begin
       weight[host] = weights[host%8];
       rate[host] = 0;
@@ -780,6 +823,23 @@ module slv_qos_tb
       link_credits[host][0] = REQ_CREDITS;
       link_credits[host][1] = RWD_CREDITS;
       link_next_rwd[host] = 1'b0;
+    end
+
+    // Set each minimum to the whole entries and slots of the host's weighted share of the pool
+    if (minimums == "share") begin
+      for (int pool = 0; pool < POOLS; pool++) begin
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          minimum[pool][host] =
+              weight_of(host) * (pool_size(pool) - held_back(pool) - RWD_RESERVE) / weight_sum();
+        end
+      end
+    end
+
+    // Give host 0 a minimum above its share and check the others among their own weights
+    if (light_min != 0) begin
+      minimum[ENTRIES_POOL][0] = light_min;
+      minimum[SLOTS_POOL][0] = light_min;
+      share_skip[0] = 1'b1;
     end
     apply_settings();
     write_percent = 33;
@@ -796,6 +856,25 @@ module slv_qos_tb
       $display("[%0d] supply: phase %0d, lifetimes %0d to %0d cycles, %0d windows checked", cycle,
                phase, free_latency_min, free_latency_max, windows_checked);
       wait_cycles(5000);
+    end
+
+    // A minimum above the share must have been held in full in every pool
+    if (light_min != 0) begin
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        for (int pool = 0; pool < POOLS; pool++) begin
+          $display("[%0d] supply: host 0 held up to %0d of pool %0d in pipe %0d, minimum %0d",
+                   cycle, peak_used[pool][pipe][0], pool, pipe, light_min);
+          if (peak_used[pool][pipe][0] < int'(light_min)) begin
+            fail($sformatf(
+                 "host 0 never reached its minimum of %0d in pool %0d pipe %0d",
+                 light_min,
+                 pool,
+                 pipe
+                 ));
+          end
+        end
+      end
+      if (minimum_grants == 0) fail("no grant was made on a minimum alone");
     end
   endtask
 
@@ -908,6 +987,8 @@ module slv_qos_tb
     free_latency_min = 1;
     free_latency_max = 10;
     windows_checked = 0;
+    worst_share = 1.0e9;
+    worst_host = -1;
     share_start = 0;
     share_by_host = 1'b0;
     rwd_grants = 0;
@@ -922,6 +1003,8 @@ module slv_qos_tb
         window_grants[pipe][host] = 0;
         queued[host][pipe] = '{0, 0};
         last_kind[pipe][host] = -1;
+        share_skip[host] = 1'b0;
+        for (int pool = 0; pool < POOLS; pool++) peak_used[pool][pipe][host] = 0;
         waiting[pipe][host] = 0;
         for (int pool = 0; pool < POOLS; pool++) begin
           used[pool][pipe][host] = 0;
@@ -962,6 +1045,10 @@ module slv_qos_tb
              grants_by_pipe[0], rwd_grants, reserve_grants);
     $display("[%0d] %0d grants on a minimum alone, %0d double grants, %0d share windows", cycle,
              minimum_grants, double_grants, windows_checked);
+    if (windows_checked != 0) begin
+      $display("[%0d] worst share: host %0d at %0.1f%% of its weighted share", cycle, worst_host,
+               100.0 * worst_share);
+    end
     if (grants_by_pipe[0] == 0) fail("no grant was made");
     if (fairness_check && (windows_checked == 0)) fail("no share window was checked");
     if (errors == 0) $display("PASS: %s", test_name);
