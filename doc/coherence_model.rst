@@ -8,19 +8,23 @@ model-checked with rumur before their RTL is written. Two Murphi models live in
 * ``slv_bi_protocol.m`` checks the messages between three hosts and the
   device for two lines of shared-coherent memory.
 * ``slv_sf_pipeline.m`` checks one request pipeline's coherence path cycle by
-  cycle, with the tracker counts, the filter read, decide and write stages, the
-  back-invalidate table and the reserves.
+  cycle, with the tracker's successor pointers and eviction records, the filter
+  read, decide and write stages, the back-invalidate table and the reserves.
 
 ``make model`` turns each model into C with rumur, compiles it with
-``gcc -O2 -mcx16`` and runs it with a 300-second limit. It runs outside CI. A
-missing rumur, an error, a cover point that is never reached or a time-out fails
-the target. Build output goes to ``build/model``.
+``gcc -O2 -mcx16`` and runs it with a 300-second limit, one model after the
+other with ``MODEL_THREADS`` threads (default 2). ``make ci`` runs it beside
+the tests. A missing rumur, an error, a cover point that is never reached or a
+time-out fails the target. Build output goes to ``build/model``.
 
 Results
 -------
 
-Both models were run single-threaded (rumur ``--threads 1``) with the commands
-of ``make model``.
+Both models were run with two threads (rumur ``--threads 2``) by
+``make model``. The run times include translation and compilation and are
+from one run on the 8-core build machine while other builds ran beside it
+(load average about 16). The 300-second limit applies to the checker alone,
+which took 125 s and 156 s of these times.
 
 .. list-table::
    :header-rows: 1
@@ -33,12 +37,12 @@ of ``make model``.
    * - ``slv_bi_protocol``
      - 3 hosts, 2 lines, a filter of one way
      - 945,480
-     - 138 s
+     - 143 s
      - no error, every cover point reached
    * - ``slv_sf_pipeline``
      - 2 hosts, 2 lines, a filter of one way, 4 tracker entries, 1 table entry
-     - 214,574
-     - 90 s
+     - 214,756
+     - 192 s
      - no error, every cover point reached
 
 Each model checks these properties:
@@ -53,7 +57,17 @@ Each model checks these properties:
   still to answer a back-invalidate for it in the table.
 * Order. A host never receives a BIInv ahead of the response to a read that the
   filter already records (protocol model). A lookup never takes effect while an
-  older read of its line is still allocated (pipeline model).
+  older read of its line is still allocated, and a read never issues while a
+  WrBack of its key has not completed (pipeline model).
+* Successor chain (pipeline model). An entry has at most one request
+  pointing at it, and that request is older and of the same key. No live
+  request of the key lies between a request and its successor. A request's
+  link is set exactly while a request that has not woken points at it, and it
+  is set whenever an older request of its key has not woken. An entry's WrBack
+  count equals the number of unwoken WrBacks that point at it. An entry is
+  held or watched only while an eviction is live. A wake that reaches a free
+  entry, an entry with no link or a count of zero is an error, and so is a
+  link stage that finds two tails, or a WrBack that would hold two entries.
 * Deadlock. rumur's deadlock check is on, and a liveness property requires that
   a state with no transaction outstanding stays reachable from every state.
 * Unexpected messages. A DRS, NDR or BIAck that its receiver does not expect,
@@ -108,12 +122,46 @@ collision between a requester and its victim) or on two.
    * - Hosts and lines
      - 2 and 2
 
-Each entry holds a count of older blockers and a woken bit. At allocation it
-counts the active, unwoken entries of its hash, after the broadcasts of the same
-clock. A WrBack counts nothing and raises the count of every entry of its hash
-that has not issued to memory. Every broadcast of a hash lowers each non-zero
-count of that hash. A read reserves its table entry before it joins the filter
-queue. A WrBack wins the filter port. A set is read in one clock, decided in the
+Requests of one key are ordered as in the RTL (Design, Same-line ordering).
+Each entry holds a link bit, a WrBack count, a successor pointer and a woken
+bit, and the held and watched bits of the eviction record. When a request is
+allocated it compares its key with every live entry that has not woken, after
+the completions of the same clock. It sets its link bit when a request of the
+key matches or an eviction of the key is live. In the link step the tail of the
+key, the unwoken request with no successor, is pointed at the new request. The
+link bit stays set only if a tail was found, and the count is set to the number
+of open WrBacks of the key, which then point at the request as well. A WrBack
+is never linked. It points at the successor of the issued request of its key,
+or else at the unissued request whose link is clear, and raises that entry's
+count. When it finds neither, it stays open. A completion wakes only its
+successor: a read clears the successor's link and a WrBack lowers its count.
+
+An eviction takes its requester's table entry. It watches the live entries of
+the victim's key that have passed the filter and the WrBacks of the key, and it
+holds every other entry of the key except its requester. A request of the key
+allocated while the eviction is live is held, and a WrBack of the key allocated
+before the eviction looks up is watched. The eviction looks up once no watched
+entry is left, and its held entries go on when it retires. A held entry whose
+lookup was already loaded still looks up, but it does not issue to memory
+until the eviction retires. The requester counts as passed from the
+eviction's filter decision.
+
+A read issues in the clock in which its link, count and hold are clear, and it
+takes the line's value at issue. The memory choice of a clock completes one
+issued read or one WrBack that has passed the filter, so an access may stay in
+memory for any number of clocks.
+
+The RTL spends one cycle on the link stage and another before a wake reaches
+its successor. The model runs the link step at the end of the allocating clock,
+ahead of issue, and delivers each wake in the clock of its completion. Because
+completions come before allocation in a clock, a request never links to an
+entry that woke in its own clock, and an entry that wakes later finds its
+pointer already set. These are the two outcomes that the RTL's extra cycles
+give. This equivalence was argued from the RTL and is not checked by the
+model.
+
+A read reserves its table entry before it joins the filter queue. A WrBack or
+an eviction wins the filter port. A set is read in one clock, decided in the
 next and written in the clock after that. A read that meets a pending write
 takes the pending set. Because a write and a read share the port, a new read
 starts only in a clock without a write.
@@ -143,28 +191,32 @@ The models rely on these rules. Each one is a rule of the specification.
    its memory read. The requester never retries its lookup.
 #. A request that abandons its lookup (marked way, or no eviction entry)
    releases its table reservation and retries when the eviction has retired.
-#. An eviction, like a WrBack, raises the count of every entry of its victim's
-   hash that has not passed the filter stage, except its requester and any
-   WrBack. Those entries retry after the eviction's broadcast.
+#. An eviction holds every entry of its victim's hash that has not passed the
+   filter stage, except its requester and any WrBack, and every later request
+   of that hash other than a WrBack. A held entry issues to memory only after
+   the eviction has retired.
 #. A marked way is occupied even when its sharer mask is zero. Only its own
    eviction refills it, and that eviction sends no back-invalidates when no
    holders remain.
 
 The eighth rule settles the first case from the second review: an older RdNC of
-the victim that has not reached the filter cannot look the line up between the
+the victim that has not reached the filter cannot read memory between the
 eviction's overwrite of the way and the owner's WrBack. It was chosen over the
-suggested lookup compare with the evictions in the table because the pipeline
-model showed a second fault that the compare does not fix. An eviction's
-broadcast lowers the count of an older entry of its hash that never counted the
-eviction, so that entry runs ahead of its real blocker. Raising the older
-entries' counts makes every broadcast match a count. In the protocol model,
-which has no counts, the same rule appears as a lookup that waits while an
-eviction of its line is in the table (constant ``LOOKUP_MATCHES_EVICTION``).
-A WrBack is excluded because the eviction may be waiting on it, and the pipeline
-model deadlocks when it is held.
+suggested lookup compare with the evictions in the table. With the earlier
+blocker counts, the pipeline model also showed an eviction's broadcast lowering
+the count of an older entry that had never counted the eviction, and the hold
+closed that case as well. A wake now reaches only the entry that points at it,
+so that fault cannot occur. In the protocol model the rule appears as a lookup
+that waits while an eviction of its line is in the table (constant
+``LOOKUP_MATCHES_EVICTION``). The pipeline model does not exercise the rule.
+With its single table entry, a read that has not passed the filter cannot
+reserve the table entry until the eviction has retired, so the hold never
+decides when a read goes on, and the model finds no error with the rule
+removed. A WrBack is excluded because the eviction may be waiting on it, and
+holding it would leave both waiting.
 
 The ninth rule settles the second case. It is needed in the protocol model. In
-the pipeline model the eighth rule already keeps the older request away from
+the pipeline model the single table entry keeps the older request away from
 the emptied way, and the model passes with the ninth rule removed. The rule is
 kept because it costs one gate and closes the case on its own.
 
@@ -172,8 +224,10 @@ Counterexamples
 ---------------
 
 Every rule that a model depends on has a constant. Setting it false removes the
-rule, and the model then fails as listed. The shipped models set every constant
-true. Each row has a directed top-level test, named in Design review.
+rule, and the model then behaves as listed. The shipped models set every
+constant true. Each row has a directed top-level test, named in Design review.
+The pipeline rows give the traces of the current model, and the directed tests
+have not been compared with these traces.
 
 .. list-table::
    :header-rows: 1
@@ -214,30 +268,33 @@ true. Each row has a directed top-level test, named in Design review.
        then misses.
    * - pipeline
      - ``EVICTION_WAITS_FOR_PASSED_ONLY``
-     - A's RdS of one line misses and evicts the other line, while an older
-       RdE of the victim has not reached the filter.
-     - Deadlock. The eviction waits for the older RdE, and the RdE finds the
-       victim marked and waits for the eviction. Expected: both complete.
+     - Lines on two hashes. B holds L1 shared. A's RdS L0 misses and evicts
+       L1 while B's RdE L1, granted in the clock of A's filter read, has not
+       yet passed the filter.
+     - Deadlock. The eviction waits for the RdE, which the eviction holds.
+       Expected: the eviction holds the RdE without waiting for it, and all
+       three complete.
    * - pipeline
      - ``TABLE_RESERVED_BEFORE_FILTER``
-     - The table is full with a back-invalidate whose owner must write back,
-       and a read reaches the filter stage.
-     - Deadlock. The read waits inside the filter stage for a table entry, and
-       the WrBack that the table entry waits on queues behind it at the filter
-       port. Expected: the read waits in its tracker entry and the WrBack
-       passes.
+     - Lines on two hashes. B holds L1 shared. A's RdS L0 misses and evicts
+       L1, and the eviction takes A's table entry. B's RdE L1 reaches the
+       filter stage.
+     - Deadlock. The RdE waits inside the filter stage for a table entry, and
+       the eviction that holds the entry queues behind it at the filter port.
+       Expected: the RdE waits in its tracker entry and the eviction passes.
    * - pipeline
      - ``EVICTION_HOLDS_OLDER_ENTRIES``
-     - Both lines on one hash. A's RdS L0 misses while B's RdNC L0, granted
-       behind it, waits for A. The eviction retires while A's read is still
-       in memory.
-     - The eviction's broadcast lowers B's count, and B looks up L0 ahead of
-       the older read (per-line order fails). Expected: B looks up only after
-       A's read has completed.
+     - As for ``LOOKUP_MATCHES_EVICTION`` in the protocol model.
+     - No failure, in 246,058 states against 214,756 with the rule. The older
+       RdNC cannot reserve the single table entry before the eviction retires,
+       so the hold never decides when it goes on, and the extra states differ
+       from those of the checked model only in their held bits.
    * - pipeline
      - ``MARKED_WAY_OCCUPIED``
      - As for the protocol model.
-     - No failure, because the eighth rule already holds the older request.
+     - No failure, with the same number of states as with the rule, because
+       the older RdS cannot reserve the table entry while the eviction is
+       live.
 
 What the models leave out
 -------------------------
@@ -263,7 +320,12 @@ The pipeline model leaves out:
   reached,
 * private requests and the class split,
 * host minimum reservations, the second pipeline and the pipeline hash,
-* memory latency beyond one clock, and the decode stages,
+* a second table entry. A read that has not passed the filter therefore never
+  holds a table entry while an eviction is live, so a held entry whose lookup
+  is already loaded is never reached and the eighth rule is not exercised,
+* a second eviction entry, so two live evictions are not explored,
+* the link stage and the wake delay as cycles of their own (see Pipeline
+  model), and the decode stages,
 * the port-reset and block-flush walkers,
 * the data buffer and host credits.
 

@@ -13,9 +13,6 @@ module slv_trk_formal
     input logic     dec_trk_valid,
     input trk_req_t dec_trk_req,
 
-    input logic                  dbuf_trk_slot_valid,
-    input logic [SLOT_IDX_W-1:0] dbuf_trk_slot,
-
     input logic [NUM_MPORTS-1:0] mport_trk_ready,
 
     input logic      [NUM_MPORTS-1:0] mport_trk_rd_done_valid,
@@ -58,12 +55,8 @@ module slv_trk_formal
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // Unit under proof
-  logic                                trk_dbuf_alloc_valid;
-  slot_alloc_t                         trk_dbuf_alloc;
   logic                                trk_dbuf_release_valid;
   logic          [SLOT_IDX_W-1:0]      trk_dbuf_release_slot;
-  logic                                trk_hport_move_valid;
-  rwd_move_t                           trk_hport_move;
   logic          [NUM_MPORTS-1:0]      trk_mport_valid;
   mem_req_t                            trk_mport_req;
   logic          [ NUM_HOSTS-1:0]      trk_hport_ndr_valid;
@@ -95,14 +88,8 @@ module slv_trk_formal
       .rst_n                   (rst_n),
       .dec_trk_valid           (dec_trk_valid),
       .dec_trk_req             (dec_trk_req),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
-      .trk_hport_move_valid    (trk_hport_move_valid),
-      .trk_hport_move          (trk_hport_move),
       .trk_mport_valid         (trk_mport_valid),
       .trk_mport_req           (trk_mport_req),
       .mport_trk_ready         (mport_trk_ready),
@@ -619,10 +606,9 @@ module slv_trk_formal
       assume (hport_trk_ndr_take == '0);
       assume (!filter_bi_done_valid);
     end else begin
-      // Grant only outside the eviction reserve, with a slot, and with a tag not in use
+      // Grant only outside the eviction reserve, on slot 0, and with a tag not in use
       if (dec_trk_valid) begin
         assume (charged_q < COUNT_SUM_W'(ENTRIES - EVICT_RESERVE));
-        assume (dbuf_trk_slot_valid);
         assume (32'(dec_trk_req.host) < NUM_HOSTS);
         assume (!tag_in_use);
         assume (32'(dec_trk_req.mport) < NUM_MPORTS);
@@ -631,7 +617,7 @@ module slv_trk_formal
         assume (dec_trk_req.mem_line == '0);
         assume (dec_trk_req.dpa_line[DPA_LINE_W-1:1] == '0);
         assume (dec_trk_req.block == '0);
-        assume (dbuf_trk_slot == '0);
+        assume (dec_trk_req.slot == '0);
         assume (dec_trk_req.op inside {OP_RDNC, OP_RDS, OP_RDE, OP_WRNC, OP_WRBACK} || !request_ok);
       end
 
@@ -705,6 +691,28 @@ module slv_trk_formal
   always_comb begin
     if (rst_n) begin
       assert (!issue_fire || shadow_wrback_q[issue_entry] || (older_unwoken == '0));
+    end
+  end
+
+  // Link each request behind at most one tail, put a WrBack in front of at most one unissued
+  // entry, and send every wake to an entry that waits for it
+  logic [ENTRIES-1:0] tail_match;
+  logic [ENTRIES-1:0] wrback_front;
+  logic [ENTRIES-1:0] link_clear;
+
+  assign tail_match = u_trk.u_order.tail_c &
+      {ENTRIES{u_trk.u_order.alloc_valid_c && !u_trk.u_order.alloc_wrback_c}};
+  assign wrback_front = u_trk.u_order.wrback_front_c &
+      {ENTRIES{u_trk.u_order.alloc_valid_c && u_trk.u_order.alloc_wrback_c}};
+  assign link_clear = u_trk.link_clear_b;
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((tail_match & (tail_match - 1'b1)) == '0);
+      assert ((wrback_front & (wrback_front - 1'b1)) == '0);
+      assert ((link_clear & ~u_trk.entry_link) == '0);
+      assert ((link_clear & ~shadow_valid_q) == '0);
+      assert ((u_trk.succ_set_c & u_trk.entry_succ_valid) == '0);
     end
   end
 

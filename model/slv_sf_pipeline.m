@@ -10,8 +10,8 @@ const
   TABLE_COUNT: 1;
   DOWN_DEPTH: 2;
 
-  -- Setting one of these false removes the rule it names and shows its
-  -- counterexample. Every one is true in the checked model.
+  -- Setting one of these false removes the rule it names. Every one is true
+  -- in the checked model.
   EVICTION_WAITS_FOR_PASSED_ONLY: true;
   TABLE_RESERVED_BEFORE_FILTER: true;
   EVICTION_HOLDS_OLDER_ENTRIES: true;
@@ -64,7 +64,7 @@ type
 
   Stage: enum {FREE, WAITING, READY, FILTER_READ, FILTER_DECIDE,
                EVICTION_WAIT, EVICTION_ENTRY_WAIT, EVICTING, INVALIDATING,
-               MEMORY, NDR_WAIT};
+               MEMORY, ISSUED, NDR_WAIT};
 
   TrackerEntry: record
     stage: Stage;
@@ -73,8 +73,12 @@ type
     host: Host;
     line: Line;
     data: boolean;
-    blockers: 0..ENTRY_COUNT;
+    link: boolean;
+    count: 0..ENTRY_COUNT;
+    successor: Entry;
     woken: boolean;
+    held: boolean;
+    watched: boolean;
     tableReserved: boolean;
     passed: boolean;
     requester: Entry;
@@ -245,9 +249,37 @@ begin
   return entries[e].stage != FREE & !entries[e].woken;
 end;
 
-function IssuedToMemory(e: Entry): boolean;
+function IsRead(e: Entry): boolean;
 begin
-  return entries[e].stage = NDR_WAIT;
+  return entries[e].op != WRBACK & entries[e].op != EVICT;
+end;
+
+function HasSuccessor(e: Entry): boolean;
+begin
+  return !isundefined(entries[e].successor);
+end;
+
+-- A WrBack can hold a read until it issues
+function Lowerable(e: Entry): boolean;
+begin
+  return entries[e].stage != ISSUED;
+end;
+
+function EvictionRecordHit(l: Line): boolean;
+begin
+  return exists v: Entry do
+           entries[v].stage != FREE & entries[v].op = EVICT & SameHash(entries[v].line, l)
+         end;
+end;
+
+function EvictionWaits(): boolean;
+begin
+  return exists f: Entry do Active(f) & entries[f].watched end;
+end;
+
+function Blocked(e: Entry): boolean;
+begin
+  return entries[e].link | entries[e].count > 0 | entries[e].held;
 end;
 
 procedure ReleaseTable(e: Entry);
@@ -273,29 +305,40 @@ begin
   end;
 end;
 
--- Broadcast an entry's class and hash once
-procedure Wake(e: Entry);
+-- Release the entries that the eviction held or waited for
+procedure RetireEviction(v: Entry);
 begin
-  assert !entries[e].woken "second broadcast from one entry";
-  entries[e].woken := true;
   for f: Entry do
-    if f != e & entries[f].stage != FREE & !entries[f].woken then
-      if SameHash(entries[f].line, entries[e].line) & entries[f].blockers > 0 then
-        entries[f].blockers := entries[f].blockers - 1;
-      endif;
+    if entries[f].stage != FREE & f != v then
+      entries[f].held := false;
+      entries[f].watched := false;
     endif;
   end;
+  ClearEntry(v);
 end;
 
-procedure Allocate(e: Entry; op: Op; pool: Pool; h: Host; l: Line; data: boolean);
-var count: 0..ENTRY_COUNT;
+-- Wake the successor, clearing its link or lowering its WrBack count
+procedure Wake(e: Entry);
+var next: Entry;
 begin
-  count := 0;
-  for f: Entry do
-    if Active(f) & SameHash(entries[f].line, l) then
-      count := count + 1;
+  assert !entries[e].woken "second wake from one entry";
+  entries[e].woken := true;
+  if HasSuccessor(e) then
+    next := entries[e].successor;
+    assert entries[next].stage != FREE "wake sent to a free entry";
+    if entries[e].op = WRBACK then
+      assert entries[next].count > 0 "WrBack wake to an entry it does not hold";
+      entries[next].count := entries[next].count - 1;
+    else
+      assert entries[next].link "wake to an entry with no link";
+      entries[next].link := false;
     endif;
-  end;
+  endif;
+end;
+
+-- Compare the key with the live entries that are not woken
+procedure Allocate(e: Entry; op: Op; pool: Pool; h: Host; l: Line; data: boolean);
+begin
   entries[e].stage := WAITING;
   entries[e].op := op;
   entries[e].pool := pool;
@@ -306,27 +349,99 @@ begin
   else
     undefine entries[e].data;
   endif;
+  entries[e].count := 0;
+  undefine entries[e].successor;
   entries[e].woken := false;
   entries[e].tableReserved := false;
   entries[e].passed := false;
   undefine entries[e].requester;
-  for f: Entry do entries[e].older[f] := Active(f) & SameHash(entries[f].line, l); end;
+  for f: Entry do
+    entries[e].older[f] := f != e & Active(f) & entries[f].op != EVICT
+                           & SameHash(entries[f].line, l);
+  end;
 
-  -- A WrBack waits for nothing and holds back every entry of its hash that
-  -- has not issued to memory.
-  if op = WRBACK then
-    entries[e].blockers := 0;
-    for f: Entry do entries[e].older[f] := false; end;
+  -- Block a request until its link stage, and hold it behind a live eviction of its key
+  entries[e].link := op != WRBACK
+      & (EvictionRecordHit(l) | exists f: Entry do entries[e].older[f] end);
+  entries[e].held := op != WRBACK & EvictionRecordHit(l);
+
+  -- An eviction that has not looked up waits for a WrBack of its key
+  entries[e].watched := op = WRBACK
+      & exists v: Entry do
+          entries[v].stage = WAITING & entries[v].op = EVICT & SameHash(entries[v].line, l)
+        end;
+end;
+
+-- Link the request allocated in this clock. Its older set is the allocate
+-- compare, less the entries freed since.
+procedure LinkStage(n: Entry);
+var tail: Entry;
+var issued: Entry;
+var front: Entry;
+var target: Entry;
+var tails: 0..ENTRY_COUNT;
+var issues: 0..ENTRY_COUNT;
+var fronts: 0..ENTRY_COUNT;
+var opens: 0..ENTRY_COUNT;
+begin
+  tails := 0;
+  issues := 0;
+  fronts := 0;
+  opens := 0;
+
+  -- Find the tail, the issued entry, the front and the open WrBacks
+  for f: Entry do
+    if entries[n].older[f] & Active(f) then
+      if IsRead(f) then
+        if !HasSuccessor(f) then
+          tail := f;
+          tails := tails + 1;
+        endif;
+        if !Lowerable(f) & HasSuccessor(f) then
+          issued := f;
+          issues := issues + 1;
+        endif;
+        if Lowerable(f) & !entries[f].link then
+          front := f;
+          fronts := fronts + 1;
+        endif;
+      elsif entries[f].op = WRBACK & !HasSuccessor(f) then
+        opens := opens + 1;
+      endif;
+    endif;
+  end;
+
+  if entries[n].op != WRBACK then
+    -- Link behind the tail and the open WrBacks
+    assert tails <= 1 "two tails of one key";
+    entries[n].link := tails = 1;
+    entries[n].count := opens;
+    if tails = 1 then entries[tail].successor := n; endif;
     for f: Entry do
-      if Active(f) & SameHash(entries[f].line, l) & entries[f].op != WRBACK
-         & !IssuedToMemory(f) then
-        entries[f].blockers := entries[f].blockers + 1;
-        entries[f].older[e] := true;
+      if entries[n].older[f] & Active(f) & entries[f].op = WRBACK & !HasSuccessor(f) then
+        entries[f].successor := n;
       endif;
     end;
   else
-    entries[e].blockers := count;
+    -- Hold the successor of the issued entry, or else the front
+    assert issues <= 1 "two issued entries of one key with successors";
+    assert fronts <= 1 "two unissued entries of one key with clear links";
+    assert issues + fronts <= 1 "WrBack holds two entries";
+    if issues = 1 then
+      target := entries[issued].successor;
+    elsif fronts = 1 then
+      target := front;
+    endif;
+    if issues + fronts = 1 then
+      entries[target].count := entries[target].count + 1;
+      entries[n].successor := target;
+    endif;
   endif;
+
+  -- Keep the age of the requests only, which the checks use
+  for f: Entry do
+    entries[n].older[f] := entries[n].older[f] & entries[n].op != WRBACK & IsRead(f);
+  end;
 end;
 
 -- Data bookkeeping
@@ -348,7 +463,7 @@ begin
     end;
   end;
   for e: Entry do
-    if entries[e].stage != FREE & entries[e].op = WRBACK then
+    if entries[e].stage != FREE & !isundefined(entries[e].data) then
       if entries[e].line = l then entries[e].data := false; endif;
     endif;
   end;
@@ -486,10 +601,19 @@ begin
     endif;
   end;
   assert found "no free tracker entry for the eviction";
-  Allocate(evictor, EVICT, POOL_EVICTION, r.host, next.tag, false);
-  undefine entries[evictor].host;
+  entries[evictor].stage := WAITING;
+  entries[evictor].op := EVICT;
+  entries[evictor].pool := POOL_EVICTION;
+  entries[evictor].line := next.tag;
+  entries[evictor].link := false;
+  entries[evictor].count := 0;
+  entries[evictor].woken := false;
+  entries[evictor].held := false;
+  entries[evictor].watched := false;
+  entries[evictor].passed := false;
   entries[evictor].requester := e;
   entries[evictor].tableReserved := true;
+  for f: Entry do entries[evictor].older[f] := false; end;
   for t: 0..TABLE_COUNT-1 do
     if table[t].reserved & table[t].waiter = e then
       table[t].waiter := evictor;
@@ -497,37 +621,23 @@ begin
   end;
   r.tableReserved := false;
 
-  -- The eviction waits only for older entries of its hash past the filter.
-  if EVICTION_WAITS_FOR_PASSED_ONLY then
-    entries[evictor].blockers := 0;
-    for f: Entry do
-      entries[evictor].older[f] := false;
-      if f != evictor & f != e & Active(f) & SameHash(entries[f].line, next.tag)
-         & entries[f].passed then
-        entries[evictor].blockers := entries[evictor].blockers + 1;
-        entries[evictor].older[f] := true;
+  -- Wait for the passed entries and WrBacks of the victim's key, and hold the
+  -- others except the requester. A WrBack is never held, because the eviction
+  -- may be waiting on it.
+  for f: Entry do
+    if f != evictor & f != e & Active(f) & SameHash(entries[f].line, next.tag) then
+      if entries[f].passed | entries[f].op = WRBACK | !EVICTION_WAITS_FOR_PASSED_ONLY then
+        entries[f].watched := true;
       endif;
-    end;
-  endif;
-
-  -- Hold every older entry of the victim's hash that has not passed the
-  -- filter, so that none reads the victim before its holders are gone and
-  -- the eviction's broadcast lowers only counts that include it. A WrBack
-  -- is never held, because the eviction may be waiting on it.
-  if EVICTION_HOLDS_OLDER_ENTRIES then
-    for f: Entry do
-      if f != evictor & f != e & Active(f) & SameHash(entries[f].line, next.tag)
-         & !entries[f].passed & entries[f].op != WRBACK then
-        entries[f].blockers := entries[f].blockers + 1;
-        entries[f].older[evictor] := true;
+      if !entries[f].passed & entries[f].op != WRBACK & EVICTION_HOLDS_OLDER_ENTRIES then
+        entries[f].held := true;
       endif;
-    end;
-  endif;
+    endif;
+  end;
 
   next.marked := true;
   write := true;
   r.stage := EVICTING;
-  r.passed := true;
   end;
 end;
 
@@ -566,13 +676,13 @@ begin
   next.owned := (entries[requester].op = RDE);
   write := true;
   entries[requester].stage := MEMORY;
+  entries[requester].passed := true;
 
   SendInvalidates(v.line, pending);
   v.passed := true;
   if NoneSet(pending) then
     ReleaseTable(e);
-    Wake(e);
-    ClearEntry(e);
+    RetireEviction(e);
   else
     v.stage := INVALIDATING;
   endif;
@@ -627,11 +737,10 @@ begin
     Wake(e);
     r.stage := NDR_WAIT;
   else
-    assert memoryData[r.line] "memory read returned stale data";
     if r.op = RDNC then
       PushDown(r.host, r.line, DRS);
     else
-      PushData(r.host, r.line, memoryData[r.line]);
+      PushData(r.host, r.line, r.data);
     endif;
     Wake(e);
     ClearEntry(e);
@@ -639,7 +748,7 @@ begin
   end;
 end;
 
--- Tracker entry joining the filter queue
+-- Tracker entry moving on between clocks
 
 procedure Advance(e: Entry);
 var found: boolean;
@@ -647,8 +756,12 @@ begin
   alias r: entries[e] do
   switch r.stage
   case WAITING:
-    if r.blockers = 0 then
-      if r.op = WRBACK | r.op = EVICT | !TABLE_RESERVED_BEFORE_FILTER then
+    if r.op = WRBACK then
+      r.stage := READY;
+    elsif r.op = EVICT then
+      if !EvictionWaits() then r.stage := READY; endif;
+    elsif !Blocked(e) then
+      if !TABLE_RESERVED_BEFORE_FILTER then
         r.stage := READY;
       elsif TableFree() then
         found := false;
@@ -667,6 +780,17 @@ begin
     if !EvictionActive(r.line) then r.stage := WAITING; endif;
   case EVICTION_ENTRY_WAIT:
     if PoolUse(POOL_EVICTION) < EVICTION_RESERVE then r.stage := WAITING; endif;
+
+  -- Issue a read, which takes the line's value at issue
+  case MEMORY:
+    if r.op != WRBACK & !Blocked(e) then
+      assert memoryData[r.line] "memory read returned stale data";
+      assert !exists w: Entry do
+                Active(w) & entries[w].op = WRBACK & SameHash(entries[w].line, r.line)
+              end "read issued ahead of a WrBack of its key";
+      r.data := memoryData[r.line];
+      r.stage := ISSUED;
+    endif;
   case NDR_WAIT:
     PushDown(r.host, r.line, NDR_OK);
     ClearEntry(e);
@@ -677,17 +801,23 @@ end;
 
 -- Filter port arbiter
 
+-- A loaded lookup goes to the filter even when a WrBack or an eviction has
+-- held its entry since, as the lookup register does.
 function Pickable(e: Entry): boolean;
 begin
-  return entries[e].stage = READY & entries[e].blockers = 0;
+  return entries[e].stage = READY;
 end;
 
--- A WrBack always wins the filter port.
+function WriteClass(e: Entry): boolean;
+begin
+  return entries[e].op = WRBACK | entries[e].op = EVICT;
+end;
+
+-- A WrBack or an eviction always wins the filter port.
 function MayPick(e: Entry): boolean;
 begin
   return Pickable(e)
-       & (entries[e].op = WRBACK
-          | !exists f: Entry do Pickable(f) & entries[f].op = WRBACK end);
+       & (WriteClass(e) | !exists f: Entry do Pickable(f) & WriteClass(f) end);
 end;
 
 function MayStall(): boolean;
@@ -724,8 +854,7 @@ begin
         table[t].reserved := false;
         if entries[waiter].op = EVICT then
           entries[waiter].tableReserved := false;
-          Wake(waiter);
-          ClearEntry(waiter);
+          RetireEviction(waiter);
         else
           entries[waiter].stage := MEMORY;
         endif;
@@ -738,7 +867,7 @@ begin
     Complete(memoryEntry);
   endif;
 
-  -- Allocate the granted message after this cycle's broadcasts
+  -- Allocate the granted message after this clock's wakes
   if grantValid then
     found := false;
     for f: Entry do
@@ -816,6 +945,14 @@ begin
   if pickValid & !writeNow.valid & !stall then
     readData := way;
     entries[pick].stage := FILTER_DECIDE;
+  endif;
+
+  -- Link the granted request ahead of any issue. The link stage and the wake
+  -- delivery of the RTL each take a cycle, and a completion in that cycle
+  -- still finds its pointer set, so folding both into this clock gives the
+  -- same links.
+  if grantValid then
+    LinkStage(slot);
   endif;
 
   -- Move waiting entries on
@@ -923,6 +1060,7 @@ begin
     undefine entries[e];
     entries[e].stage := FREE;
   end;
+
   for t: 0..TABLE_COUNT-1 do
     undefine table[t];
     table[t].valid := false;
@@ -1019,7 +1157,7 @@ end;
 
 function MemoryOk(e: Entry): boolean;
 begin
-  return entries[e].stage = MEMORY & entries[e].blockers = 0;
+  return entries[e].stage = ISSUED | (entries[e].stage = MEMORY & entries[e].op = WRBACK);
 end;
 
 function PickOk(e: Entry): boolean;
@@ -1114,18 +1252,81 @@ invariant "filter inclusion"
 -- A lookup takes effect only after every older read of its line.
 invariant "per-line order"
   forall e: Entry do
-    entries[e].stage = FILTER_DECIDE & entries[e].op != WRBACK & entries[e].op != EVICT
+    entries[e].stage = FILTER_DECIDE & IsRead(e)
     -> forall f: Entry do
-         (entries[f].stage != FREE & entries[f].older[e] = false & entries[e].older[f]
-          & entries[f].op != WRBACK & entries[f].op != EVICT
+         (entries[f].stage != FREE & entries[e].older[f] & IsRead(f)
           & entries[f].line = entries[e].line)
          -> entries[f].woken
        end
   end;
 
-invariant "one broadcast per entry"
+invariant "one wake per entry"
   forall e: Entry do
     entries[e].stage != FREE & entries[e].woken -> entries[e].op = WRBACK
+  end;
+
+-- Successor chain
+
+function Precedes(f: Entry; e: Entry): boolean;
+begin
+  return Active(f) & IsRead(f) & HasSuccessor(f) & entries[f].successor = e;
+end;
+
+function HoldingWrBacks(e: Entry): 0..ENTRY_COUNT;
+var n: 0..ENTRY_COUNT;
+begin
+  n := 0;
+  for f: Entry do
+    if Active(f) & entries[f].op = WRBACK & HasSuccessor(f) then
+      if entries[f].successor = e then n := n + 1; endif;
+    endif;
+  end;
+  return n;
+end;
+
+invariant "at most one predecessor, older and of the same key"
+  forall e: Entry do
+    forall f: Entry do
+      Precedes(f, e)
+      -> (entries[e].stage != FREE & IsRead(e) & entries[e].older[f]
+          & forall g: Entry do g != f -> !Precedes(g, e) end)
+    end
+  end;
+
+invariant "chain skips no live entry of its key"
+  forall e: Entry do
+    forall f: Entry do
+      Precedes(f, e)
+      -> forall g: Entry do
+           !(Active(g) & IsRead(g) & entries[e].older[g] & entries[g].older[f])
+         end
+    end
+  end;
+
+-- An entry waits on its link only while a predecessor will wake it.
+invariant "link set only behind a waiting predecessor"
+  forall e: Entry do
+    (entries[e].stage != FREE & IsRead(e))
+    -> (entries[e].link = exists f: Entry do Precedes(f, e) end)
+  end;
+
+invariant "request waits while an older request of its key waits"
+  forall e: Entry do
+    forall f: Entry do
+      (Active(e) & IsRead(e) & Active(f) & IsRead(f) & entries[e].older[f])
+      -> entries[e].link
+    end
+  end;
+
+invariant "WrBack count matches the WrBacks that hold the entry"
+  forall e: Entry do
+    entries[e].stage != FREE -> entries[e].count = HoldingWrBacks(e)
+  end;
+
+invariant "held only while an eviction is live"
+  forall e: Entry do
+    (entries[e].stage != FREE & (entries[e].held | entries[e].watched))
+    -> exists v: Entry do entries[v].stage != FREE & entries[v].op = EVICT end
   end;
 
 liveness "every transaction completes"
@@ -1155,9 +1356,26 @@ cover "table full of dirty owners with a request waiting"
      & hosts[table[t].earlierOwner][table[t].line].state = MODIFIED
    end)
   & exists e: Entry do
-      entries[e].stage = WAITING & entries[e].blockers = 0
-      & entries[e].op != WRBACK & entries[e].op != EVICT
+      entries[e].stage = WAITING & !Blocked(e) & IsRead(e)
     end;
 
 cover "WrBack takes the RWD reserve"
   exists e: Entry do entries[e].stage != FREE & entries[e].pool = POOL_RWD end;
+
+cover "WrBack holds the successor of an issued read"
+  exists w: Entry do
+    exists f: Entry do
+      Active(w) & entries[w].op = WRBACK & HasSuccessor(w)
+      & entries[f].stage = ISSUED & IsRead(f) & HasSuccessor(f)
+      & entries[f].successor = entries[w].successor
+    end
+  end;
+
+cover "WrBack left open behind an issued read"
+  exists w: Entry do
+    exists f: Entry do
+      Active(w) & entries[w].op = WRBACK & !HasSuccessor(w)
+      & entries[f].stage = ISSUED & IsRead(f) & !HasSuccessor(f)
+      & SameHash(entries[f].line, entries[w].line)
+    end
+  end;

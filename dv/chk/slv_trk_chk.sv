@@ -10,7 +10,7 @@ module slv_trk_chk
     parameter int unsigned EVICT_RESERVE = 2,
     localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int unsigned LANES = 2 * NUM_MPORTS + 2,
-    localparam int unsigned LOWER_W = $clog2(LANES + 2)
+    localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +20,6 @@ module slv_trk_chk
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields that order requests are checked here.
     input trk_req_t                   dec_trk_req,
-    input logic                       dbuf_trk_slot_valid,
     input logic      [NUM_MPORTS-1:0] trk_mport_valid,
     input mem_req_t                   trk_mport_req,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -52,6 +51,9 @@ module slv_trk_chk
     // Entry table
     input logic [  ENTRIES-1:0][           2:0] entry_state,
     input logic [  ENTRIES-1:0][   LOCAL_W-1:0] entry_count,
+    input logic [  ENTRIES-1:0]                 entry_link,
+    input logic [  ENTRIES-1:0]                 entry_succ_valid,
+    input logic [  ENTRIES-1:0]                 entry_blocked,
     input logic [  ENTRIES-1:0]                 entry_woken,
     input logic [  ENTRIES-1:0]                 entry_passed,
     input logic [  ENTRIES-1:0]                 entry_wrback,
@@ -59,13 +61,16 @@ module slv_trk_chk
     input logic [  ENTRIES-1:0]                 entry_evict,
     input logic [  ENTRIES-1:0]                 entry_write,
     input op_e  [  ENTRIES-1:0]                 entry_op,
-    input logic [  ENTRIES-1:0]                 entry_lowerable,
     input logic [  ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
     input logic [  ENTRIES-1:0][   LOWER_W-1:0] entry_lower_sum,
     input logic [  ENTRIES-1:0]                 wrback_hold,
-    input logic [  ENTRIES-1:0]                 evict_raise,
+    input logic [  ENTRIES-1:0]                 link_clear,
+    input logic [  ENTRIES-1:0]                 succ_set,
+    input logic [  ENTRIES-1:0]                 tail_match,
+    input logic [  ENTRIES-1:0]                 wrback_front,
+    input logic                                 link_request,
+    input logic                                 link_wrback,
     input logic [  ENTRIES-1:0]                 build_set,
-    input logic [  ENTRIES-1:0]                 evict_build_set,
     input logic [  ENTRIES-1:0]                 alloc_set,
     input logic [  ENTRIES-1:0]                 evict_alloc_set,
     input logic [  ENTRIES-1:0]                 issue_set,
@@ -147,10 +152,6 @@ module slv_trk_chk
   assert property (dec_trk_valid |-> alloc_found && (entry_state[alloc_index] == STATE_FREE))
   else $error("entry %0d allocated while in use", alloc_index);
 
-  alloc_with_slot :
-  assert property (dec_trk_valid |-> dbuf_trk_slot_valid)
-  else $error("request allocated without a slot offer");
-
   evict_entry_free :
   assert property (evict_alloc_valid |-> evict_alloc_found && record_found &&
                    (entry_state[evict_alloc_index] == STATE_FREE))
@@ -222,14 +223,11 @@ module slv_trk_chk
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      count_rewritten[entry] = alloc_set[entry] || evict_alloc_set[entry] || build_set[entry] ||
-          evict_build_set[entry];
-      count_underflow[entry] = entry_lowerable[entry] && !count_rewritten[entry] &&
-          (32'(entry_lower_sum[entry]) > 32'(entry_count[entry]) + 32'(wrback_hold[entry]) +
-           32'(evict_raise[entry]));
+      count_rewritten[entry] = alloc_set[entry] || evict_alloc_set[entry] || build_set[entry];
+      count_underflow[entry] = !count_rewritten[entry] &&
+          (32'(entry_lower_sum[entry]) > 32'(entry_count[entry]) + 32'(wrback_hold[entry]));
       count_overflow[entry] = !count_rewritten[entry] &&
-          (32'(entry_count[entry]) + 32'(wrback_hold[entry]) + 32'(evict_raise[entry]) >
-           ENTRIES - 1);
+          (32'(entry_count[entry]) + 32'(wrback_hold[entry]) > ENTRIES - 1);
     end
   end
 
@@ -240,6 +238,36 @@ module slv_trk_chk
   count_no_overflow :
   assert property (count_overflow == '0)
   else $error("blocker count overflow in entries %h", count_overflow);
+
+  // Deliver each wake to a waiting successor, and link each entry once
+  link_clear_waiting :
+  assert property ((link_clear & ~entry_link) == '0)
+  else $error("link cleared on entries %h that wait for no predecessor", link_clear & ~entry_link);
+
+  logic [ENTRIES-1:0] entry_free;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      entry_free[entry] = (entry_state[entry] == STATE_FREE);
+    end
+  end
+
+  link_clear_live :
+  assert property ((link_clear & entry_free) == '0)
+  else $error("wake delivered to free entries %h", link_clear & entry_free);
+
+  succ_once :
+  assert property ((succ_set & entry_succ_valid) == '0)
+  else $error("successor of entries %h written twice", succ_set & entry_succ_valid);
+
+  // Find at most one tail, and for a WrBack at most one oldest unissued entry
+  tail_unique :
+  assert property (link_request && !link_wrback |-> $onehot0(tail_match))
+  else $error("line has more than one tail: %h", tail_match);
+
+  front_unique :
+  assert property (link_request && link_wrback |-> $onehot0(wrback_front))
+  else $error("WrBack finds more than one unissued front: %h", wrback_front);
 
   // Issue only unblocked entries that the filter has passed
   logic [ENTRIES-1:0] issue_blocked;
@@ -265,13 +293,13 @@ module slv_trk_chk
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       issue_blocked[entry] = issue_set[entry] &&
-          ((entry_state[entry] != STATE_WAIT) || (entry_count[entry] != '0) ||
+          ((entry_state[entry] != STATE_WAIT) || entry_blocked[entry] ||
            entry_evict[entry] ||
            ((entry_coherent_read[entry] || entry_wrback[entry]) && !entry_passed[entry]));
       // Pick only at the head of the line. A count raised before the pick loads is allowed.
       lookup_blocked[entry] = lookup_pick[entry] &&
           ((entry_state[entry] != STATE_WAIT) || entry_passed[entry] ||
-           (!entry_wrback[entry] && (entry_count[entry] != '0)) ||
+           (!entry_wrback[entry] && entry_blocked[entry]) ||
            !(entry_coherent_read[entry] || entry_wrback[entry] || entry_evict[entry]));
       lookup_unpicked[entry] = lookup_set[entry] && !lookup_pick_q[entry];
     end

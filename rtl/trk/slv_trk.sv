@@ -19,20 +19,9 @@ module slv_trk
     input trk_req_t dec_trk_req,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Slot allocation
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The grant charge guarantees a slot for every request, and the bound checker asserts it.
-    input  logic                         dbuf_trk_slot_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [SLOT_IDX_W-1:0] dbuf_trk_slot,
-    output logic                         trk_dbuf_alloc_valid,
-    output slot_alloc_t                  trk_dbuf_alloc,
-    output logic                         trk_dbuf_release_valid,
-    output logic        [SLOT_IDX_W-1:0] trk_dbuf_release_slot,
-
-    // Write data moves, seen by every host port
-    output logic      trk_hport_move_valid,
-    output rwd_move_t trk_hport_move,
+    // Slot release
+    output logic                  trk_dbuf_release_valid,
+    output logic [SLOT_IDX_W-1:0] trk_dbuf_release_slot,
 
     // Memory port issue
     output logic     [NUM_MPORTS-1:0] trk_mport_valid,
@@ -94,7 +83,7 @@ module slv_trk
   localparam int unsigned MPORT_LANES = 2 * NUM_MPORTS;
   localparam int unsigned RETIRE_LANES = 2;
   localparam int unsigned LANES = MPORT_LANES + RETIRE_LANES;
-  localparam int unsigned LOWER_W = $clog2(LANES + 2);
+  localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1);
   localparam int unsigned FREES = NUM_MPORTS + RETIRE_LANES;
 
   typedef struct packed {
@@ -120,9 +109,12 @@ module slv_trk
   logic       [     ENTRIES-1:0][           2:0] entry_state;
   logic       [     ENTRIES-1:0][   ORDER_W-1:0] entry_count;
   logic       [     ENTRIES-1:0]                 entry_passed;
+  logic       [     ENTRIES-1:0]                 entry_blocked;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [     ENTRIES-1:0]                 entry_woken;
-  logic       [     ENTRIES-1:0]                 entry_skip;
+  logic       [     ENTRIES-1:0]                 entry_link;
+  logic       [     ENTRIES-1:0]                 entry_succ_valid;
+  logic       [     ENTRIES-1:0][   LOCAL_W-1:0] entry_succ;
   logic       [     ENTRIES-1:0]                 entry_move_pending;
   logic       [     ENTRIES-1:0]                 entry_release_pending;
   status_e    [     ENTRIES-1:0]                 entry_status;
@@ -252,6 +244,7 @@ module slv_trk
   logic request_ok_a;
   logic request_wrback_a;
   logic request_evict_hit_a;
+  logic request_record_hit_a;
   logic request_blocked_a;
   logic fresh_valid_a;
   logic fresh_issue_a;
@@ -271,7 +264,6 @@ module slv_trk
   ) u_alloc (
       .dec_trk_valid        (dec_trk_valid),
       .dec_trk_req          (dec_trk_req),
-      .dbuf_trk_slot        (dbuf_trk_slot),
       .entry_valid          (entry_valid),
       .alloc_fire_a         (alloc_fire_a),
       .alloc_found_a        (alloc_found_a),
@@ -281,16 +273,23 @@ module slv_trk
       .request_ok_a         (request_ok_a),
       .request_wrback_a     (request_wrback_a),
       .request_blocked_a    (request_blocked_a),
-      .trk_dbuf_alloc_valid (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc       (trk_dbuf_alloc),
       .fresh_valid_a        (fresh_valid_a),
       .fresh_req_a          (fresh_req_a),
       .lookup_fresh_valid_a (lookup_fresh_valid_a),
       .lookup_fresh_a       (lookup_fresh_a),
-      .alloc_move_valid_a   (alloc_move_valid_a),
-      .alloc_move_a         (alloc_move_a),
       .alloc_release_valid_a(alloc_release_valid_a)
   );
+
+  // Send no move from the allocate stage, because the host port fills a write's slot from its grant
+  assign alloc_move_valid_a = 1'b0;
+  assign alloc_move_a = '0;
+
+  // The entries still raise a move on a coherent WrBack's filter outcome, and the answer waits for
+  // the move arbiter to pass it. No host port takes the move any more.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wrback_move_valid;
+  rwd_move_t wrback_move;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Keep each entry's lines in the payload RAM
   logic error_ram_want_p;
@@ -329,40 +328,51 @@ module slv_trk
 
   // Order requests of one line
   logic [ENTRIES-1:0] build_set_c;
+  logic build_link_c;
   logic [ORDER_W-1:0] build_count_c;
+  logic [ENTRIES-1:0] succ_set_c;
+  logic [LOCAL_W-1:0] succ_value_c;
   logic [ENTRIES-1:0] wrback_hold_c;
-  logic [ENTRIES-1:0] evict_lower_b;
+  logic [ENTRIES-1:0] wrback_pick_hold_c;
+  logic [ENTRIES-1:0] link_clear_b;
   logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b;
 
   slv_trk_order #(
-      .ENTRIES(ENTRIES),
-      .LANES  (LANES)
+      .ENTRIES   (ENTRIES),
+      .READ_LANES(NUM_MPORTS),
+      .LANES     (LANES)
   ) u_order (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .entry_valid      (entry_valid),
-      .entry_woken      (entry_woken),
-      .entry_wake_now   (wake_now_e),
-      .entry_lowerable  (entry_lowerable),
-      .entry_evict      (entry_evict),
-      .entry_skip       (entry_skip),
-      .entry_key        (entry_key),
-      .alloc_fire       (alloc_fire_a),
-      .alloc_index      (alloc_index_a),
-      .request_ok       (request_ok_a),
-      .request_wrback   (request_wrback_a),
-      .request_key      (request_key_a),
-      .request_evict_hit(request_evict_hit_a),
-      .request_blocked  (request_blocked_a),
-      .build_set        (build_set_c),
-      .build_count      (build_count_c),
-      .wrback_hold      (wrback_hold_c),
-      .lane_wake        (lane_wake_e),
-      .lane_wake_entry  (lane_wake_entry_e),
-      .evict_wake       (evict_retire_any_e),
-      .evict_wake_entry (sf_trk_bi_done_entry[LOCAL_W-1:0]),
-      .evict_lower      (evict_lower_b),
-      .entry_lower_sum  (entry_lower_sum_b)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_valid       (entry_valid),
+      .entry_woken       (entry_woken),
+      .entry_wake_now    (wake_now_e),
+      .entry_lowerable   (entry_lowerable),
+      .entry_wrback      (entry_wrback),
+      .entry_evict       (entry_evict),
+      .entry_link        (entry_link),
+      .entry_succ_valid  (entry_succ_valid),
+      .entry_succ        (entry_succ),
+      .entry_key         (entry_key),
+      .alloc_fire        (alloc_fire_a),
+      .alloc_index       (alloc_index_a),
+      .request_ok        (request_ok_a),
+      .request_wrback    (request_wrback_a),
+      .request_key       (request_key_a),
+      .request_evict_hit (request_evict_hit_a),
+      .request_record_hit(request_record_hit_a),
+      .request_blocked   (request_blocked_a),
+      .build_set         (build_set_c),
+      .build_link        (build_link_c),
+      .build_count       (build_count_c),
+      .succ_set          (succ_set_c),
+      .succ_value        (succ_value_c),
+      .wrback_hold       (wrback_hold_c),
+      .wrback_pick_hold  (wrback_pick_hold_c),
+      .lane_wake         (lane_wake_e),
+      .lane_wake_entry   (lane_wake_entry_e),
+      .link_clear        (link_clear_b),
+      .entry_lower_sum   (entry_lower_sum_b)
   );
 
   // Allocate eviction entries and count what they wait for
@@ -377,11 +387,9 @@ module slv_trk
   logic [ENTRIES-1:0] evict_alloc_set_v;
   order_key_t evict_alloc_key_v;
   logic [HOST_W-1:0] evict_alloc_host_v;
-  logic evict_alloc_blocked_v;
-  logic [ENTRIES-1:0] evict_skip_set_v;
-  logic [ENTRIES-1:0] evict_build_set_c;
-  logic [ORDER_W-1:0] evict_build_count_c;
   logic [ENTRIES-1:0] evict_raise_c;
+  logic [ENTRIES-1:0] evict_held;
+  logic [ENTRIES-1:0] evict_wait;
   logic [EVICT_RESERVE-1:0] record_valid;
   logic [EVICT_RESERVE-1:0][LOCAL_W-1:0] record_entry;
   logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line;
@@ -405,22 +413,22 @@ module slv_trk
       .entry_lowerable    (entry_lowerable),
       .entry_key          (entry_key),
       .entry_host         (entry_host),
+      .entry_alloc_set    (alloc_set_a),
       .alloc_fire         (alloc_fire_a),
       .request_ok         (request_ok_a),
       .request_wrback     (request_wrback_a),
       .request_key        (request_key_a),
       .request_evict_hit  (request_evict_hit_a),
+      .request_record_hit (request_record_hit_a),
       .evict_alloc_valid  (evict_alloc_valid_v),
       .evict_alloc_found  (evict_alloc_found_v),
       .evict_alloc_index  (evict_alloc_index_v),
       .evict_alloc_set    (evict_alloc_set_v),
       .evict_alloc_key    (evict_alloc_key_v),
       .evict_alloc_host   (evict_alloc_host_v),
-      .evict_alloc_blocked(evict_alloc_blocked_v),
-      .evict_skip_set     (evict_skip_set_v),
-      .evict_build_set    (evict_build_set_c),
-      .evict_build_count  (evict_build_count_c),
       .evict_raise        (evict_raise_c),
+      .evict_held         (evict_held),
+      .evict_wait         (evict_wait),
       .evict_retire       (evict_retire_e),
       .record_valid       (record_valid),
       .record_entry       (record_entry),
@@ -444,7 +452,7 @@ module slv_trk
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_candidate(entry_candidate),
-      .entry_hold     (wrback_hold_c | evict_raise_c),
+      .entry_hold     (wrback_pick_hold_c | evict_raise_c),
       .entry_write    (entry_write),
       .entry_mport    (entry_mport),
       .entry_slot     (entry_slot),
@@ -538,12 +546,12 @@ module slv_trk
       .alloc_move            (alloc_move_a),
       .alloc_move_taken      (alloc_move_taken_a),
       .alloc_release_valid   (alloc_release_valid_a),
-      .alloc_release_slot    (dbuf_trk_slot),
+      .alloc_release_slot    (dec_trk_req.slot),
       .alloc_release_taken   (alloc_release_taken_a),
       .move_clear            (move_clear_e),
       .release_clear         (release_clear_e),
-      .trk_hport_move_valid  (trk_hport_move_valid),
-      .trk_hport_move        (trk_hport_move),
+      .trk_hport_move_valid  (wrback_move_valid),
+      .trk_hport_move        (wrback_move),
       .trk_dbuf_release_valid(trk_dbuf_release_valid),
       .trk_dbuf_release_slot (trk_dbuf_release_slot)
   );
@@ -558,7 +566,7 @@ module slv_trk
       .rst_n                 (rst_n),
       .alloc_set_a           (alloc_set_a),
       .dec_trk_req           (dec_trk_req),
-      .dbuf_trk_slot         (dbuf_trk_slot),
+      .dbuf_trk_slot         (dec_trk_req.slot),
       .request_key_a         (request_key_a),
       .request_ok_a          (request_ok_a),
       .request_blocked_a     (request_blocked_a),
@@ -569,18 +577,18 @@ module slv_trk
       .alloc_release_valid_a (alloc_release_valid_a),
       .alloc_release_taken_a (alloc_release_taken_a),
       .evict_alloc_set_v     (evict_alloc_set_v),
-      .evict_alloc_blocked_v (evict_alloc_blocked_v),
       .evict_alloc_host_v    (evict_alloc_host_v),
       .evict_alloc_key_v     (evict_alloc_key_v),
-      .evict_skip_set_v      (evict_skip_set_v),
       .build_set_c           (build_set_c),
+      .build_link_c          (build_link_c),
       .build_count_c         (build_count_c),
-      .evict_build_set_c     (evict_build_set_c),
-      .evict_build_count_c   (evict_build_count_c),
+      .succ_set_c            (succ_set_c),
+      .succ_value_c          (succ_value_c),
       .wrback_hold_c         (wrback_hold_c),
-      .evict_raise_c         (evict_raise_c),
       .entry_lower_sum_b     (entry_lower_sum_b),
-      .evict_lower_b         (evict_lower_b),
+      .link_clear_b          (link_clear_b),
+      .evict_held            (evict_held),
+      .evict_wait            (evict_wait),
       .issue_set_r           (issue_set_r),
       .lookup_set_r          (lookup_set_r),
       .result_hit_e          (result_hit_e),
@@ -612,9 +620,12 @@ module slv_trk
       .entry_retire          (entry_retire),
       .entry_lowerable       (entry_lowerable),
       .entry_count           (entry_count),
+      .entry_link            (entry_link),
+      .entry_succ_valid      (entry_succ_valid),
+      .entry_succ            (entry_succ),
+      .entry_blocked         (entry_blocked),
       .entry_woken           (entry_woken),
       .entry_passed          (entry_passed),
-      .entry_skip            (entry_skip),
       .entry_move_pending    (entry_move_pending),
       .entry_release_pending (entry_release_pending),
       .entry_status          (entry_status),

@@ -8,13 +8,12 @@ module slv_trk_alloc
     localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int unsigned KEY_W   = LINE_HASH_W + 1
 ) (
-    // Request from decode and the slot offered by the data buffer
-    input logic                      dec_trk_valid,
+    // Request from decode, with the slot taken at grant
+    input logic     dec_trk_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The block index is not needed after decode, and the rest of the request goes to the table.
-    input trk_req_t                  dec_trk_req,
+    input trk_req_t dec_trk_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [SLOT_IDX_W-1:0] dbuf_trk_slot,
 
     // Entry table view
     input logic [ENTRIES-1:0] entry_valid,
@@ -31,20 +30,14 @@ module slv_trk_alloc
     output logic             request_wrback_a,
     input  logic             request_blocked_a,
 
-    // Slot record
-    output logic        trk_dbuf_alloc_valid,
-    output slot_alloc_t trk_dbuf_alloc,
-
     // Bypass requests to memory and to the filter
     output logic       fresh_valid_a,
     output mem_req_t   fresh_req_a,
     output logic       lookup_fresh_valid_a,
     output sf_lookup_t lookup_fresh_a,
 
-    // Write data move and slot release
-    output logic      alloc_move_valid_a,
-    output rwd_move_t alloc_move_a,
-    output logic      alloc_release_valid_a
+    // Slot release of a refused request
+    output logic alloc_release_valid_a
 );
 
   logic [ENTRIES-1:0] alloc_onehot_a;
@@ -75,18 +68,11 @@ module slv_trk_alloc
       (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
   assign request_filtered_a = request_ok_a && (request_coherent_read_a || request_wrback_a);
 
-  // Offer the slot record
-  assign trk_dbuf_alloc_valid = alloc_fire_a;
-  assign trk_dbuf_alloc.slot = dbuf_trk_slot;
-  assign trk_dbuf_alloc.host = dec_trk_req.host;
-  assign trk_dbuf_alloc.tag = dec_trk_req.tag;
-  assign trk_dbuf_alloc.read = request_ok_a && !request_write_a;
-
   // Build the bypass requests, to memory for private requests and to the filter otherwise
   assign fresh_valid_a = alloc_fire_a && request_ok_a && !request_blocked_a && !request_filtered_a;
   assign fresh_req_a.write = request_write_a;
   assign fresh_req_a.entry = global_entry(alloc_index_a);
-  assign fresh_req_a.slot = dbuf_trk_slot;
+  assign fresh_req_a.slot = dec_trk_req.slot;
   assign fresh_req_a.mem_line = dec_trk_req.mem_line;
 
   assign lookup_fresh_valid_a = alloc_fire_a && request_filtered_a && !request_blocked_a;
@@ -95,13 +81,8 @@ module slv_trk_alloc
   assign lookup_fresh_a.op = dec_trk_req.op;
   assign lookup_fresh_a.dpa_line = dec_trk_req.dpa_line;
 
-  // Build the move and the release
-  // A coherent WrBack moves its data only once the filter has accepted or refused it
-  assign alloc_move_valid_a = alloc_fire_a && dec_trk_req.rwd && !request_filtered_a;
-  assign alloc_move_a.host = dec_trk_req.host;
-  assign alloc_move_a.rwd_buf = dec_trk_req.rwd_buf;
-  assign alloc_move_a.slot = dbuf_trk_slot;
-  assign alloc_move_a.discard = !request_ok_a;
+  // Release the slot of a refused request
+  // The host port fills a write's slot from the grant on, so no data move is sent.
   assign alloc_release_valid_a = alloc_fire_a && !request_ok_a;
 
   function automatic logic [TRK_IDX_W-1:0] global_entry(input logic [LOCAL_W-1:0] local_index);

@@ -4,7 +4,8 @@ module slv_trk_entry
   import slv_pkg::*;
 #(
     parameter int unsigned ORDER_W = 7,
-    parameter int unsigned LOWER_W = 4
+    parameter int unsigned LOWER_W = 3,
+    parameter int unsigned LOCAL_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,6 @@ module slv_trk_entry
 
     // Allocation as an eviction
     input logic evict_alloc_set,
-    input logic evict_alloc_blocked,
 
     // Kind of request held
     input logic entry_coherent_read,
@@ -29,16 +29,15 @@ module slv_trk_entry
     input logic entry_evict,
     input logic entry_write,
 
-    // Blocker count
+    // Predecessors and successor
     input logic               build_set,
+    input logic               build_link,
     input logic [ORDER_W-1:0] build_count,
-    input logic               evict_build_set,
-    input logic [ORDER_W-1:0] evict_build_count,
     input logic               wrback_hold,
-    input logic               evict_raise,
     input logic [LOWER_W-1:0] lower_sum,
-    input logic               evict_lower,
-    input logic               skip_set,
+    input logic               link_clear,
+    input logic               succ_set,
+    input logic [LOCAL_W-1:0] succ_value,
 
     // Progress
     input logic issue_set,
@@ -75,10 +74,12 @@ module slv_trk_entry
     output logic                  entry_ndr,
     output logic                  entry_lowerable,
     output logic    [ORDER_W-1:0] entry_count,
+    output logic                  entry_link,
+    output logic                  entry_succ_valid,
+    output logic    [LOCAL_W-1:0] entry_succ,
     output logic                  entry_woken,
     output logic                  entry_passed,
     output logic                  entry_retry,
-    output logic                  entry_skip,
     output logic                  entry_move_pending,
     output logic                  entry_release_pending,
     output status_e               entry_status,
@@ -206,28 +207,22 @@ module slv_trk_entry
   assign entry_lowerable = !entry_wrback &&
       (entry_wait || (!entry_evict && (entry_lookup || entry_held)));
 
-  // Track the blocker count
+  // Count the WrBacks that hold the entry
   logic [ORDER_W-1:0] count_q;
   logic [ORDER_W-1:0] count_next;
   logic count_enable;
 
   always_comb begin
-    if (alloc_set) begin
-      count_next = ORDER_W'(alloc_blocked);
-    end else if (evict_alloc_set) begin
-      count_next = ORDER_W'(evict_alloc_blocked);
+    if (start) begin
+      count_next = '0;
     end else if (build_set) begin
       count_next = build_count;
-    end else if (evict_build_set) begin
-      count_next = evict_build_count;
     end else begin
-      count_next = count_q + ORDER_W'(wrback_hold) + ORDER_W'(evict_raise) -
-          (entry_lowerable ? ORDER_W'(lower_sum) : ORDER_W'(0));
+      count_next = count_q + ORDER_W'(wrback_hold) - ORDER_W'(lower_sum);
     end
   end
 
-  assign count_enable = start || build_set || evict_build_set || wrback_hold || evict_raise ||
-      (entry_lowerable && (lower_sum != '0));
+  assign count_enable = start || build_set || wrback_hold || (lower_sum != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,6 +233,46 @@ module slv_trk_entry
   end
 
   assign entry_count = count_q;
+
+  // Wait for the predecessor in the line; a blocked request waits until its link is known
+  logic link_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q <= 1'b0;
+    end else if (start || build_set || link_clear) begin
+      if (alloc_set) begin
+        link_q <= alloc_blocked;
+      end else if (build_set) begin
+        link_q <= build_link;
+      end else begin
+        link_q <= 1'b0;
+      end
+    end
+  end
+
+  assign entry_link = link_q;
+
+  // Point at the entry that this one wakes
+  logic succ_valid_q;
+  logic [LOCAL_W-1:0] succ_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      succ_valid_q <= 1'b0;
+    end else if (start || succ_set) begin
+      succ_valid_q <= !start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (succ_set) begin
+      succ_q <= succ_value;
+    end
+  end
+
+  assign entry_succ_valid = succ_valid_q;
+  assign entry_succ = succ_q;
 
   // Set woken on the wake; a refused request is woken at allocation
   logic woken_q;
@@ -286,19 +321,6 @@ module slv_trk_entry
   end
 
   assign entry_retry = retry_q;
-
-  // Mark the requester that skips its own eviction's broadcast
-  logic skip_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_q <= 1'b0;
-    end else if (start || skip_set || (skip_q && evict_lower)) begin
-      skip_q <= !start && skip_set;
-    end
-  end
-
-  assign entry_skip = skip_q;
 
   // Queue the data move and slot release that could not go out at once
   logic move_pending_q;

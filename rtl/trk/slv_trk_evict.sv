@@ -29,6 +29,7 @@ module slv_trk_evict
     input logic [ENTRIES-1:0]             entry_evict,
     input logic [ENTRIES-1:0]             entry_lowerable,
     input logic [ENTRIES-1:0][ KEY_W-1:0] entry_key,
+    input logic [ENTRIES-1:0]             entry_alloc_set,
     input logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
 
     // Request in the allocate stage
@@ -37,6 +38,7 @@ module slv_trk_evict
     input  logic             request_wrback,
     input  logic [KEY_W-1:0] request_key,
     output logic             request_evict_hit,
+    output logic             request_record_hit,
 
     // Eviction entry allocation
     output logic               evict_alloc_valid,
@@ -45,13 +47,11 @@ module slv_trk_evict
     output logic [ENTRIES-1:0] evict_alloc_set,
     output logic [  KEY_W-1:0] evict_alloc_key,
     output logic [ HOST_W-1:0] evict_alloc_host,
-    output logic               evict_alloc_blocked,
-    output logic [ENTRIES-1:0] evict_skip_set,
 
-    // Count of the eviction entry allocated in the previous cycle
-    output logic [ENTRIES-1:0] evict_build_set,
-    output logic [LOCAL_W-1:0] evict_build_count,
+    // Entries held by an eviction, and evictions that wait for older entries
     output logic [ENTRIES-1:0] evict_raise,
+    output logic [ENTRIES-1:0] evict_held,
+    output logic [ENTRIES-1:0] evict_wait,
 
     // Retirement
     input logic [ENTRIES-1:0] evict_retire,
@@ -66,8 +66,6 @@ module slv_trk_evict
     output logic                 trk_sf_evict_valid,
     output logic [TRK_IDX_W-1:0] trk_sf_evict_entry
 );
-
-  localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
 
   // Capture an eviction outcome
   logic capture_e;
@@ -126,7 +124,7 @@ module slv_trk_evict
   end
 
   // Compare the victim hash with every live entry
-  // Evictions neither count nor hold one another, because two evictions are never of one line.
+  // Evictions neither wait for nor hold one another, because two evictions are never of one line.
   logic [ENTRIES-1:0] requester_onehot_v;
   logic [ENTRIES-1:0] victim_match_v;
   logic [ENTRIES-1:0] passed_match_v;
@@ -141,66 +139,24 @@ module slv_trk_evict
     end
   end
 
-  // Count passed entries and WrBacks, and hold the others except the requester
+  // Wait for passed entries and WrBacks, and hold the others except the requester
   assign passed_match_v = victim_match_v & (entry_passed | entry_wrback);
-  assign raise_match_v = victim_match_v & ~entry_passed & ~entry_wrback & ~requester_onehot_v;
+  assign raise_match_v  = victim_match_v & ~entry_passed & ~entry_wrback & ~requester_onehot_v;
+
+  // Cancel a pick of a held entry that is loading in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_raise <= '0;
+    end else begin
+      evict_raise <= raise_match_v & {ENTRIES{request_valid_v}};
+    end
+  end
 
   // A request allocated in the same cycle is not in the compare, so pair it here: a WrBack is
-  // counted by the eviction and any other request counts the eviction
+  // waited for by the eviction and any other request is held by it
   assign wrback_hit_v = alloc_fire && request_ok && request_wrback &&
       (request_key == victim_key_v) && request_valid_v;
   assign request_evict_hit = request_valid_v && (request_key == victim_key_v);
-
-  assign evict_alloc_blocked = (passed_match_v != '0) || wrback_hit_v;
-
-  // Let the requester skip the eviction's broadcast when their hashes collide
-  assign evict_skip_set = requester_onehot_v &
-      {ENTRIES{request_valid_v && (entry_key[requester_v] == victim_key_v)}};
-
-  // Build stage registers
-  logic build_valid_c;
-  logic [LOCAL_W-1:0] build_index_c;
-  logic [ENTRIES-1:0] passed_match_c;
-  logic [ENTRIES-1:0] raise_match_c;
-  logic wrback_hit_c;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_valid_c <= 1'b0;
-    end else begin
-      build_valid_c <= request_valid_v;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_valid_v) begin
-      build_index_c  <= evict_alloc_index;
-      passed_match_c <= passed_match_v;
-      raise_match_c  <= raise_match_v;
-      wrback_hit_c   <= wrback_hit_v;
-    end
-  end
-
-  // Count the entries that the eviction waits for
-  logic [MATCH_SUM_W-1:0] build_sum_c;
-
-  always_comb begin
-    build_sum_c = MATCH_SUM_W'(wrback_hit_c);
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_sum_c = build_sum_c + MATCH_SUM_W'(passed_match_c[entry]);
-    end
-  end
-
-  // The eviction and its requester are never counted, so the sum stays below ENTRIES.
-  assign evict_build_count = LOCAL_W'(build_sum_c);
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_build_set[entry] = build_valid_c && (build_index_c == LOCAL_W'(entry));
-    end
-  end
-
-  assign evict_raise = raise_match_c & entry_lowerable & {ENTRIES{build_valid_c}};
 
   // Report the entry to the filter
   logic evict_report_valid_c;
@@ -227,6 +183,7 @@ module slv_trk_evict
   logic [EVICT_RESERVE-1:0] record_valid_q;
   logic [EVICT_RESERVE-1:0][LOCAL_W-1:0] record_entry_q;
   logic [EVICT_RESERVE-1:0][DPA_LINE_W-1:0] record_line_q;
+  logic [EVICT_RESERVE-1:0][KEY_W-1:0] record_key_q;
   logic [EVICT_RESERVE-1:0] record_retire;
   logic [EVICT_RESERVE-1:0] record_pick_onehot;
 
@@ -264,6 +221,102 @@ module slv_trk_evict
       if (record_load) begin
         record_entry_q[record] <= evict_alloc_index;
         record_line_q[record]  <= victim_line_v;
+        record_key_q[record]   <= victim_key_v;
+      end
+    end
+  end
+
+  // Compare a new request with each live eviction
+  logic [EVICT_RESERVE-1:0] record_hit_a;
+  logic [EVICT_RESERVE-1:0] record_waiting_a;
+  logic request_held_a;
+
+  assign request_held_a = alloc_fire && request_ok && !request_wrback;
+
+  always_comb begin
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      record_hit_a[record] = record_valid_q[record] && !record_retire[record] &&
+          (record_key_q[record] == request_key);
+      record_waiting_a[record] = record_hit_a[record] && entry_lowerable[record_entry_q[record]];
+    end
+  end
+
+  assign request_record_hit = (record_hit_a != '0);
+
+  // Hold the entries that wait for an eviction until it retires
+  logic [EVICT_RESERVE-1:0][ENTRIES-1:0] hold_q;
+  logic [EVICT_RESERVE-1:0][ENTRIES-1:0] watch_q;
+  logic [EVICT_RESERVE-1:0] wait_q;
+
+  for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_order
+    logic record_load;
+    logic [ENTRIES-1:0] hold_next;
+    logic [ENTRIES-1:0] watch_next;
+    logic [ENTRIES-1:0] watch_left;
+    logic [ENTRIES-1:0] entry_start;
+
+    assign record_load = request_valid_v && record_pick_onehot[record];
+
+    // Hold the unpassed older entries and every later request of the line; wait for the passed
+    // older entries and for WrBacks allocated before the eviction looks up
+    assign entry_start = entry_alloc_set | evict_alloc_set;
+
+    always_comb begin
+      if (record_load) begin
+        hold_next = raise_match_v |
+            (entry_alloc_set & {ENTRIES{request_held_a && request_evict_hit}});
+        watch_next = passed_match_v | (entry_alloc_set & {ENTRIES{wrback_hit_v}});
+      end else begin
+        hold_next = (hold_q[record] & ~entry_start) |
+            (entry_alloc_set & {ENTRIES{request_held_a && record_hit_a[record]}});
+        watch_next = (watch_q[record] & ~entry_start) |
+            (entry_alloc_set & {ENTRIES{alloc_fire && request_ok && request_wrback &&
+                                        record_waiting_a[record]}});
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[record] <= '0;
+      end else if (record_retire[record]) begin
+        hold_q[record] <= '0;
+      end else begin
+        hold_q[record] <= hold_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        watch_q[record] <= '0;
+      end else begin
+        watch_q[record] <= watch_next;
+      end
+    end
+
+    // Register the wait to keep the reduction off the lookup pick
+    assign watch_left = watch_q[record] & entry_valid & ~entry_woken;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[record] <= 1'b0;
+      end else if (record_load) begin
+        wait_q[record] <= (watch_next != '0);
+      end else begin
+        wait_q[record] <= (watch_left != '0) || ((watch_next & ~watch_q[record]) != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    evict_held = '0;
+    evict_wait = '0;
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      evict_held |= hold_q[record];
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (record_valid_q[record] && wait_q[record] &&
+            (record_entry_q[record] == LOCAL_W'(entry))) begin
+          evict_wait[entry] = 1'b1;
+        end
       end
     end
   end

@@ -3,23 +3,28 @@
 module slv_trk_order
   import slv_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = 128,
-    parameter  int unsigned LANES   = 10,
-    localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned KEY_W   = LINE_HASH_W + 1,
-    localparam int unsigned LOWER_W = $clog2(LANES + 2)
+    parameter  int unsigned ENTRIES    = 128,
+    parameter  int unsigned READ_LANES = 4,
+    parameter  int unsigned LANES      = 10,
+    localparam int unsigned LOCAL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned ORDER_W    = LOCAL_W,
+    localparam int unsigned KEY_W      = LINE_HASH_W + 1,
+    localparam int unsigned LOWER_W    = $clog2(LANES - READ_LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Entry table view
-    input logic [ENTRIES-1:0]            entry_valid,
-    input logic [ENTRIES-1:0]            entry_woken,
-    input logic [ENTRIES-1:0]            entry_wake_now,
-    input logic [ENTRIES-1:0]            entry_lowerable,
-    input logic [ENTRIES-1:0]            entry_evict,
-    input logic [ENTRIES-1:0]            entry_skip,
-    input logic [ENTRIES-1:0][KEY_W-1:0] entry_key,
+    input logic [ENTRIES-1:0]              entry_valid,
+    input logic [ENTRIES-1:0]              entry_woken,
+    input logic [ENTRIES-1:0]              entry_wake_now,
+    input logic [ENTRIES-1:0]              entry_lowerable,
+    input logic [ENTRIES-1:0]              entry_wrback,
+    input logic [ENTRIES-1:0]              entry_evict,
+    input logic [ENTRIES-1:0]              entry_link,
+    input logic [ENTRIES-1:0]              entry_succ_valid,
+    input logic [ENTRIES-1:0][LOCAL_W-1:0] entry_succ,
+    input logic [ENTRIES-1:0][  KEY_W-1:0] entry_key,
 
     // Request in the allocate stage
     input  logic               alloc_fire,
@@ -28,26 +33,29 @@ module slv_trk_order
     input  logic               request_wrback,
     input  logic [  KEY_W-1:0] request_key,
     input  logic               request_evict_hit,
+    input  logic               request_record_hit,
     output logic               request_blocked,
 
-    // Count of the request allocated in the previous cycle
+    // Links of the request allocated in the previous cycle
     output logic [ENTRIES-1:0] build_set,
-    output logic [LOCAL_W-1:0] build_count,
+    output logic               build_link,
+    output logic [ORDER_W-1:0] build_count,
+    output logic [ENTRIES-1:0] succ_set,
+    output logic [LOCAL_W-1:0] succ_value,
     output logic [ENTRIES-1:0] wrback_hold,
+    output logic [ENTRIES-1:0] wrback_pick_hold,
 
-    // Wakes, one per lane, and one eviction retirement
-    input logic [  LANES-1:0]              lane_wake,
-    input logic [  LANES-1:0][LOCAL_W-1:0] lane_wake_entry,
-    input logic                            evict_wake,
-    input logic [LOCAL_W-1:0]              evict_wake_entry,
+    // Wakes, one per lane, reads first
+    input logic [LANES-1:0]              lane_wake,
+    input logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry,
 
-    output logic [ENTRIES-1:0]              evict_lower,
+    output logic [ENTRIES-1:0]              link_clear,
     output logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum
 );
 
-  localparam int unsigned MATCH_SUM_W = $clog2(ENTRIES + 1);
+  localparam int unsigned OPEN_SUM_W = $clog2(ENTRIES + 1);
 
-  // Match older live entries of the same line hash and class
+  // Match live entries of the same line hash and class. Evictions are ordered by their records.
   logic [ENTRIES-1:0] alloc_match_a;
 
   always_comb begin
@@ -57,15 +65,13 @@ module slv_trk_order
     end
   end
 
-  // An eviction entry allocated in this cycle is not in the compare and is counted apart
+  // Block on any match here and find the exact predecessors in the next cycle
   assign request_blocked = request_ok && !request_wrback &&
-      ((alloc_match_a != '0) || request_evict_hit);
+      (((alloc_match_a & ~entry_evict) != '0) || request_evict_hit || request_record_hit);
 
-  // Build stage registers
+  // Link stage registers
   logic alloc_valid_c;
-  logic alloc_blocked_c;
   logic alloc_wrback_c;
-  logic alloc_evict_hit_c;
   logic [LOCAL_W-1:0] alloc_index_c;
   logic [ENTRIES-1:0] alloc_match_c;
 
@@ -79,80 +85,130 @@ module slv_trk_order
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      alloc_blocked_c <= request_blocked;
       alloc_wrback_c <= request_wrback;
-      alloc_evict_hit_c <= request_evict_hit;
-      alloc_index_c <= alloc_index;
-      alloc_match_c <= alloc_match_a;
+      alloc_index_c  <= alloc_index;
+      alloc_match_c  <= alloc_match_a;
     end
   end
 
-  // Count the blockers of the previous allocation
-  logic [MATCH_SUM_W-1:0] build_sum_c;
+  // Find the tail of the line, the open WrBacks and, for a WrBack, the oldest unissued entry.
+  // An entry woken in the allocate cycle sends its wake from the state of this cycle, so it
+  // still takes a link here.
+  logic [ENTRIES-1:0] tail_c;
+  logic [ENTRIES-1:0] open_c;
+  logic [ENTRIES-1:0] issued_c;
+  logic [ENTRIES-1:0] front_c;
+  logic [ENTRIES-1:0] chain_c;
+  logic [ENTRIES-1:0] link_pending_c;
+  logic issued_found_c;
+  logic [LOCAL_W-1:0] issued_succ_c;
+  logic [LOCAL_W-1:0] front_index_c;
 
+  assign chain_c = alloc_match_c & ~entry_wrback & ~entry_evict & ~entry_woken;
+  assign link_pending_c = entry_link & ~link_clear;
+  assign tail_c = chain_c & ~entry_succ_valid;
+  assign open_c = alloc_match_c & entry_wrback & ~entry_succ_valid & ~entry_woken;
+  assign issued_c = chain_c & ~entry_lowerable & entry_succ_valid;
+  assign front_c = chain_c & entry_lowerable & ~link_pending_c;
+  assign issued_found_c = (issued_c != '0);
+
+  // Select by one-hot AND-OR, because at most one entry of a line is in each vector
   always_comb begin
-    build_sum_c = MATCH_SUM_W'(alloc_evict_hit_c);
+    issued_succ_c = '0;
+    front_index_c = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      build_sum_c = build_sum_c + MATCH_SUM_W'(alloc_match_c[entry]);
+      issued_succ_c |= entry_succ[entry] & {LOCAL_W{issued_c[entry]}};
+      front_index_c |= LOCAL_W'(entry) & {LOCAL_W{front_c[entry]}};
     end
   end
 
-  // The sum of older entries never reaches ENTRIES, so the top bit is always clear.
-  assign build_count = alloc_blocked_c ? LOCAL_W'(build_sum_c) : '0;
+  // Count the open WrBacks that a new request waits for
+  logic [OPEN_SUM_W-1:0] open_sum_c;
 
-  // Write every new entry's count, blocked or not, because the broadcasts registered in its
-  // allocate cycle are already left out of its match and must not lower it again.
+  always_comb begin
+    open_sum_c = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      open_sum_c = open_sum_c + OPEN_SUM_W'(open_c[entry]);
+    end
+  end
+
+  // Link a request behind the tail and the open WrBacks, or a WrBack in front of the oldest
+  // unissued entry. A WrBack with nothing to hold stays open for the next request.
+  logic [ENTRIES-1:0] wrback_front_c;
+  logic wrback_front_found_c;
+
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      wrback_front_c[entry] = front_c[entry] ||
+          (issued_found_c && (issued_succ_c == LOCAL_W'(entry)));
       build_set[entry] = alloc_valid_c && (alloc_index_c == LOCAL_W'(entry));
     end
   end
 
-  // Make unissued entries of a WrBack's line wait for it
-  assign wrback_hold = alloc_match_c & entry_lowerable & {ENTRIES{alloc_valid_c && alloc_wrback_c}};
+  assign wrback_front_found_c = (wrback_front_c != '0);
 
-  // Broadcast each wake's key in the next cycle, to keep the key mux and the compare in
-  // separate stages. Allocation already leaves the waking entry out through entry_wake_now.
-  logic [LANES-1:0] broadcast_valid_b;
-  logic [LANES-1:0][KEY_W-1:0] broadcast_key_b;
-  logic evict_broadcast_valid_b;
-  logic [KEY_W-1:0] evict_broadcast_key_b;
+  // The open count never reaches ENTRIES, so the top bit is always clear.
+  assign build_link = !alloc_wrback_c && (tail_c != '0);
+  assign build_count = alloc_wrback_c ? '0 : ORDER_W'(open_sum_c);
+  assign succ_set = !alloc_valid_c ? '0 : alloc_wrback_c ?
+      (build_set & {ENTRIES{wrback_front_found_c}}) : (tail_c | open_c);
+  assign succ_value = !alloc_wrback_c ? alloc_index_c :
+      issued_found_c ? issued_succ_c : front_index_c;
+  assign wrback_hold = wrback_front_c & {ENTRIES{alloc_valid_c && alloc_wrback_c}};
+
+  // Hold every unissued entry of the line from a pick in this cycle, to keep the mux above off
+  // the pick path
+  assign wrback_pick_hold = alloc_match_c & entry_lowerable &
+      {ENTRIES{alloc_valid_c && alloc_wrback_c}};
+
+  // Send each wake to its successor in the next cycle, after the links of the allocate cycle
+  // are written
+  logic [LANES-1:0] lane_valid_b;
+  logic [LANES-1:0][LOCAL_W-1:0] lane_entry_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      broadcast_valid_b <= '0;
-      evict_broadcast_valid_b <= 1'b0;
+      lane_valid_b <= '0;
     end else begin
-      broadcast_valid_b <= lane_wake;
-      evict_broadcast_valid_b <= evict_wake;
+      lane_valid_b <= lane_wake;
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_broadcast
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     always_ff @(posedge clk) begin
       if (lane_wake[lane]) begin
-        broadcast_key_b[lane] <= entry_key[lane_wake_entry[lane]];
+        lane_entry_b[lane] <= lane_wake_entry[lane];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (evict_wake) begin
-      evict_broadcast_key_b <= entry_key[evict_wake_entry];
+  // Clear the successor's link, or lower its count when the wake is a WrBack's.
+  // Read lanes never carry a WrBack.
+  logic [LANES-1:0] lane_link_b;
+  logic [LANES-1:0] lane_lower_b;
+  logic [LANES-1:0][LOCAL_W-1:0] lane_succ_b;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_succ_b[lane] = entry_succ[lane_entry_b[lane]];
+      lane_link_b[lane] = lane_valid_b[lane] && entry_succ_valid[lane_entry_b[lane]] &&
+          ((lane < READ_LANES) || !entry_wrback[lane_entry_b[lane]]);
+      lane_lower_b[lane] = lane_valid_b[lane] && entry_succ_valid[lane_entry_b[lane]] &&
+          (lane >= READ_LANES) && entry_wrback[lane_entry_b[lane]];
     end
   end
 
-  // Count matching broadcasts per entry
-  // Evictions ignore one another, and a requester skips one eviction broadcast of its own hash,
-  // because it never counted its own eviction.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_lower[entry] = evict_broadcast_valid_b && !entry_evict[entry] &&
-          (evict_broadcast_key_b == entry_key[entry]);
-      entry_lower_sum[entry] = LOWER_W'(evict_lower[entry] && !entry_skip[entry]);
+      link_clear[entry] = 1'b0;
+      entry_lower_sum[entry] = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(broadcast_valid_b[lane] &&
-            (broadcast_key_b[lane] == entry_key[entry]));
+        if (lane_succ_b[lane] == LOCAL_W'(entry)) begin
+          link_clear[entry] |= lane_link_b[lane];
+          if (lane >= READ_LANES) begin
+            entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(lane_lower_b[lane]);
+          end
+        end
       end
     end
   end

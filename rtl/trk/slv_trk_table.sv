@@ -5,7 +5,8 @@ module slv_trk_table
 #(
     parameter  int unsigned ENTRIES = 128,
     parameter  int unsigned ORDER_W = 7,
-    parameter  int unsigned LOWER_W = 4,
+    parameter  int unsigned LOWER_W = 3,
+    localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int unsigned KEY_W   = LINE_HASH_W + 1
 ) (
     input logic clk,
@@ -30,20 +31,20 @@ module slv_trk_table
 
     // Allocation as an eviction
     input logic [ENTRIES-1:0] evict_alloc_set_v,
-    input logic               evict_alloc_blocked_v,
     input logic [ HOST_W-1:0] evict_alloc_host_v,
     input logic [  KEY_W-1:0] evict_alloc_key_v,
-    input logic [ENTRIES-1:0] evict_skip_set_v,
 
-    // Blocker counts
+    // Predecessors and successors
     input logic [ENTRIES-1:0]              build_set_c,
+    input logic                            build_link_c,
     input logic [ORDER_W-1:0]              build_count_c,
-    input logic [ENTRIES-1:0]              evict_build_set_c,
-    input logic [ORDER_W-1:0]              evict_build_count_c,
+    input logic [ENTRIES-1:0]              succ_set_c,
+    input logic [LOCAL_W-1:0]              succ_value_c,
     input logic [ENTRIES-1:0]              wrback_hold_c,
-    input logic [ENTRIES-1:0]              evict_raise_c,
     input logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b,
-    input logic [ENTRIES-1:0]              evict_lower_b,
+    input logic [ENTRIES-1:0]              link_clear_b,
+    input logic [ENTRIES-1:0]              evict_held,
+    input logic [ENTRIES-1:0]              evict_wait,
 
     // Progress
     input logic [ENTRIES-1:0] issue_set_r,
@@ -79,9 +80,12 @@ module slv_trk_table
     output logic    [ENTRIES-1:0]              entry_retire,
     output logic    [ENTRIES-1:0]              entry_lowerable,
     output logic    [ENTRIES-1:0][ORDER_W-1:0] entry_count,
+    output logic    [ENTRIES-1:0]              entry_link,
+    output logic    [ENTRIES-1:0]              entry_succ_valid,
+    output logic    [ENTRIES-1:0][LOCAL_W-1:0] entry_succ,
+    output logic    [ENTRIES-1:0]              entry_blocked,
     output logic    [ENTRIES-1:0]              entry_woken,
     output logic    [ENTRIES-1:0]              entry_passed,
-    output logic    [ENTRIES-1:0]              entry_skip,
     output logic    [ENTRIES-1:0]              entry_move_pending,
     output logic    [ENTRIES-1:0]              entry_release_pending,
     output status_e [ENTRIES-1:0]              entry_status,
@@ -119,7 +123,6 @@ module slv_trk_table
     op_e                   op;
     logic [MPORT_W-1:0]    mport;
     logic [SLOT_IDX_W-1:0] slot;
-    logic [RWD_BUF_W-1:0]  rwd_buf;
     logic                  generation;
     order_key_t            key;
   } entry_info_t;
@@ -154,19 +157,20 @@ module slv_trk_table
       entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
 
       // Issue private requests at the head of their line, filtered ones once the filter passed them
-      entry_candidate[entry] = entry_wait[entry] && (entry_count[entry] == '0) &&
+      entry_blocked[entry] = (entry_count[entry] != '0) || entry_link[entry] ||
+          evict_held[entry] || evict_wait[entry];
+      entry_candidate[entry] = entry_wait[entry] && !entry_blocked[entry] &&
           (!entry_filtered[entry] || (entry_passed[entry] && !entry_evict[entry]));
       entry_wrback_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
-          (entry_wrback[entry] || (entry_evict[entry] && (entry_count[entry] == '0)));
+          (entry_wrback[entry] || (entry_evict[entry] && !entry_blocked[entry]));
       entry_read_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
-          entry_coherent_read[entry] && (entry_count[entry] == '0) && !entry_retry[entry];
+          entry_coherent_read[entry] && !entry_blocked[entry] && !entry_retry[entry];
 
       // Answer once the slot release, data move and error record are out
       entry_ndr_ready[entry] = entry_ndr[entry] && !entry_error_pending[entry] &&
           !entry_move_pending[entry] && !entry_release_pending[entry];
 
       entry_move[entry].host = entry_host[entry];
-      entry_move[entry].rwd_buf = entry_info_q[entry].rwd_buf;
       entry_move[entry].slot = entry_slot[entry];
       entry_move[entry].discard = (entry_status[entry] != STATUS_OK);
     end
@@ -187,7 +191,6 @@ module slv_trk_table
     alloc_info_a.op = dec_trk_req.op;
     alloc_info_a.mport = dec_trk_req.mport;
     alloc_info_a.slot = dbuf_trk_slot;
-    alloc_info_a.rwd_buf = dec_trk_req.rwd_buf;
     alloc_info_a.generation = dec_trk_req.generation;
     alloc_info_a.key = request_key_a;
     evict_info_v.host = evict_alloc_host_v;
@@ -195,7 +198,6 @@ module slv_trk_table
     evict_info_v.op = OP_EVICT;
     evict_info_v.mport = '0;
     evict_info_v.slot = '0;
-    evict_info_v.rwd_buf = '0;
     evict_info_v.generation = 1'b0;
     evict_info_v.key = evict_alloc_key_v;
   end
@@ -215,7 +217,8 @@ module slv_trk_table
 
     slv_trk_entry #(
         .ORDER_W(ORDER_W),
-        .LOWER_W(LOWER_W)
+        .LOWER_W(LOWER_W),
+        .LOCAL_W(LOCAL_W)
     ) u_entry (
         .clk                  (clk),
         .rst_n                (rst_n),
@@ -228,20 +231,18 @@ module slv_trk_table
         .alloc_move           (alloc_move_valid_a && !alloc_move_taken_a),
         .alloc_release        (alloc_release_valid_a && !alloc_release_taken_a),
         .evict_alloc_set      (evict_alloc_set_v[entry]),
-        .evict_alloc_blocked  (evict_alloc_blocked_v),
         .entry_coherent_read  (entry_coherent_read[entry]),
         .entry_wrback         (entry_wrback[entry]),
         .entry_evict          (entry_evict[entry]),
         .entry_write          (entry_write[entry]),
         .build_set            (build_set_c[entry]),
+        .build_link           (build_link_c),
         .build_count          (build_count_c),
-        .evict_build_set      (evict_build_set_c[entry]),
-        .evict_build_count    (evict_build_count_c),
         .wrback_hold          (wrback_hold_c[entry]),
-        .evict_raise          (evict_raise_c[entry]),
         .lower_sum            (entry_lower_sum_b[entry]),
-        .evict_lower          (evict_lower_b[entry]),
-        .skip_set             (evict_skip_set_v[entry]),
+        .link_clear           (link_clear_b[entry]),
+        .succ_set             (succ_set_c[entry]),
+        .succ_value           (succ_value_c),
         .issue_set            (issue_set_r[entry]),
         .lookup_set           (lookup_set_r[entry]),
         .result_hit           (result_hit_e[entry]),
@@ -274,10 +275,12 @@ module slv_trk_table
         .entry_ndr            (entry_ndr[entry]),
         .entry_lowerable      (entry_lowerable[entry]),
         .entry_count          (entry_count[entry]),
+        .entry_link           (entry_link[entry]),
+        .entry_succ_valid     (entry_succ_valid[entry]),
+        .entry_succ           (entry_succ[entry]),
         .entry_woken          (entry_woken[entry]),
         .entry_passed         (entry_passed[entry]),
         .entry_retry          (entry_retry[entry]),
-        .entry_skip           (entry_skip[entry]),
         .entry_move_pending   (entry_move_pending[entry]),
         .entry_release_pending(entry_release_pending[entry]),
         .entry_status         (entry_status[entry]),

@@ -27,14 +27,14 @@ module slv_trk_tb
   // Tracker ports
   logic dec_trk_valid;
   trk_req_t dec_trk_req;
-  logic dbuf_trk_slot_valid;
-  logic [SLOT_IDX_W-1:0] dbuf_trk_slot;
-  logic trk_dbuf_alloc_valid;
-  slot_alloc_t trk_dbuf_alloc;
   logic trk_dbuf_release_valid;
   logic [SLOT_IDX_W-1:0] trk_dbuf_release_slot;
   logic trk_hport_move_valid;
   rwd_move_t trk_hport_move;
+
+  // The tracker keeps a coherent WrBack's move inside, where the test still checks it
+  assign trk_hport_move_valid = u_trk.wrback_move_valid;
+  assign trk_hport_move = u_trk.wrback_move;
   logic [NUM_MPORTS-1:0] trk_mport_valid;
   mem_req_t trk_mport_req;
   logic [NUM_MPORTS-1:0] mport_trk_ready;
@@ -76,14 +76,8 @@ module slv_trk_tb
       .rst_n                   (rst_n),
       .dec_trk_valid           (dec_trk_valid),
       .dec_trk_req             (dec_trk_req),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
-      .trk_hport_move_valid    (trk_hport_move_valid),
-      .trk_hport_move          (trk_hport_move),
       .trk_mport_valid         (trk_mport_valid),
       .trk_mport_req           (trk_mport_req),
       .mport_trk_ready         (mport_trk_ready),
@@ -126,7 +120,6 @@ module slv_trk_tb
     logic [MEM_LINE_W-1:0] mem_line;
     int unsigned mport;
     logic rwd;
-    logic [RWD_BUF_W-1:0] rwd_buf;
     int send_cycle;
     bit hold_memory;
     int outcome;
@@ -153,6 +146,7 @@ module slv_trk_tb
     longint woken_cycle;
     bit done_error;
     bit moved;
+    bit needs_move;
     bit released;
     bit ndr_taken;
     longint ndr_cycle;
@@ -211,7 +205,6 @@ module slv_trk_tb
   eviction_t evictions[$];
   int unreported_evictions[$];
   int retry_waiters[$];
-  bit rwd_busy[NUM_HOSTS][1 << RWD_BUF_W];
   filter_item_t filter_pending[$];
   filter_item_t done_pending[$];
   int slot_owner[1 << SLOT_IDX_W];
@@ -320,7 +313,6 @@ module slv_trk_tb
     stim.mem_line = MEM_LINE_W'(lines[line_index]) ^ MEM_LINE_W'(34'h2_5a5a_0000);
     stim.mport = port_of_line(lines[line_index]);
     stim.rwd = (op == OP_WRNC) || (op == OP_WRBACK) || ((op == OP_BAD) && draw(2) == 1);
-    stim.rwd_buf = RWD_BUF_W'(draw(4));
     stim.send_cycle = -1;
     stim.hold_memory = 1'b0;
     stim.outcome = OUTCOME_RANDOM;
@@ -584,10 +576,7 @@ module slv_trk_tb
             (dec_trk_valid && (dec_trk_req.generation == 1'(generation)));
       end
 
-      // Allocation
-      if (trk_dbuf_alloc_valid != dec_trk_valid) begin
-        fail("slot allocation does not follow the request");
-      end
+      // Allocation, with the slot the request took at grant
       if (dec_trk_valid) begin
         id = records.size();
         record.stim = stimulus_queue.pop_front();
@@ -596,7 +585,9 @@ module slv_trk_tb
         record.wrback = (record.stim.op == OP_WRBACK) && record.stim.coherent;
         record.coherent_read = is_read(record.stim.op) && record.stim.coherent;
         record.filtered = record.ok && (record.wrback || record.coherent_read);
-        record.slot = dbuf_trk_slot;
+        // Only a coherent WrBack that reaches the filter still gets a move
+        record.needs_move = record.filtered && record.wrback;
+        record.slot = dec_trk_req.slot;
         // The tracker's entry names the request at the filter and the memory ports
         record.entry = int'(global_entry(int'(u_trk.alloc_index_a)));
         record.alloc_cycle = cycle;
@@ -624,14 +615,8 @@ module slv_trk_tb
         record.taken = 1'b0;
         record.hold_take = record.stim.hold_take;
         records.push_back(record);
-        if ((trk_dbuf_alloc.slot != dbuf_trk_slot) ||
-            (trk_dbuf_alloc.host != HOST_W'(record.stim.host)) ||
-            (trk_dbuf_alloc.tag != TAG_W'(record.stim.tag)) ||
-            (trk_dbuf_alloc.read != (record.ok && !record.write))) begin
-          fail($sformatf("slot record of request %0d is wrong", id));
-        end
         claim_entry(record.entry, id);
-        slot_owner[dbuf_trk_slot] = id;
+        slot_owner[dec_trk_req.slot] = id;
         entries_in_use++;
         requests_in_use++;
         live_by_host[record.stim.host]++;
@@ -652,31 +637,28 @@ module slv_trk_tb
         end
       end
 
-      // Write data moves, which may wait behind other moves and, for a coherent WrBack, for
-      // the filter's outcome
+      // Moves, which only a coherent WrBack still raises on its filter outcome and which may
+      // wait behind other moves. The host port copies write data from the grant on.
       if (trk_hport_move_valid) begin
         id = -1;
         for (int index = records.size() - 1; index >= 0; index--) begin
           if ((records[index].slot == trk_hport_move.slot) && records[index].stim.rwd &&
               !records[index].moved && (records[index].alloc_cycle < cycle) &&
-              (records[index].stim.host == int'(trk_hport_move.host)) &&
-              (records[index].stim.rwd_buf == trk_hport_move.rwd_buf)) begin
+              (records[index].stim.host == int'(trk_hport_move.host))) begin
             id = index;
             break;
           end
         end
         if (id < 0) begin
           fail($sformatf("move for slot %0d without a request", trk_hport_move.slot));
-        end else if ((trk_hport_move.host != HOST_W'(records[id].stim.host)) ||
-                     (trk_hport_move.rwd_buf != records[id].stim.rwd_buf) ||
-                     (trk_hport_move.discard !=
-                      (!records[id].ok || records[id].filter_refused))) begin
+        end else if (!records[id].needs_move) begin
+          fail($sformatf("move for request %0d, which is not a coherent WrBack", id));
+        end else if (trk_hport_move.discard != records[id].filter_refused) begin
           fail($sformatf("wrong move for request %0d", id));
-        end else if (records[id].filtered && !records[id].go && !records[id].filter_refused) begin
+        end else if (!records[id].go && !records[id].filter_refused) begin
           fail($sformatf("WrBack %0d moved before the filter's outcome", id));
         end else begin
           records[id].moved = 1'b1;
-          rwd_busy[records[id].stim.host][records[id].stim.rwd_buf] = 1'b0;
         end
       end
 
@@ -813,7 +795,7 @@ module slv_trk_tb
                  expected_status
                  ));
           end
-          if ((records[id].stim.rwd && !records[id].moved) ||
+          if ((records[id].needs_move && !records[id].moved) ||
               ((!records[id].ok || records[id].filter_refused) && !records[id].released)) begin
             fail($sformatf("NDR for request %0d offered before its move or slot release", id));
           end
@@ -1022,8 +1004,6 @@ module slv_trk_tb
     if (!rst_n) begin
       dec_trk_valid <= 1'b0;
       dec_trk_req <= '0;
-      dbuf_trk_slot_valid <= 1'b1;
-      dbuf_trk_slot <= '0;
       mport_trk_ready <= '0;
       mport_trk_rd_done_valid <= '0;
       mport_trk_rd_done <= '0;
@@ -1047,8 +1027,6 @@ module slv_trk_tb
 
       // Offer a request when an entry outside the eviction reserve and a slot are free
       slot = lowest_free_slot();
-      dbuf_trk_slot <= (slot >= 0) ? SLOT_IDX_W'(slot) : '0;
-      dbuf_trk_slot_valid <= (slot >= 0);
       send = 1'b0;
       tag  = -1;
       if ((stimulus_queue.size() != 0) && (slot >= 0) &&
@@ -1061,19 +1039,6 @@ module slv_trk_tb
         if (send) begin
           tag  = free_tag(stimulus_queue[0].host);
           send = (tag >= 0);
-        end
-        // Give each unmoved RWD line of a host its own buffer, as the host port does
-        if (send && stimulus_queue[0].rwd) begin
-          int buffer;
-          buffer = -1;
-          for (int index = 0; index < (1 << RWD_BUF_W); index++) begin
-            if (!rwd_busy[stimulus_queue[0].host][index] && (buffer < 0)) buffer = index;
-          end
-          send = (buffer >= 0);
-          if (send) begin
-            stimulus_queue[0].rwd_buf = RWD_BUF_W'(buffer);
-            rwd_busy[stimulus_queue[0].host][buffer] = 1'b1;
-          end
         end
       end
       dec_trk_valid <= send;
@@ -1094,7 +1059,7 @@ module slv_trk_tb
         dec_trk_req.mport <= MPORT_W'(stim.mport);
         dec_trk_req.mem_line <= stim.mem_line;
         dec_trk_req.line_hash <= hash_of_line(stim.line);
-        dec_trk_req.rwd_buf <= stim.rwd_buf;
+        dec_trk_req.slot <= SLOT_IDX_W'(slot);
       end
 
       // Memory ports: random ready and completions after their latency
@@ -1407,6 +1372,77 @@ module slv_trk_tb
     if (records[late_read].present_cycle < records[wrback].woken_cycle) begin
       fail("wrback: younger read issued before the WrBack completed");
     end
+  endtask
+
+  // Two WrBacks of one line, holding the same unissued read or left open for a later one
+  task automatic run_wrback_pair();
+    int first_read;
+    int second_read;
+    int first_wrback;
+    int second_wrback;
+    int late_read;
+    stimulus_t stim;
+
+    $display("[%0d] wrback_pair: two WrBacks hold one blocked read", cycle);
+    stim = make_stimulus(0, OP_RDE, STATUS_OK, 1'b1, 4);
+    stim.hold_memory = 1'b1;
+    send_request(stim, first_read);
+    wait_until_issued(first_read, 200);
+    send_request(make_stimulus(1, OP_RDS, STATUS_OK, 1'b1, 4), second_read);
+    stim = make_stimulus(0, OP_WRBACK, STATUS_OK, 1'b1, 4);
+    stim.hold_memory = 1'b1;
+    send_request(stim, first_wrback);
+    stim = make_stimulus(1, OP_WRBACK, STATUS_OK, 1'b1, 4);
+    stim.hold_memory = 1'b1;
+    send_request(stim, second_wrback);
+    wait_until_issued(first_wrback, 200);
+    wait_until_issued(second_wrback, 200);
+    if (!records[first_wrback].issued || !records[second_wrback].issued) begin
+      fail("wrback_pair: a WrBack waits behind older requests");
+    end
+    records[first_read].hold_memory = 1'b0;
+    wait_until_woken(first_read, 500);
+    records[first_wrback].hold_memory = 1'b0;
+    wait_until_woken(first_wrback, 500);
+    wait_cycles(30);
+    if (records[second_read].presented) fail("wrback_pair: read issued before both WrBacks");
+    records[second_wrback].hold_memory = 1'b0;
+    wait_until_issued(second_read, 500);
+    if (!records[second_read].issued) fail("wrback_pair: read never issued after the WrBacks");
+    wait_drained(2000);
+
+    $display("[%0d] wrback_pair: two open WrBacks hold a later read", cycle);
+    stim = make_stimulus(0, OP_RDNC, STATUS_OK, 1'b1, 5);
+    stim.hold_memory = 1'b1;
+    send_request(stim, first_read);
+    wait_until_issued(first_read, 200);
+    stim = make_stimulus(0, OP_WRBACK, STATUS_OK, 1'b1, 5);
+    stim.hold_memory = 1'b1;
+    send_request(stim, first_wrback);
+    stim = make_stimulus(1, OP_WRBACK, STATUS_OK, 1'b1, 5);
+    stim.hold_memory = 1'b1;
+    send_request(stim, second_wrback);
+    wait_until_issued(second_wrback, 200);
+    send_request(make_stimulus(1, OP_RDS, STATUS_OK, 1'b1, 5), late_read);
+    records[second_wrback].hold_memory = 1'b0;
+    wait_until_woken(second_wrback, 500);
+    records[first_read].hold_memory = 1'b0;
+    wait_until_woken(first_read, 500);
+    wait_cycles(30);
+    if (records[late_read].presented) fail("wrback_pair: read issued before an open WrBack");
+    records[first_wrback].hold_memory = 1'b0;
+    wait_until_issued(late_read, 500);
+    if (!records[late_read].issued) fail("wrback_pair: read never issued after the WrBacks");
+    wait_drained(2000);
+
+    $display("[%0d] wrback_pair: a WrBack that woke holds no later read", cycle);
+    stim = make_stimulus(0, OP_WRBACK, STATUS_OK, 1'b1, 2);
+    send_request(stim, first_wrback);
+    wait_until_woken(first_wrback, 500);
+    send_request(make_stimulus(1, OP_RDS, STATUS_OK, 1'b1, 2), late_read);
+    wait_until_issued(late_read, 200);
+    if (!records[late_read].issued) fail("wrback_pair: read waits for a woken WrBack");
+    wait_drained(2000);
   endtask
 
   // Refused requests answer with their status and block nothing
@@ -1867,7 +1903,9 @@ module slv_trk_tb
       if (records[id].lookup_pending || records[id].bi_wait || records[id].wake_wait) begin
         fail($sformatf("request %0d still waits for the filter", id));
       end
-      if (records[id].stim.rwd && !records[id].moved) fail($sformatf("request %0d not moved", id));
+      if (records[id].needs_move && !records[id].moved) begin
+        fail($sformatf("request %0d not moved", id));
+      end
       if (records[id].done_error && records[id].write && !records[id].error_recorded) begin
         fail($sformatf("write %0d has no error record", id));
       end
@@ -1949,7 +1987,6 @@ module slv_trk_tb
     for (int slot = 0; slot < (1 << SLOT_IDX_W); slot++) slot_owner[slot] = -1;
     for (int entry = 0; entry < (1 << TRK_IDX_W); entry++) entry_owner[entry] = ENTRY_FREE;
     for (int host = 0; host < NUM_HOSTS; host++) begin
-      for (int buffer = 0; buffer < (1 << RWD_BUF_W); buffer++) rwd_busy[host][buffer] = 1'b0;
       live_by_host[host] = 0;
       expected_free_count[host] = 0;
       allocated_by_host[host] = 0;
@@ -1969,6 +2006,7 @@ module slv_trk_tb
     case (test_name)
       "r1": run_r1();
       "wrback": run_wrback();
+      "wrback_pair": run_wrback_pair();
       "refused": run_refused();
       "random": begin
         // Mix every filter outcome into the traffic
