@@ -24,13 +24,12 @@ module slv_hport_formal
     input logic       lnk_hport_reset_req,
 
     // Grant stage and tracker
-    input logic       qos_hport_req_pop,
-    input logic       qos_hport_rwd_pop,
-    input logic       trk_hport_move_valid,
-    input rwd_move_t  trk_hport_move,
-    input logic       trk_hport_ndr_valid,
-    input ndr_ready_t trk_hport_ndr,
-    input logic       trk_hport_busy,
+    input logic                        qos_hport_req_pop,
+    input logic                        qos_hport_rwd_pop,
+    input logic       [SLOT_IDX_W-1:0] dbuf_hport_slot,
+    input logic                        trk_hport_ndr_valid,
+    input ndr_ready_t                  trk_hport_ndr,
+    input logic                        trk_hport_busy,
 
     // Data buffer
     input logic        dbuf_hport_wr_ready,
@@ -135,8 +134,7 @@ module slv_hport_formal
       .hport_qos_rwd_valid   (hport_qos_rwd_valid),
       .hport_qos_rwd         (hport_qos_rwd),
       .qos_hport_rwd_pop     (qos_hport_rwd_pop),
-      .trk_hport_move_valid  (trk_hport_move_valid),
-      .trk_hport_move        (trk_hport_move),
+      .dbuf_hport_slot       (dbuf_hport_slot),
       .hport_dbuf_wr_valid   (hport_dbuf_wr_valid),
       .hport_dbuf_wr         (hport_dbuf_wr),
       .dbuf_hport_wr_ready   (dbuf_hport_wr_ready),
@@ -259,29 +257,20 @@ module slv_hport_formal
     end
   end
 
-  // Track granted write lines until the tracker moves their data
-  localparam int unsigned RWD_BUF_LINES = 1 << RWD_BUF_W;
+  // Count granted write lines until their copy into the slot ends
+  localparam int unsigned COPY_OWED_W = 4;
 
-  logic [RWD_BUF_LINES-1:0] granted_q;
-  logic [RWD_BUF_LINES-1:0] granted_set;
-  logic [RWD_BUF_LINES-1:0] granted_clear;
+  logic [COPY_OWED_W-1:0] copy_owed_q;
+  logic copy_done;
 
-  always_comb begin
-    granted_set   = '0;
-    granted_clear = '0;
-    if (qos_hport_rwd_pop) begin
-      granted_set[hport_qos_rwd[0].rwd_buf] = 1'b1;
-    end
-    if (trk_hport_move_valid) begin
-      granted_clear[trk_hport_move.rwd_buf] = 1'b1;
-    end
-  end
+  assign copy_done = hport_dbuf_wr_valid && dbuf_hport_wr_ready && hport_dbuf_wr.beat;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || hport_reset_active) begin
-      granted_q <= '0;
+    if (!rst_n) begin
+      copy_owed_q <= '0;
     end else begin
-      granted_q <= (granted_q & ~granted_clear) | granted_set;
+      copy_owed_q <= copy_owed_q + COPY_OWED_W'(qos_hport_rwd_pop && !hport_reset_active)
+          - COPY_OWED_W'(copy_done);
     end
   end
 
@@ -324,17 +313,15 @@ module slv_hport_formal
         assume (trk_hport_busy);
       end
 
-      // Pop only valid heads, and move only granted lines
+      // Pop only valid heads
       assume (!qos_hport_req_pop || hport_qos_req_valid[0]);
       assume (!qos_hport_rwd_pop || hport_qos_rwd_valid[0]);
-      assume (!trk_hport_move_valid || ((trk_hport_move.host == '0) &&
-                                        granted_q[trk_hport_move.rwd_buf]));
 
       // Return no more link credits than the port can count
       assume (!lnk_hport_ndr_credit || ((u_hport.u_egress.ndr_credit_count
-          + u_hport.u_egress.ndr_credit_return_q) < LINK_CREDITS_MAX));
+          + u_hport.ndr_credit_return_q) < LINK_CREDITS_MAX));
       assume (!lnk_hport_drs_credit || ((u_hport.u_egress.drs_credit_count
-          + u_hport.u_egress.drs_credit_return_q) < LINK_CREDITS_MAX));
+          + u_hport.drs_credit_return_q) < LINK_CREDITS_MAX));
       assume (!lnk_hport_bisnp_credit);
 
       // Carry no data
@@ -369,6 +356,15 @@ module slv_hport_formal
     end
   end
 
+  // Copy only granted lines, each once, and leave a port reset with every copy done
+  always_comb begin
+    if (rst_n) begin
+      assert (!hport_dbuf_wr_valid || (copy_owed_q != '0));
+      assert (copy_owed_q <= COPY_OWED_W'(u_hport.RWD_LINES));
+      assert (!(u_hport.reset_active_q && !u_hport.reset_active_next) || (copy_owed_q == '0));
+    end
+  end
+
   // Free the tag only with its response
   always_comb begin
     if (rst_n && !hport_reset_active) begin
@@ -382,6 +378,7 @@ module slv_hport_formal
       cover (ndr_watched);
       cover (drs_watched && hport_lnk_drs_msg.last);
       cover (req_new && answered_q);
+      cover (copy_done);
     end
   end
 

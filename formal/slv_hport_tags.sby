@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top slv_hport_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_credit_rx.sv slv_credit_tx.sv slv_hport_credit.sv slv_hport_ingress.sv slv_hport_egress.sv slv_hport_snoop.sv slv_hport.sv slv_hport_formal.sv
+read_slang --top slv_hport_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_ram_1r1w.sv slv_credit_rx.sv slv_credit_tx.sv slv_hport_credit.sv slv_hport_ingress.sv slv_hport_egress.sv slv_hport_snoop.sv slv_hport.sv slv_hport_formal.sv
 prep -flatten -top slv_hport_formal
 memory_map
 opt -fast
@@ -24,6 +24,7 @@ rtl/slv_pkg.sv
 rtl/common/slv_ffs.sv
 rtl/common/slv_rr_arb.sv
 rtl/common/slv_fifo.sv
+rtl/common/slv_ram_1r1w.sv
 rtl/common/slv_credit_rx.sv
 rtl/common/slv_credit_tx.sv
 rtl/hport/slv_hport_credit.sv

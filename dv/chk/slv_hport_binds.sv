@@ -1,7 +1,6 @@
 // Host port checker binding
 
 bind slv_hport slv_hport_chk #(
-    .HOST_ID         (HOST_ID),
     .NUM_PIPES       (NUM_PIPES),
     .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
     .ORDER_COUNT_W   (ORDER_COUNT_W),
@@ -40,10 +39,8 @@ bind slv_hport slv_hport_chk #(
     .hport_qos_req_valid   (hport_qos_req_valid),
     .qos_hport_req_pop     (qos_hport_req_pop),
     .hport_qos_rwd_valid   (hport_qos_rwd_valid),
-    .hport_qos_rwd         (hport_qos_rwd),
     .qos_hport_rwd_pop     (qos_hport_rwd_pop),
-    .trk_hport_move_valid  (trk_hport_move_valid),
-    .trk_hport_move        (trk_hport_move),
+    .dbuf_hport_slot       (dbuf_hport_slot),
     .hport_dbuf_wr_valid   (hport_dbuf_wr_valid),
     .hport_dbuf_wr         (hport_dbuf_wr),
     .dbuf_hport_wr_ready   (dbuf_hport_wr_ready),

@@ -3,17 +3,16 @@
 module slv_hport_chk
   import slv_pkg::*;
 #(
-    parameter  int unsigned HOST_ID          = 0,
     parameter  int unsigned NUM_PIPES        = 2,
     parameter  int unsigned LINK_CREDITS_MAX = 16,
     parameter  int unsigned ORDER_COUNT_W    = 3,
-    parameter  int unsigned RWD_LINES        = 6,
+    parameter  int unsigned RWD_LINES        = 4,
     localparam int unsigned REQ_COUNT_W      = $clog2(REQ_CREDITS + 1),
     localparam int unsigned RWD_COUNT_W      = $clog2(RWD_CREDITS + 1),
     localparam int unsigned BIRSP_COUNT_W    = $clog2(BIRSP_CREDITS + 1),
     localparam int unsigned LINK_COUNT_W     = $clog2(LINK_CREDITS_MAX + 1),
     localparam int unsigned LINE_COUNT_W     = $clog2(RWD_LINES + 1),
-    localparam int unsigned SPARE_W          = $clog2(RWD_LINES - RWD_CREDITS + 1),
+    localparam int unsigned SPARE_W          = $clog2(RWD_LINES - RWD_CREDITS + 2),
     localparam int unsigned OWED_W           = $clog2(RWD_CREDITS + 1)
 ) (
     input logic clk,
@@ -54,29 +53,27 @@ module slv_hport_chk
     input logic init_done,
 
     // Internal handshakes
-    input logic        [NUM_PIPES-1:0] hport_qos_req_valid,
-    input logic        [NUM_PIPES-1:0] qos_hport_req_pop,
-    input logic        [NUM_PIPES-1:0] hport_qos_rwd_valid,
-    input host_req_t   [NUM_PIPES-1:0] hport_qos_rwd,
-    input logic        [NUM_PIPES-1:0] qos_hport_rwd_pop,
-    input logic        [NUM_PIPES-1:0] trk_hport_move_valid,
-    input rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
-    input logic                        hport_dbuf_wr_valid,
-    input dbuf_write_t                 hport_dbuf_wr,
-    input logic                        dbuf_hport_wr_ready,
-    input logic                        dbuf_hport_drs_valid,
-    input logic        [    TAG_W-1:0] dbuf_hport_drs_tag,
-    input logic                        hport_dbuf_drs_take,
-    input logic                        hport_dbuf_rd_valid,
-    input dbuf_read_t                  hport_dbuf_rd,
-    input logic                        dbuf_hport_rd_ready,
-    input logic                        dbuf_hport_rdata_valid,
-    input logic        [NUM_PIPES-1:0] trk_hport_ndr_valid,
-    input ndr_ready_t  [NUM_PIPES-1:0] trk_hport_ndr,
-    input logic        [NUM_PIPES-1:0] hport_trk_ndr_take,
-    input logic        [NUM_PIPES-1:0] sf_hport_bisnp_valid,
-    input bisnp_msg_t  [NUM_PIPES-1:0] sf_hport_bisnp,
-    input logic        [NUM_PIPES-1:0] hport_sf_bisnp_take,
+    input logic        [NUM_PIPES-1:0]                 hport_qos_req_valid,
+    input logic        [NUM_PIPES-1:0]                 qos_hport_req_pop,
+    input logic        [NUM_PIPES-1:0]                 hport_qos_rwd_valid,
+    input logic        [NUM_PIPES-1:0]                 qos_hport_rwd_pop,
+    input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_hport_slot,
+    input logic                                        hport_dbuf_wr_valid,
+    input dbuf_write_t                                 hport_dbuf_wr,
+    input logic                                        dbuf_hport_wr_ready,
+    input logic                                        dbuf_hport_drs_valid,
+    input logic        [    TAG_W-1:0]                 dbuf_hport_drs_tag,
+    input logic                                        hport_dbuf_drs_take,
+    input logic                                        hport_dbuf_rd_valid,
+    input dbuf_read_t                                  hport_dbuf_rd,
+    input logic                                        dbuf_hport_rd_ready,
+    input logic                                        dbuf_hport_rdata_valid,
+    input logic        [NUM_PIPES-1:0]                 trk_hport_ndr_valid,
+    input ndr_ready_t  [NUM_PIPES-1:0]                 trk_hport_ndr,
+    input logic        [NUM_PIPES-1:0]                 hport_trk_ndr_take,
+    input logic        [NUM_PIPES-1:0]                 sf_hport_bisnp_valid,
+    input bisnp_msg_t  [NUM_PIPES-1:0]                 sf_hport_bisnp,
+    input logic        [NUM_PIPES-1:0]                 hport_sf_bisnp_take,
 
     // Design state
     input logic                     req_tag_set_valid,
@@ -145,6 +142,7 @@ module slv_hport_chk
   logic ndr_link_strobe_q;
   logic drs_link_strobe_q;
   logic bisnp_link_strobe_q;
+  logic link_grant_open_q;
 
   // Decode transfers
   assign req_transfer = lnk_hport_req_valid && hport_lnk_req_ready;
@@ -197,12 +195,28 @@ module slv_hport_chk
     end
   end
 
-  // Keep each link credit strobe for the next cycle. These registers have no reset, so a strobe
-  // in the first cycle after rst_n rises still reaches the model.
-  always_ff @(posedge clk) begin
-    ndr_link_strobe_q   <= lnk_hport_ndr_credit;
-    drs_link_strobe_q   <= lnk_hport_drs_credit;
-    bisnp_link_strobe_q <= lnk_hport_bisnp_credit;
+  // Keep each link credit strobe for the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ndr_link_strobe_q   <= 1'b0;
+      drs_link_strobe_q   <= 1'b0;
+      bisnp_link_strobe_q <= 1'b0;
+    end else begin
+      ndr_link_strobe_q   <= lnk_hport_ndr_credit;
+      drs_link_strobe_q   <= lnk_hport_drs_credit;
+      bisnp_link_strobe_q <= lnk_hport_bisnp_credit;
+    end
+  end
+
+  // Note the port's first REQ credit after each reset, which opens the link's grants
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_grant_open_q <= 1'b0;
+    end else if (hport_reset_active) begin
+      link_grant_open_q <= 1'b0;
+    end else if (hport_lnk_req_credit) begin
+      link_grant_open_q <= 1'b1;
+    end
   end
 
   // Model the credits on each side of the link
@@ -283,6 +297,12 @@ module slv_hport_chk
   assert property (disable iff (!rst_n || hport_reset_active)
       drs_last_transfer |-> hport_lnk_drs_msg.tag == drs_first_tag_q)
   else $error("DRS beats of one line carry different tags");
+
+  // The link block grants no credit before the cycle after the port's first REQ credit
+  a_link_credit_open :
+  assert property ((lnk_hport_ndr_credit || lnk_hport_drs_credit || lnk_hport_bisnp_credit)
+                   |-> link_grant_open_q)
+  else $error("link credit granted before the port's first REQ credit after a reset");
 
   // No message without a credit
   a_ndr_credit :
@@ -438,16 +458,56 @@ module slv_hport_chk
     a_ndr_take_valid :
     assert property (hport_trk_ndr_take[pipe] |-> trk_hport_ndr_valid[pipe])
     else $error("NDR taken without an offer");
-
-    a_rwd_head_busy_line :
-    assert property (hport_qos_rwd_valid[pipe] |-> rwd_buffer_busy[hport_qos_rwd[pipe].rwd_buf])
-    else $error("RWD header offered for a free RWD buffer line");
-
-    a_move_busy_line :
-    assert property (trk_hport_move_valid[pipe] && trk_hport_move[pipe].host == HOST_W'(HOST_ID)
-        |-> rwd_buffer_busy[trk_hport_move[pipe].rwd_buf])
-    else $error("move addressed to a free RWD buffer line");
   end
+
+  // Every beat copied goes to the slot of a granted line, beat 0 first
+  localparam int unsigned GLOBAL_SLOTS = 1 << SLOT_IDX_W;
+
+  logic [GLOBAL_SLOTS-1:0] copy_slot_q;
+  logic [GLOBAL_SLOTS-1:0] copy_beat_q;
+  logic copy_write;
+
+  assign copy_write = hport_dbuf_wr_valid && dbuf_hport_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_slot_q <= '0;
+      copy_beat_q <= '0;
+    end else begin
+      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (qos_hport_rwd_pop[pipe] && !hport_reset_active) begin
+          copy_slot_q[dbuf_hport_slot[pipe]] <= 1'b1;
+          copy_beat_q[dbuf_hport_slot[pipe]] <= 1'b0;
+        end
+      end
+      if (copy_write) begin
+        copy_beat_q[hport_dbuf_wr.slot] <= !hport_dbuf_wr.beat;
+        if (hport_dbuf_wr.beat) copy_slot_q[hport_dbuf_wr.slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_copy_granted_slot :
+  assert property (hport_dbuf_wr_valid |-> copy_slot_q[hport_dbuf_wr.slot])
+  else $error("RWD beat copied to slot %0d, which no grant gave this port", hport_dbuf_wr.slot);
+
+  a_copy_beat_order :
+  assert property (hport_dbuf_wr_valid |-> hport_dbuf_wr.beat == copy_beat_q[hport_dbuf_wr.slot])
+  else
+    $error("RWD beat %0d copied to slot %0d out of order", hport_dbuf_wr.beat, hport_dbuf_wr.slot);
+
+  // A grant takes a slot that no copy of this port still waits for
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_copy
+    a_rwd_grant_slot_free :
+    assert property (qos_hport_rwd_pop[pipe] && !hport_reset_active
+        |-> !copy_slot_q[dbuf_hport_slot[pipe]])
+    else $error("RWD granted slot %0d that still waits for a copy", dbuf_hport_slot[pipe]);
+  end
+
+  // A port drains every copy before it leaves a port reset
+  a_copy_drained :
+  assert property (!hport_reset_active && $past(hport_reset_active) |-> copy_slot_q == '0)
+  else $error("port reset ended with copies outstanding");
 
   // An offer is taken as soon as its pipeline's holding register is free
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_take

@@ -21,6 +21,8 @@ module slv_ram_1r1w #(
   localparam int unsigned NO_MACRO = MACRO_COUNT;
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned SMALL_MIN_BITS = 1024;
+  localparam int unsigned SMALL_BITS_PER_TILE = 512;
   localparam int unsigned MAX_TILES = 16;
 
   function automatic int unsigned macro_words(int unsigned macro);
@@ -35,8 +37,9 @@ module slv_ram_1r1w #(
     return (macro < MACRO_COUNT) ? 64 : 0;
   endfunction
 
-  // Choose the fewest tiles, then the smallest macro, and refuse a fit under half full
-  function automatic int unsigned pick_macro(int unsigned words, int unsigned width);
+  // Choose the fewest tiles, then the smallest macro, and refuse a large fit under half full
+  function automatic int unsigned pick_macro(int unsigned words, int unsigned width,
+                                             bit over_limit);
     int unsigned best;
     int unsigned best_tiles;
     int unsigned best_bits;
@@ -52,7 +55,8 @@ module slv_ram_1r1w #(
       columns = (width + macro_bits(macro) - 1) / macro_bits(macro);
       tiles = rows * columns;
       tile_bits = macro_words(macro) * macro_bits(macro);
-      if ((tiles <= MAX_TILES) && (2 * words * width >= tiles * tile_bits) &&
+      if ((over_limit ? ((tiles <= MAX_TILES) && (2 * words * width >= tiles * tile_bits))
+                 : (tiles * SMALL_BITS_PER_TILE <= words * width)) &&
           ((best == NO_MACRO) || (tiles < best_tiles) ||
            ((tiles == best_tiles) && (tile_bits < best_bits)))) begin
         best = macro;
@@ -69,12 +73,16 @@ module slv_ram_1r1w #(
   localparam bit MACROS_PRESENT = 1'b0;
 `endif
 
+  // Place arrays from 1 Kbit in macros as well when each tile holds at least 512 of their
+  // bits, because a 64 x 64 regfile is smaller than 512 bits of flops with their enables and mux
   localparam bit LARGE = (WORDS * WIDTH > FLOP_MAX_BITS);
-  localparam int unsigned MACRO = LARGE ? pick_macro(WORDS, WIDTH) : NO_MACRO;
+  localparam bit SMALL = !LARGE && (WORDS * WIDTH >= SMALL_MIN_BITS);
+  localparam int unsigned MACRO = (LARGE || SMALL) ? pick_macro(WORDS, WIDTH, LARGE) : NO_MACRO;
+  localparam bit USE_MACRO = MACROS_PRESENT && (MACRO != NO_MACRO);
 
   if (LARGE && (MACRO == NO_MACRO)) begin : g_unsupported
     $error("slv_ram_1r1w: no ASAP7 macro tiling for %0d x %0d", WORDS, WIDTH);
-  end else if (LARGE && MACROS_PRESENT) begin : g_macro
+  end else if (USE_MACRO) begin : g_macro
     localparam int unsigned TILE_WORDS = macro_words(MACRO);
     localparam int unsigned TILE_BITS = macro_bits(MACRO);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_WORDS);

@@ -52,12 +52,11 @@ module slv_hport
     output host_req_t [NUM_PIPES-1:0] hport_qos_rwd,
     input  logic      [NUM_PIPES-1:0] qos_hport_rwd_pop,
 
-    // Write data moves
-    input  logic        [NUM_PIPES-1:0] trk_hport_move_valid,
-    input  rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
-    output logic                        hport_dbuf_wr_valid,
-    output dbuf_write_t                 hport_dbuf_wr,
-    input  logic                        dbuf_hport_wr_ready,
+    // Slot each grant takes, and the write data copy
+    input  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_hport_slot,
+    output logic                                        hport_dbuf_wr_valid,
+    output dbuf_write_t                                 hport_dbuf_wr,
+    input  logic                                        dbuf_hport_wr_ready,
 
     // Read data return
     input  logic        dbuf_hport_drs_valid,
@@ -100,8 +99,8 @@ module slv_hport
 
   localparam int unsigned LINK_CREDITS_MAX = 16;
 
-  // Lines of the RWD buffer, enough for one beat a cycle over a 12-cycle line turnaround
-  localparam int unsigned RWD_LINES = 6;
+  // Lines of the RWD buffer, enough for one beat a cycle over an 8-cycle line turnaround
+  localparam int unsigned RWD_LINES = 4;
 
   // Responses a BISNP can find ahead of it inside the port
   localparam int unsigned ORDER_COUNT_W = 3;
@@ -138,6 +137,10 @@ module slv_hport
   logic grant_any;
   logic [GRANT_DRAIN_W-1:0] grant_drain_q;
   logic grant_drain_enable;
+
+  logic ndr_credit_return_q;
+  logic drs_credit_return_q;
+  logic bisnp_credit_return_q;
 
   logic ingress_idle;
   logic egress_idle;
@@ -230,7 +233,6 @@ module slv_hport
 
   // Requests and write data
   slv_hport_ingress #(
-      .HOST_ID    (HOST_ID),
       .NUM_PIPES  (NUM_PIPES),
       .BLOCK_SHIFT(BLOCK_SHIFT),
       .RWD_LINES  (RWD_LINES)
@@ -259,8 +261,7 @@ module slv_hport
       .hport_qos_rwd_valid (hport_qos_rwd_valid),
       .hport_qos_rwd       (hport_qos_rwd),
       .qos_hport_rwd_pop   (qos_hport_rwd_pop),
-      .trk_hport_move_valid(trk_hport_move_valid),
-      .trk_hport_move      (trk_hport_move),
+      .dbuf_hport_slot     (dbuf_hport_slot),
       .hport_dbuf_wr_valid (hport_dbuf_wr_valid),
       .hport_dbuf_wr       (hport_dbuf_wr),
       .dbuf_hport_wr_ready (dbuf_hport_wr_ready),
@@ -270,6 +271,22 @@ module slv_hport
       .rwd_overrun_valid   (rwd_overrun_valid),
       .ingress_idle        (ingress_idle)
   );
+
+  // Register the link's credit strobes for the egress and snoop counters
+  // The link block must not grant these credits before the cycle after the port's first REQ credit
+  // strobe. A strobe that arrives earlier, while the reset synchronizer can still hold this block
+  // in reset or a port reset clears the counters, may be lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ndr_credit_return_q   <= 1'b0;
+      drs_credit_return_q   <= 1'b0;
+      bisnp_credit_return_q <= 1'b0;
+    end else begin
+      ndr_credit_return_q   <= lnk_hport_ndr_credit;
+      drs_credit_return_q   <= lnk_hport_drs_credit;
+      bisnp_credit_return_q <= lnk_hport_bisnp_credit;
+    end
+  end
 
   // Responses
   slv_hport_egress #(
@@ -284,11 +301,11 @@ module slv_hport
       .hport_lnk_ndr_valid   (hport_lnk_ndr_valid),
       .lnk_hport_ndr_ready   (lnk_hport_ndr_ready),
       .hport_lnk_ndr_msg     (hport_lnk_ndr_msg),
-      .lnk_hport_ndr_credit  (lnk_hport_ndr_credit),
+      .ndr_credit_return     (ndr_credit_return_q),
       .hport_lnk_drs_valid   (hport_lnk_drs_valid),
       .lnk_hport_drs_ready   (lnk_hport_drs_ready),
       .hport_lnk_drs_msg     (hport_lnk_drs_msg),
-      .lnk_hport_drs_credit  (lnk_hport_drs_credit),
+      .drs_credit_return     (drs_credit_return_q),
       .trk_hport_ndr_valid   (trk_hport_ndr_valid),
       .trk_hport_ndr         (trk_hport_ndr),
       .hport_trk_ndr_take    (hport_trk_ndr_take),
@@ -331,7 +348,7 @@ module slv_hport
       .hport_lnk_bisnp_valid (hport_lnk_bisnp_valid),
       .lnk_hport_bisnp_ready (lnk_hport_bisnp_ready),
       .hport_lnk_bisnp_msg   (hport_lnk_bisnp_msg),
-      .lnk_hport_bisnp_credit(lnk_hport_bisnp_credit),
+      .bisnp_credit_return   (bisnp_credit_return_q),
       .sf_hport_bisnp_valid  (sf_hport_bisnp_valid),
       .sf_hport_bisnp        (sf_hport_bisnp),
       .hport_sf_bisnp_take   (hport_sf_bisnp_take),

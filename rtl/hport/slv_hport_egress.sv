@@ -17,11 +17,11 @@ module slv_hport_egress
     output logic     hport_lnk_ndr_valid,
     input  logic     lnk_hport_ndr_ready,
     output ndr_msg_t hport_lnk_ndr_msg,
-    input  logic     lnk_hport_ndr_credit,
+    input  logic     ndr_credit_return,
     output logic     hport_lnk_drs_valid,
     input  logic     lnk_hport_drs_ready,
     output drs_msg_t hport_lnk_drs_msg,
-    input  logic     lnk_hport_drs_credit,
+    input  logic     drs_credit_return,
 
     // Completions
     input  logic       [NUM_PIPES-1:0] trk_hport_ndr_valid,
@@ -81,8 +81,6 @@ module slv_hport_egress
   } drs_beat_t;
 
   logic flush;
-  logic ndr_credit_return_q;
-  logic drs_credit_return_q;
 
   // The bound checker reads the credit counts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -163,13 +161,6 @@ module slv_hport_egress
   // Drop every response held for the link as a port reset starts
   assign flush = reset_active || reset_active_next;
 
-  // Register the link's credit strobes without a reset. The link block may grant in the first
-  // cycle after rst_n rises, while the reset synchronizer still holds the counters in reset.
-  always_ff @(posedge clk) begin
-    ndr_credit_return_q <= lnk_hport_ndr_credit;
-    drs_credit_return_q <= lnk_hport_drs_credit;
-  end
-
   // NDR credits from the link block
   slv_credit_tx #(
       .MAX_CREDITS(LINK_CREDITS_MAX)
@@ -177,7 +168,7 @@ module slv_hport_egress
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (ndr_credit_return_q),
+      .crd_return   (ndr_credit_return),
       .crd_consume  (ndr_move),
       .crd_available(ndr_credit_available),
       .crd_count    (ndr_credit_count)
@@ -236,11 +227,15 @@ module slv_hport_egress
     end
 
     // Alternate pipelines between NDRs taken in one cycle
+    logic ndr_tie;
+
+    assign ndr_tie = (ndr_take == '1);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tie_next_q <= 1'b0;
-      end else if (ndr_move) begin
-        tie_next_q <= !ndr_pick[1];
+      end else if (ndr_tie) begin
+        tie_next_q <= !tie_next_q;
       end
     end
 
@@ -326,7 +321,7 @@ module slv_hport_egress
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (drs_credit_return_q),
+      .crd_return   (drs_credit_return),
       .crd_consume  (drs_credit_spend),
       .crd_available(drs_credit_available),
       .crd_count    (drs_credit_count)

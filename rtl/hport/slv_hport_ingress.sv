@@ -3,10 +3,9 @@
 module slv_hport_ingress
   import slv_pkg::*;
 #(
-    parameter int unsigned HOST_ID     = 0,
     parameter int unsigned NUM_PIPES   = 2,
     parameter int unsigned BLOCK_SHIFT = 28,
-    parameter int unsigned RWD_LINES   = 6
+    parameter int unsigned RWD_LINES   = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,12 +43,11 @@ module slv_hport_ingress
     output host_req_t [NUM_PIPES-1:0] hport_qos_rwd,
     input  logic      [NUM_PIPES-1:0] qos_hport_rwd_pop,
 
-    // Write data moves
-    input  logic        [NUM_PIPES-1:0] trk_hport_move_valid,
-    input  rwd_move_t   [NUM_PIPES-1:0] trk_hport_move,
-    output logic                        hport_dbuf_wr_valid,
-    output dbuf_write_t                 hport_dbuf_wr,
-    input  logic                        dbuf_hport_wr_ready,
+    // Slot each grant takes, and the copy of granted lines into their slots
+    input  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_hport_slot,
+    output logic                                        hport_dbuf_wr_valid,
+    output dbuf_write_t                                 hport_dbuf_wr,
+    input  logic                                        dbuf_hport_wr_ready,
 
     // Protocol errors
     output logic req_dup_valid,
@@ -68,13 +66,15 @@ module slv_hport_ingress
   localparam int unsigned RWD_SPARE_LINES = RWD_LINES - RWD_CREDITS;
   localparam int unsigned RWD_QUEUE_COUNT_W = $clog2(RWD_LINES + 1);
   localparam int unsigned LINE_COUNT_W = $clog2(RWD_LINES + 1);
-  localparam int unsigned SPARE_W = $clog2(RWD_SPARE_LINES + 1);
+  // One bit more than needed for some line counts, so that no spare lines still gets a bit
+  localparam int unsigned SPARE_W = $clog2(RWD_SPARE_LINES + 2);
+  localparam int unsigned LINE_W = (RWD_LINES > 1) ? $clog2(RWD_LINES) : 1;
   localparam int unsigned OWED_W = $clog2(RWD_CREDITS + 1);
   localparam int unsigned RESERVE_W = LINE_COUNT_W + 1;
+  localparam int unsigned BUFFER_ADDR_W = LINE_W + $clog2(BEATS_PER_LINE);
 
-  // Line indices travel in the rwd_buf field of the headers
-  if ((RWD_LINES < RWD_CREDITS) || (RWD_LINES > (1 << RWD_BUF_W))) begin : g_lines_check
-    $error("RWD_LINES must lie between RWD_CREDITS and 2 ** RWD_BUF_W");
+  if (RWD_LINES < RWD_CREDITS) begin : g_lines_check
+    $error("RWD_LINES must be at least RWD_CREDITS");
   end
 
   typedef struct packed {
@@ -133,7 +133,7 @@ module slv_hport_ingress
   logic rwd_mid_next;
   logic rwd_mid_drop_q;
   logic rwd_mid_pipe_q;
-  logic [RWD_BUF_W-1:0] rwd_mid_buffer_q;
+  logic [LINE_W-1:0] rwd_mid_buffer_q;
   logic rwd_mid_enable;
   logic rwd_second_write_r;
   logic rwd_dup_done_r;
@@ -143,7 +143,7 @@ module slv_hport_ingress
   logic [NUM_PIPES-1:0] rwd_queue_valid;
   logic [NUM_PIPES-1:0] rwd_queue_pop;
   logic [NUM_PIPES-1:0] rwd_queue_offer;
-  logic [NUM_PIPES-1:0][RWD_BUF_W-1:0] rwd_queue_line;
+  logic [NUM_PIPES-1:0][LINE_W-1:0] rwd_queue_line;
   logic [NUM_PIPES-1:0][RWD_QUEUE_COUNT_W-1:0] rwd_queue_count;
 
   logic [RWD_LINES-1:0] buffer_busy_q;
@@ -151,9 +151,13 @@ module slv_hport_ingress
   logic [RWD_LINES-1:0] buffer_free;
   logic [RWD_LINES-1:0] buffer_flush;
   logic [RWD_LINES-1:0] buffer_poison_q;
-  logic [RWD_BUF_W-1:0] buffer_free_idx;
+  logic [LINE_W-1:0] buffer_free_idx;
   logic [RWD_LINES-1:0] buffer_free_onehot;
-  logic [BEAT_W-1:0] buffer_data_q[RWD_LINES][BEATS_PER_LINE];
+  logic buffer_ram_wen;
+  logic [BUFFER_ADDR_W-1:0] buffer_ram_waddr;
+  logic buffer_ram_ren;
+  logic [BUFFER_ADDR_W-1:0] buffer_ram_raddr;
+  logic [BEAT_W-1:0] buffer_ram_rdata;
   header_t buffer_header_q[RWD_LINES];
 
   logic rwd_accept_c;
@@ -167,11 +171,11 @@ module slv_hport_ingress
 
   logic [RWD_LINES-1:0] move_pending_q;
   logic [RWD_LINES-1:0] move_pending_set;
-  logic [RWD_LINES-1:0] move_discard;
+  logic [RWD_LINES-1:0] move_pick_in;
   logic [RWD_LINES-1:0][SLOT_IDX_W-1:0] move_slot_q;
   logic [RWD_LINES-1:0][SLOT_IDX_W-1:0] move_slot_next;
   logic move_pick_valid;
-  logic [RWD_BUF_W-1:0] move_pick_idx;
+  logic [LINE_W-1:0] move_pick_idx;
   logic [RWD_LINES-1:0] move_pick_onehot;
 
   logic mover_active_m;
@@ -185,7 +189,7 @@ module slv_hport_ingress
   logic buffer_free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [RWD_BUF_W-1:0] mover_buffer_m;
+  logic [LINE_W-1:0] mover_buffer_m;
   logic mover_beat_m;
   logic mover_write_m;
   logic mover_done_m;
@@ -253,7 +257,6 @@ module slv_hport_ingress
     assign hport_qos_req[pipe].tag = req_entry_header_q[req_queue_entry[pipe]].tag;
     assign hport_qos_req[pipe].op = req_entry_header_q[req_queue_entry[pipe]].op;
     assign hport_qos_req[pipe].hpa_line = req_entry_header_q[req_queue_entry[pipe]].hpa_line;
-    assign hport_qos_req[pipe].rwd_buf = '0;
   end
 
   // Release the entries of popped heads
@@ -372,7 +375,7 @@ module slv_hport_ingress
         : (qos_hport_rwd_pop[pipe] && rwd_queue_offer[pipe]);
 
     slv_fifo #(
-        .WIDTH(RWD_BUF_W),
+        .WIDTH(LINE_W),
         .DEPTH(RWD_LINES)
     ) u_queue (
         .clk       (clk),
@@ -390,7 +393,6 @@ module slv_hport_ingress
     assign hport_qos_rwd[pipe].tag = buffer_header_q[rwd_queue_line[pipe]].tag;
     assign hport_qos_rwd[pipe].op = buffer_header_q[rwd_queue_line[pipe]].op;
     assign hport_qos_rwd[pipe].hpa_line = buffer_header_q[rwd_queue_line[pipe]].hpa_line;
-    assign hport_qos_rwd[pipe].rwd_buf = rwd_queue_line[pipe];
   end
 
   // Free the lines of headers flushed by a port reset
@@ -403,29 +405,34 @@ module slv_hport_ingress
     end
   end
 
-  // Store headers, beats and line poison
+  // Write each beat into the buffer RAM, one beat a cycle
+  assign buffer_ram_wen   = rwd_accept_r || rwd_second_write_r;
+  assign buffer_ram_waddr = rwd_accept_r ? {buffer_free_idx, 1'b0} : {rwd_mid_buffer_q, 1'b1};
+
+  slv_ram_1r1w #(
+      .WORDS(RWD_LINES * BEATS_PER_LINE),
+      .WIDTH(BEAT_W)
+  ) u_buffer_ram (
+      .clk      (clk),
+      .ram_ren  (buffer_ram_ren),
+      .ram_raddr(buffer_ram_raddr),
+      .ram_rdata(buffer_ram_rdata),
+      .ram_wen  (buffer_ram_wen),
+      .ram_waddr(buffer_ram_waddr),
+      .ram_wdata(lnk_hport_rwd_msg.data)
+  );
+
+  // Store headers and line poison
   for (genvar line = 0; line < RWD_LINES; line++) begin : g_line
     logic first_write;
     logic second_write;
 
     assign first_write  = buffer_alloc_r[line];
-    assign second_write = rwd_second_write_r && (rwd_mid_buffer_q == RWD_BUF_W'(line));
+    assign second_write = rwd_second_write_r && (rwd_mid_buffer_q == LINE_W'(line));
 
     always_ff @(posedge clk) begin
       if (first_write) begin
         buffer_header_q[line] <= rwd_header_r;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (first_write) begin
-        buffer_data_q[line][0] <= lnk_hport_rwd_msg.data;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (second_write) begin
-        buffer_data_q[line][1] <= lnk_hport_rwd_msg.data;
       end
     end
 
@@ -438,19 +445,14 @@ module slv_hport_ingress
     end
   end
 
-  // Take moves addressed to this port
+  // Note the slot of each granted line for the copy
   always_comb begin
     move_pending_set = '0;
-    move_discard = '0;
-    move_slot_next = move_slot_q;
+    move_slot_next   = move_slot_q;
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (trk_hport_move_valid[pipe] && (trk_hport_move[pipe].host == HOST_W'(HOST_ID))) begin
-        if (trk_hport_move[pipe].discard) begin
-          move_discard[trk_hport_move[pipe].rwd_buf] = 1'b1;
-        end else begin
-          move_pending_set[trk_hport_move[pipe].rwd_buf] = 1'b1;
-          move_slot_next[trk_hport_move[pipe].rwd_buf]   = trk_hport_move[pipe].slot;
-        end
+      if (rwd_queue_pop[pipe] && !reset_active) begin
+        move_pending_set[rwd_queue_line[pipe]] = 1'b1;
+        move_slot_next[rwd_queue_line[pipe]]   = dbuf_hport_slot[pipe];
       end
     end
   end
@@ -465,11 +467,13 @@ module slv_hport_ingress
     end
   end
 
-  // Pick the next pending move
+  // Pick the next line to copy, taking a line granted in this cycle at once
+  assign move_pick_in = move_pending_q | move_pending_set;
+
   slv_ffs #(
       .N(RWD_LINES)
   ) u_move_ffs (
-      .ffs_in    (move_pending_q),
+      .ffs_in    (move_pick_in),
       .ffs_valid (move_pick_valid),
       .ffs_idx   (move_pick_idx),
       .ffs_onehot(move_pick_onehot)
@@ -484,7 +488,7 @@ module slv_hport_ingress
     if (!rst_n) begin
       move_pending_q <= '0;
     end else if (mover_load || (move_pending_set != '0)) begin
-      move_pending_q <= (move_pending_q & ~(mover_load ? move_pick_onehot : '0)) | move_pending_set;
+      move_pending_q <= move_pick_in & ~(mover_load ? move_pick_onehot : '0);
     end
   end
 
@@ -512,12 +516,18 @@ module slv_hport_ingress
     end
   end
 
+  // Read each beat a cycle ahead, beat 0 at the load and beat 1 as beat 0 is taken
+  // The RAM output holds while the data buffer stalls. A granted line is complete and stays
+  // allocated until its copy ends, so no read meets a write of the same word.
+  assign buffer_ram_ren = mover_load || (mover_write_m && !mover_beat_m);
+  assign buffer_ram_raddr = mover_load ? {move_pick_idx, 1'b0} : {mover_buffer_m, 1'b1};
+
   // Copy the line into its slot, beat 0 then beat 1
-  assign hport_dbuf_wr_valid  = mover_active_m;
-  assign hport_dbuf_wr.slot   = move_slot_q[mover_buffer_m];
-  assign hport_dbuf_wr.beat   = mover_beat_m;
+  assign hport_dbuf_wr_valid = mover_active_m;
+  assign hport_dbuf_wr.slot = move_slot_q[mover_buffer_m];
+  assign hport_dbuf_wr.beat = mover_beat_m;
   assign hport_dbuf_wr.poison = buffer_poison_q[mover_buffer_m];
-  assign hport_dbuf_wr.data   = buffer_data_q[mover_buffer_m][mover_beat_m];
+  assign hport_dbuf_wr.data = buffer_ram_rdata;
 
   // Release lines
   always_comb begin
@@ -525,7 +535,7 @@ module slv_hport_ingress
     mover_done_onehot_m[mover_buffer_m] = mover_done_m;
   end
 
-  assign buffer_free = mover_done_onehot_m | move_discard | buffer_flush;
+  assign buffer_free = mover_done_onehot_m | buffer_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,7 +25,7 @@ module slv_hport_snoop
     output logic       hport_lnk_bisnp_valid,
     input  logic       lnk_hport_bisnp_ready,
     output bisnp_msg_t hport_lnk_bisnp_msg,
-    input  logic       lnk_hport_bisnp_credit,
+    input  logic       bisnp_credit_return,
 
     // Snoop filter, one offer per pipeline
     input  logic       [NUM_PIPES-1:0] sf_hport_bisnp_valid,
@@ -59,7 +59,6 @@ module slv_hport_snoop
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic flush;
-  logic bisnp_credit_return_q;
   logic [NUM_PIPES-1:0] bisnp_take;
   logic [NUM_PIPES-1:0] hold_valid_h;
   logic [NUM_PIPES-1:0] hold_valid_enable;
@@ -102,12 +101,6 @@ module slv_hport_snoop
   // Drop everything queued for the link as a port reset starts
   assign flush = reset_active || reset_active_next;
 
-  // Register the link's credit strobe without a reset. The link block may grant in the first
-  // cycle after rst_n rises, while the reset synchronizer still holds the counter in reset.
-  always_ff @(posedge clk) begin
-    bisnp_credit_return_q <= lnk_hport_bisnp_credit;
-  end
-
   // BISNP credits from the link block
   slv_credit_tx #(
       .MAX_CREDITS(LINK_CREDITS_MAX)
@@ -115,7 +108,7 @@ module slv_hport_snoop
       .clk          (clk),
       .rst_n        (rst_n),
       .crd_init     (reset_active),
-      .crd_return   (bisnp_credit_return_q),
+      .crd_return   (bisnp_credit_return),
       .crd_consume  (bisnp_move),
       .crd_available(bisnp_credit_available),
       .crd_count    (bisnp_credit_count)

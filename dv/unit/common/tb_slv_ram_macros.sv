@@ -2,7 +2,7 @@
 
 module tb_slv_ram_macros;
 
-  localparam int unsigned CASES = 8;
+  localparam int unsigned CASES = 12;
 
   logic clk;
   logic [CASES-1:0] case_done;
@@ -95,6 +95,47 @@ module tb_slv_ram_macros;
       .errors(case_errors[7])
   );
 
+  // Small arrays: regfile tiles holding 512 bits or more each, or flops
+  tb_slv_ram_1r1w_case #(
+      .WORDS(32),
+      .WIDTH(67),
+      .SEED (29)
+  ) u_tracker_payload_reduced (
+      .clk(clk),
+      .done(case_done[8]),
+      .errors(case_errors[8])
+  );
+
+  tb_slv_ram_1r1w_case #(
+      .WORDS(16),
+      .WIDTH(60),
+      .SEED (30)
+  ) u_flop_1r1w (
+      .clk(clk),
+      .done(case_done[9]),
+      .errors(case_errors[9])
+  );
+
+  tb_slv_ram_1r1w_case #(
+      .WORDS(8),
+      .WIDTH(256),
+      .SEED (31)
+  ) u_rwd_buffer (
+      .clk(clk),
+      .done(case_done[10]),
+      .errors(case_errors[10])
+  );
+
+  tb_slv_ram_1r1w_case #(
+      .WORDS(4),
+      .WIDTH(512),
+      .SEED (32)
+  ) u_sparse_tiles_1r1w (
+      .clk(clk),
+      .done(case_done[11]),
+      .errors(case_errors[11])
+  );
+
   // Compare placed tiles with the expected tiling
   function automatic int unsigned check_tiles(string name, int unsigned expected);
     int unsigned placed;
@@ -113,7 +154,7 @@ module tb_slv_ram_macros;
     total_errors += check_tiles("fakeram7_64x256", 1);
     total_errors += check_tiles("fakeram7_128x64", 5);
     total_errors += check_tiles("fakeram7_256x32", 0);
-    total_errors += check_tiles("fakeregfile_64x64", 4);
+    total_errors += check_tiles("fakeregfile_64x64", 10);
     total_errors += check_tiles("fakeregfile_128x64", 5);
 
     wait (&case_done);

@@ -36,7 +36,7 @@ module slv_hport_dbuf_tb;
     int unsigned due;
     logic [TAG_W-1:0] tag;
     tag_kind_e kind;
-    logic [RWD_BUF_W-1:0] rwd_buf;
+    logic [SLOT_IDX_W-1:0] slot;
   } grant_t;
 
   typedef struct {
@@ -49,11 +49,6 @@ module slv_hport_dbuf_tb;
     logic [SLOT_IDX_W-1:0] slot;
     logic [TAG_W-1:0] tag;
   } memory_job_t;
-
-  typedef struct {
-    int unsigned due;
-    rwd_move_t   move;
-  } move_job_t;
 
   logic clk;
   logic rst_n;
@@ -93,8 +88,6 @@ module slv_hport_dbuf_tb;
   logic [NUM_PIPES-1:0] hport_qos_rwd_valid;
   host_req_t [NUM_PIPES-1:0] hport_qos_rwd;
   logic [NUM_PIPES-1:0] qos_hport_rwd_pop;
-  logic [NUM_PIPES-1:0] trk_hport_move_valid;
-  rwd_move_t [NUM_PIPES-1:0] trk_hport_move;
   logic [NUM_PIPES-1:0] trk_hport_ndr_valid;
   ndr_ready_t [NUM_PIPES-1:0] trk_hport_ndr;
   logic [NUM_PIPES-1:0] hport_trk_ndr_take;
@@ -110,10 +103,10 @@ module slv_hport_dbuf_tb;
   logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse;
 
   // Data buffer, host port 0 connected and host port 1 idle
-  logic [NUM_PIPES-1:0] dbuf_trk_slot_valid;
-  logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_trk_slot;
-  logic [NUM_PIPES-1:0] trk_dbuf_alloc_valid;
-  slot_alloc_t [NUM_PIPES-1:0] trk_dbuf_alloc;
+  logic [NUM_PIPES-1:0] dbuf_qos_slot_valid;
+  logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_qos_slot;
+  logic [NUM_PIPES-1:0] qos_dbuf_alloc_valid;
+  slot_alloc_t [NUM_PIPES-1:0] qos_dbuf_alloc;
   logic [NUM_PIPES-1:0] trk_dbuf_release_valid;
   logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot;
   logic [NUM_HOSTS-1:0] host_wr_valid;
@@ -182,8 +175,7 @@ module slv_hport_dbuf_tb;
       .hport_qos_rwd_valid   (hport_qos_rwd_valid),
       .hport_qos_rwd         (hport_qos_rwd),
       .qos_hport_rwd_pop     (qos_hport_rwd_pop),
-      .trk_hport_move_valid  (trk_hport_move_valid),
-      .trk_hport_move        (trk_hport_move),
+      .dbuf_hport_slot       (dbuf_qos_slot),
       .hport_dbuf_wr_valid   (host_wr_valid[0]),
       .hport_dbuf_wr         (host_wr[0]),
       .dbuf_hport_wr_ready   (host_wr_ready[0]),
@@ -229,10 +221,10 @@ module slv_hport_dbuf_tb;
   ) u_dbuf (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
+      .qos_dbuf_alloc_valid    (qos_dbuf_alloc_valid),
+      .qos_dbuf_alloc          (qos_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
       .hport_dbuf_wr_valid     (host_wr_valid),
@@ -277,6 +269,7 @@ module slv_hport_dbuf_tb;
   int unsigned ndr_credit_owed;
   int unsigned drs_credit_owed;
   int unsigned bisnp_credit_owed;
+  bit link_open;
   logic rwd_second;
   logic [TAG_W-1:0] rwd_tag;
   logic drs_second;
@@ -295,7 +288,10 @@ module slv_hport_dbuf_tb;
 
   grant_t grant_queue[NUM_PIPES][$];
   ndr_job_t ndr_queue[NUM_PIPES][$];
-  move_job_t move_queue[NUM_PIPES][$];
+  slot_alloc_t alloc_next[NUM_PIPES][$];
+  logic last_rwd[NUM_PIPES];
+  int unsigned slots_charged[NUM_PIPES];
+  logic [SLOT_IDX_W-1:0] release_queue[NUM_PIPES][$];
   memory_job_t memory_queue[$];
   logic [SLOT_IDX_W-1:0] write_slot_of_tag[NUM_TAGS];
   logic write_slot_live[NUM_TAGS];
@@ -322,6 +318,10 @@ module slv_hport_dbuf_tb;
   int unsigned drs_last_cycle;
   logic [TAG_W-1:0] ndr_last_tag;
   logic [TAG_W-1:0] drs_last_tag;
+
+  // NDR offers wait for this cycle, and the tags reach the link in this order
+  int unsigned ndr_offer_cycle;
+  logic [TAG_W-1:0] ndr_link_order[$];
 
   function automatic logic chance(input int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -425,84 +425,81 @@ module slv_hport_dbuf_tb;
       lnk_hport_birsp_msg.opcode = BIRSP_BIACK;
     end
 
-    // Link block returns one credit a cycle per channel
-    lnk_hport_ndr_credit = ndr_credit_owed > 0;
-    lnk_hport_drs_credit = drs_credit_owed > 0;
-    lnk_hport_bisnp_credit = bisnp_credit_owed > 0;
+    // Link block returns one credit a cycle per channel, once the port has granted a REQ credit
+    lnk_hport_ndr_credit   = link_open && ndr_credit_owed > 0;
+    lnk_hport_drs_credit   = link_open && drs_credit_owed > 0;
+    lnk_hport_bisnp_credit = link_open && bisnp_credit_owed > 0;
 
-    // Grant stage pops every head
-    qos_hport_req_pop = hport_qos_req_valid;
-    qos_hport_rwd_pop = hport_qos_rwd_valid;
-
-    // Tracker allocates slots, sends moves and offers NDRs
+    // Grant stage records the slots of the last cycle's grants
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      trk_dbuf_alloc_valid[pipe] = 1'b0;
-      trk_dbuf_alloc[pipe] = '0;
-      trk_hport_move_valid[pipe] = 1'b0;
-      trk_hport_move[pipe] = '0;
+      qos_dbuf_alloc_valid[pipe] = 1'b0;
+      qos_dbuf_alloc[pipe] = '0;
+      if (alloc_next[pipe].size() != 0) begin
+        qos_dbuf_alloc_valid[pipe] = 1'b1;
+        qos_dbuf_alloc[pipe] = alloc_next[pipe].pop_front();
+      end
+    end
+    // One grant a pipeline each cycle while the pool has a slot uncharged, alternating REQ and
+    // RWD when both wait
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      logic take_rwd;
+      logic room;
+      room = slots_charged[pipe] < DBUF_SLOTS / NUM_PIPES;
+      take_rwd = room && hport_qos_rwd_valid[pipe] &&
+          (!hport_qos_req_valid[pipe] || !last_rwd[pipe]);
+      qos_hport_rwd_pop[pipe] = take_rwd;
+      qos_hport_req_pop[pipe] = room && hport_qos_req_valid[pipe] && !take_rwd;
+      if (qos_hport_rwd_pop[pipe] || qos_hport_req_pop[pipe]) begin
+        last_rwd[pipe] = take_rwd;
+        slots_charged[pipe]++;
+      end
+    end
+
+    // Tracker starts memory reads, releases refused requests' slots and offers NDRs
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       trk_hport_ndr_valid[pipe] = 1'b0;
       trk_hport_ndr[pipe] = '0;
 
       if (grant_queue[pipe].size() != 0 && grant_queue[pipe][0].due <= cycle) begin
         grant_t grant;
-        grant = grant_queue[pipe][0];
+        grant = grant_queue[pipe].pop_front();
         if (grant.kind == TAG_READ_ERROR) begin
           ndr_queue[pipe].push_back('{due: cycle,
                                     ndr: '{tag: grant.tag, status: STATUS_DECODE_ERR}});
-          void'(grant_queue[pipe].pop_front());
-        end else if (dbuf_trk_slot_valid[pipe]) begin
-          trk_dbuf_alloc_valid[pipe] = 1'b1;
-          trk_dbuf_alloc[pipe].slot  = dbuf_trk_slot[pipe];
-          trk_dbuf_alloc[pipe].host  = HOST_W'(HOST_ID);
-          trk_dbuf_alloc[pipe].tag   = grant.tag;
-          trk_dbuf_alloc[pipe].read  = (grant.kind == TAG_READ);
-          if (grant.kind == TAG_READ) begin
-            memory_queue.push_back('{due: cycle + MEMORY_CYCLES, slot: dbuf_trk_slot[pipe],
-                                   tag: grant.tag});
-          end else begin
-            move_queue[pipe].push_back('{due: cycle + 1,
-                                       move: '{
-                                           host: HOST_W'(HOST_ID),
-                                           rwd_buf: grant.rwd_buf,
-                                           slot: dbuf_trk_slot[pipe],
-                                           discard: 1'b0
-                                       }
-                                       });
-            write_slot_of_tag[grant.tag] = dbuf_trk_slot[pipe];
-            write_slot_live[grant.tag]   = 1'b1;
-          end
-          void'(grant_queue[pipe].pop_front());
+          release_queue[pipe].push_back(grant.slot);
+        end else if (grant.kind == TAG_READ) begin
+          memory_queue.push_back('{due: cycle + MEMORY_CYCLES, slot: grant.slot, tag: grant.tag
+                                 });
+        end else begin
+          write_slot_of_tag[grant.tag] = grant.slot;
+          write_slot_live[grant.tag]   = 1'b1;
         end
       end
 
-      if (move_queue[pipe].size() != 0 && move_queue[pipe][0].due <= cycle) begin
-        trk_hport_move_valid[pipe] = 1'b1;
-        trk_hport_move[pipe] = move_queue[pipe][0].move;
-        void'(move_queue[pipe].pop_front());
-      end
-
-      if (ndr_queue[pipe].size() != 0 && ndr_queue[pipe][0].due <= cycle) begin
+      if (ndr_queue[pipe].size() != 0 && ndr_queue[pipe][0].due <= cycle &&
+          ndr_offer_cycle <= cycle) begin
         trk_hport_ndr_valid[pipe] = 1'b1;
         trk_hport_ndr[pipe] = ndr_queue[pipe][0].ndr;
       end
     end
 
     // Complete writes once both beats are in their slot
-    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      trk_dbuf_release_valid[pipe] = 1'b0;
-      trk_dbuf_release_slot[pipe]  = '0;
-    end
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       if (write_slot_live[tag] && dbuf_mport_slot_ready[write_slot_of_tag[tag]]) begin
         logic pipe;
         pipe = write_slot_of_tag[tag][SLOT_IDX_W-1];
-        if (!trk_dbuf_release_valid[pipe]) begin
-          trk_dbuf_release_valid[pipe] = 1'b1;
-          trk_dbuf_release_slot[pipe] = write_slot_of_tag[tag];
-          write_slot_live[tag] = 1'b0;
-          ndr_queue[pipe].push_back('{due: cycle + WRITE_CYCLES,
-                                    ndr: '{tag: TAG_W'(tag), status: STATUS_OK}});
-        end
+        write_slot_live[tag] = 1'b0;
+        release_queue[pipe].push_back(write_slot_of_tag[tag]);
+        ndr_queue[pipe].push_back('{due: cycle + WRITE_CYCLES,
+                                  ndr: '{tag: TAG_W'(tag), status: STATUS_OK}});
+      end
+    end
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      trk_dbuf_release_valid[pipe] = 1'b0;
+      trk_dbuf_release_slot[pipe]  = '0;
+      if (release_queue[pipe].size() != 0) begin
+        trk_dbuf_release_valid[pipe] = 1'b1;
+        trk_dbuf_release_slot[pipe]  = release_queue[pipe].pop_front();
       end
     end
 
@@ -530,6 +527,14 @@ module slv_hport_dbuf_tb;
   // Apply this cycle's handshakes to the models
   task automatic sample ();
     if (hport_lnk_req_credit) req_credit++;
+    if (hport_lnk_req_credit) link_open = 1'b1;
+
+    // Return the charge of every slot the buffer reports free
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        slots_charged[pipe] -= int'(dbuf_qos_slot_free_count[pipe][host]);
+      end
+    end
     if (hport_lnk_rwd_credit) rwd_credit++;
     if (hport_lnk_birsp_credit) birsp_credit++;
     if (lnk_hport_ndr_credit) ndr_credit_owed--;
@@ -561,13 +566,17 @@ module slv_hport_dbuf_tb;
         tag = hport_qos_req[pipe].tag;
         if (pipe_of(hport_qos_req[pipe].hpa_line) != 1'(pipe)) fail("REQ in the wrong pipeline");
         grant_queue[pipe].push_back('{due: cycle + DECODE_CYCLES, tag: tag, kind: tag_kind[tag],
-                                    rwd_buf: '0});
+                                    slot: dbuf_qos_slot[pipe]});
+        alloc_next[pipe].push_back('{slot: dbuf_qos_slot[pipe], host: HOST_W'(HOST_ID), tag: tag,
+                                   read: tag_kind[tag] != TAG_WRITE});
       end
       if (qos_hport_rwd_pop[pipe]) begin
         logic [TAG_W-1:0] tag;
         tag = hport_qos_rwd[pipe].tag;
         grant_queue[pipe].push_back('{due: cycle + DECODE_CYCLES, tag: tag, kind: TAG_WRITE,
-                                    rwd_buf: hport_qos_rwd[pipe].rwd_buf});
+                                    slot: dbuf_qos_slot[pipe]});
+        alloc_next[pipe].push_back('{slot: dbuf_qos_slot[pipe], host: HOST_W'(HOST_ID), tag: tag,
+                                   read: 1'b0});
       end
       if (hport_trk_ndr_take[pipe]) void'(ndr_queue[pipe].pop_front());
     end
@@ -586,6 +595,7 @@ module slv_hport_dbuf_tb;
       ndr_transfers++;
       ndr_last_cycle = cycle;
       ndr_last_tag   = tag;
+      ndr_link_order.push_back(tag);
       ndr_credit_owed++;
       if (tag_kind[tag] == TAG_READ_ERROR) begin
         if (hport_lnk_ndr_msg.status != STATUS_DECODE_ERR) fail("NDR status wrong");
@@ -755,6 +765,104 @@ module slv_hport_dbuf_tb;
     if (outstanding != 0) fail($sformatf("%0d tags unanswered", outstanding));
   endtask
 
+  // Queue a refused read in the given pipeline and wait for its NDR to reach the tracker model,
+  // which holds it until ndr_offer_cycle
+  task automatic queue_refusal(input logic pipe, input logic [TAG_W-1:0] tag);
+    int unsigned start;
+    int unsigned queued;
+    tag_kind[tag] = TAG_READ_ERROR;
+    tag_line[tag] = line_of_pipe(pipe);
+    outstanding++;
+    one_pending = 1'b1;
+    one_tag = tag;
+    queued = ndr_queue[pipe].size();
+    start = cycle;
+    while (ndr_queue[pipe].size() == queued && cycle - start < 200) step();
+    if (ndr_queue[pipe].size() == queued) fail($sformatf("NDR of tag %0d never queued", tag));
+  endtask
+
+  // Step until the link has taken the given number of NDRs
+  task automatic wait_ndrs(input int unsigned count);
+    int unsigned start;
+    start = cycle;
+    while (ndr_link_order.size() < count && cycle - start < 200) step();
+    if (ndr_link_order.size() < count) begin
+      fail($sformatf("%0d of %0d NDRs reached the link", ndr_link_order.size(), count));
+    end
+  endtask
+
+  // Offer both pipelines' NDRs in one cycle, round after round with no other NDR between, and
+  // expect the pipeline that goes first to change from each tie to the next
+  task automatic test_ndr_tie(input int unsigned rounds);
+    int unsigned alternations;
+    logic last_first_pipe;
+    alternations = 0;
+    last_first_pipe = 1'b0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      logic [TAG_W-1:0] pair_tag[NUM_PIPES];
+      logic [NUM_PIPES-1:0] taken;
+      logic first_pipe;
+      int unsigned sent;
+
+      // Hold both refusals back and offer them together
+      pair_tag[0] = TAG_W'(2 * round);
+      pair_tag[1] = TAG_W'(2 * round + 1);
+      sent = ndr_link_order.size();
+      ndr_offer_cycle = '1;
+      queue_refusal(1'b0, pair_tag[0]);
+      queue_refusal(1'b1, pair_tag[1]);
+      ndr_offer_cycle = cycle;
+      step();
+
+      // Check that the port took both in that cycle
+      taken = '0;
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        taken[pipe] = hport_trk_ndr_take[pipe] && (trk_hport_ndr[pipe].tag == pair_tag[pipe]);
+      end
+      if (taken != '1) begin
+        fail($sformatf("round %0d: NDRs of both pipelines not taken in one cycle (%b)", round, taken
+             ));
+        continue;
+      end
+
+      // Check that both reach the link and note which pipeline went first
+      wait_ndrs(sent + 2);
+      if (ndr_link_order.size() < sent + 2) continue;
+      if (ndr_link_order[sent] == pair_tag[0] && ndr_link_order[sent+1] == pair_tag[1]) begin
+        first_pipe = 1'b0;
+      end else if (ndr_link_order[sent] == pair_tag[1] && ndr_link_order[sent+1] == pair_tag[0])
+      begin
+        first_pipe = 1'b1;
+      end else begin
+        fail($sformatf(
+             "round %0d: the link took tags %0d %0d, expected %0d and %0d",
+             round,
+             ndr_link_order[sent],
+             ndr_link_order[sent+1],
+             pair_tag[0],
+             pair_tag[1]
+             ));
+        continue;
+      end
+      $display("cycle %0d: tie %0d, pipeline %0d first", cycle, round, first_pipe);
+
+      // Compare with the previous tie, whose order is the only reference
+      if (round != 0) begin
+        if (first_pipe == last_first_pipe) begin
+          fail($sformatf(
+               "round %0d: pipeline %0d went first in two ties in a row", round, first_pipe));
+        end else begin
+          alternations++;
+        end
+      end
+      last_first_pipe = first_pipe;
+      run(8);
+    end
+    $display("cycle %0d: %0d of %0d ties after the first changed the leading pipeline", cycle,
+             alternations, rounds - 1);
+    if (outstanding != 0) fail($sformatf("%0d tags unanswered", outstanding));
+  endtask
+
   // Measure one channel in steady state against one transfer a cycle
   task automatic test_rate(input string channel);
     int unsigned start_count;
@@ -806,6 +914,7 @@ module slv_hport_dbuf_tb;
     ndr_credit_owed = LINK_CREDITS;
     drs_credit_owed = LINK_CREDITS;
     bisnp_credit_owed = LINK_CREDITS;
+    link_open = 1'b0;
     one_pending = 1'b0;
     one_tag = '0;
     req_sent = 1'b0;
@@ -830,11 +939,16 @@ module slv_hport_dbuf_tb;
     drs_last_cycle = 0;
     ndr_last_tag = '0;
     drs_last_tag = '0;
+    ndr_offer_cycle = 0;
     for (int port = 0; port < NUM_MPORTS; port++) begin
       memory_job[port]  = '{due: 0, slot: '0, tag: '0};
       memory_beat[port] = 1'b0;
     end
-    for (int pipe = 0; pipe < NUM_PIPES; pipe++) bisnp_offer_msg[pipe] = '0;
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      bisnp_offer_msg[pipe] = '0;
+      last_rwd[pipe] = 1'b0;
+      slots_charged[pipe] = 0;
+    end
 
     lnk_hport_req_valid = 1'b0;
     lnk_hport_req_msg = '0;
@@ -850,12 +964,10 @@ module slv_hport_dbuf_tb;
     lnk_hport_bisnp_credit = 1'b0;
     qos_hport_req_pop = '0;
     qos_hport_rwd_pop = '0;
-    trk_hport_move_valid = '0;
-    trk_hport_move = '0;
     trk_hport_ndr_valid = '0;
     trk_hport_ndr = '0;
-    trk_dbuf_alloc_valid = '0;
-    trk_dbuf_alloc = '0;
+    qos_dbuf_alloc_valid = '0;
+    qos_dbuf_alloc = '0;
     trk_dbuf_release_valid = '0;
     trk_dbuf_release_slot = '0;
     mport_dbuf_wr_valid = '0;
@@ -883,6 +995,7 @@ module slv_hport_dbuf_tb;
       "rate_drs": test_rate("drs");
       "rate_rwd": test_rate("rwd");
       "rate_ndr": test_rate("ndr");
+      "ndr_tie": test_ndr_tie(16);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -57,8 +57,7 @@ module slv_hport_smoke_tb;
   logic [NUM_PIPES-1:0] hport_qos_rwd_valid;
   host_req_t [NUM_PIPES-1:0] hport_qos_rwd;
   logic [NUM_PIPES-1:0] qos_hport_rwd_pop;
-  logic [NUM_PIPES-1:0] trk_hport_move_valid;
-  rwd_move_t [NUM_PIPES-1:0] trk_hport_move;
+  logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_hport_slot;
   logic hport_dbuf_wr_valid;
   dbuf_write_t hport_dbuf_wr;
   logic dbuf_hport_wr_ready;
@@ -138,8 +137,7 @@ module slv_hport_smoke_tb;
       .hport_qos_rwd_valid   (hport_qos_rwd_valid),
       .hport_qos_rwd         (hport_qos_rwd),
       .qos_hport_rwd_pop     (qos_hport_rwd_pop),
-      .trk_hport_move_valid  (trk_hport_move_valid),
-      .trk_hport_move        (trk_hport_move),
+      .dbuf_hport_slot       (dbuf_hport_slot),
       .hport_dbuf_wr_valid   (hport_dbuf_wr_valid),
       .hport_dbuf_wr         (hport_dbuf_wr),
       .dbuf_hport_wr_ready   (dbuf_hport_wr_ready),
@@ -186,13 +184,6 @@ module slv_hport_smoke_tb;
     logic granted;
   } host_tag_t;
 
-  typedef struct packed {
-    logic [RWD_BUF_W-1:0] rwd_buf;
-    logic [SLOT_IDX_W-1:0] slot;
-    logic discard;
-    logic [TAG_W-1:0] tag;
-  } move_t;
-
   typedef struct {
     int unsigned due;
     int unsigned epoch;
@@ -208,6 +199,8 @@ module slv_hport_smoke_tb;
     logic poison;
     logic [1:0] written;
     logic released;
+    logic decided;
+    logic refused;
   } slot_t;
 
   host_tag_t host_tag[NUM_TAGS];
@@ -219,9 +212,10 @@ module slv_hport_smoke_tb;
   slot_t slot_state[SLOTS];
   logic [SLOTS-1:0] slot_busy;
   int unsigned next_slot;
+  logic [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_hport_slot_next;
 
   ndr_ready_t ndr_queue[NUM_PIPES][$];
-  move_t move_queue[NUM_PIPES][$];
+  logic [SLOT_IDX_W-1:0] write_slot_of_tag[NUM_TAGS];
   drs_ready_t drs_queue[$];
   grant_t grant_queue[$];
   logic [TAG_W-1:0] write_tag_of_slot[SLOTS];
@@ -234,6 +228,11 @@ module slv_hport_smoke_tb;
   int unsigned ndr_grant_left;
   int unsigned drs_grant_left;
   int unsigned bisnp_grant_left;
+  bit link_open;
+  bit link_may_grant;
+  int link_open_cycle;
+  int first_open_cycle;
+  int first_grant_cycle;
   int unsigned ndr_return_owed;
   int unsigned drs_return_owed;
   int unsigned bisnp_return_owed;
@@ -315,28 +314,13 @@ module slv_hport_smoke_tb;
   // Hand a granted request to the tracker and buffer models
   task automatic take_grant(input logic pipe, input logic rwd, input host_req_t request,
                             input logic stale);
+    logic refused;
     // A grant made before a port reset still completes inside the device
     if (stale) begin
       if (!rwd) begin
         ndr_queue[pipe].push_back('{tag: request.tag, status: STATUS_ACCESS_ERR});
       end else begin
-        move_t move;
-        move.rwd_buf = request.rwd_buf;
-        move.tag = request.tag;
-        move.discard = chance(50);
-        move.slot = '0;
-        if (!move.discard) begin
-          while (slot_busy[next_slot]) next_slot = (next_slot + 1) % SLOTS;
-          slot_busy[next_slot] = 1'b1;
-          slot_state[next_slot].tag = request.tag;
-          slot_state[next_slot].read = 1'b0;
-          slot_state[next_slot].written = 2'b00;
-          move.slot = SLOT_IDX_W'(next_slot);
-          write_tag_of_slot[next_slot] = request.tag;
-          pipe_of_slot[next_slot] = 1'(pipe);
-          next_slot = (next_slot + 1) % SLOTS;
-        end
-        move_queue[pipe].push_back(move);
+        decide_write(pipe, request.tag, chance(50));
       end
     end else if (!rwd) begin
       if (host_tag[request.tag].kind != KIND_READ || host_tag[request.tag].granted) begin
@@ -354,7 +338,7 @@ module slv_hport_smoke_tb;
           ndr_queue[pipe].push_back('{tag: request.tag,
                                     status: status_e'(expected_status[request.tag])});
         end else begin
-          while (slot_busy[next_slot]) next_slot = (next_slot + 1) % SLOTS;
+          while (slot_busy[next_slot] || offered(next_slot)) next_slot = (next_slot + 1) % SLOTS;
           slot_busy[next_slot] = 1'b1;
           slot_state[next_slot].tag = request.tag;
           slot_state[next_slot].read = 1'b1;
@@ -373,7 +357,6 @@ module slv_hport_smoke_tb;
     end
 
     if (rwd && !stale) begin
-      move_t move;
       if (host_tag[request.tag].kind != KIND_WRITE || host_tag[request.tag].granted) begin
         fail($sformatf("RWD grant of unexpected tag %0d", request.tag));
       end else begin
@@ -382,28 +365,74 @@ module slv_hport_smoke_tb;
         if (1'(pipe) != pipe_of_line(request.hpa_line[DPA_LINE_W-1:0], BLOCK_SHIFT, NUM_PIPES))
           fail("RWD in the wrong pipeline");
         host_tag[request.tag].granted = 1'b1;
-        move.rwd_buf = request.rwd_buf;
-        move.tag = request.tag;
-        move.discard = (request.op == OP_BAD) || chance(15);
+        refused = (request.op == OP_BAD) || chance(15);
         expect_drs[request.tag] = 1'b0;
         expected_status[request.tag] = (request.op == OP_BAD) ? STATUS_OPCODE_ERR
-                : move.discard ? STATUS_ACCESS_ERR : STATUS_OK;
-        if (!move.discard) begin
-          while (slot_busy[next_slot]) next_slot = (next_slot + 1) % SLOTS;
-          slot_busy[next_slot] = 1'b1;
-          slot_state[next_slot].tag = request.tag;
-          slot_state[next_slot].read = 1'b0;
-          slot_state[next_slot].written = 2'b00;
-          move.slot = SLOT_IDX_W'(next_slot);
-          write_tag_of_slot[next_slot] = request.tag;
-          pipe_of_slot[next_slot] = 1'(pipe);
-          next_slot = (next_slot + 1) % SLOTS;
-        end else begin
-          move.slot = '0;
-        end
-        move_queue[pipe].push_back(move);
+                : refused ? STATUS_ACCESS_ERR : STATUS_OK;
+        decide_write(pipe, request.tag, refused);
       end
     end
+  endtask
+
+  // Take a write slot at its grant, as the data buffer offers it
+  task automatic grant_write_slot(input logic pipe, input logic [TAG_W-1:0] tag);
+    logic [SLOT_IDX_W-1:0] slot;
+    slot = dbuf_hport_slot[pipe];
+    if (slot_busy[slot]) fail($sformatf("slot %0d offered while busy", slot));
+    slot_busy[slot] = 1'b1;
+    slot_state[slot].tag = tag;
+    slot_state[slot].read = 1'b0;
+    slot_state[slot].written = 2'b00;
+    slot_state[slot].decided = 1'b0;
+    slot_state[slot].refused = 1'b0;
+    write_tag_of_slot[slot] = tag;
+    write_slot_of_tag[tag] = slot;
+    pipe_of_slot[slot] = 1'(pipe);
+  endtask
+
+  // Answer a write once the tracker has decided it and its copy has landed; a refusal is
+  // answered at once
+  task automatic finish_write(input logic [SLOT_IDX_W-1:0] slot);
+    if (slot_state[slot].decided && slot_state[slot].written == 2'b11) begin
+      slot_busy[slot] = 1'b0;
+      if (!slot_state[slot].refused) begin
+        ndr_queue[pipe_of_slot[slot]].push_back('{tag: write_tag_of_slot[slot], status: STATUS_OK
+                                                });
+      end
+    end
+  endtask
+
+  task automatic decide_write(input logic pipe, input logic [TAG_W-1:0] tag, input logic refused);
+    logic [SLOT_IDX_W-1:0] slot;
+    slot = write_slot_of_tag[tag];
+    slot_state[slot].decided = 1'b1;
+    slot_state[slot].refused = refused;
+    if (refused) ndr_queue[pipe].push_back('{tag: tag, status: status_e'(expected_status[tag])});
+    finish_write(slot);
+  endtask
+
+  function automatic logic offered(input int unsigned slot);
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (int'(dbuf_hport_slot[pipe]) == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Offer a free slot per pipeline, two different ones
+  task automatic offer_slots();
+    // Keep an offer until a grant takes it, so slots are reused no sooner than the read model expects
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (slot_busy[dbuf_hport_slot_next[pipe]] ||
+          (pipe == 1 && dbuf_hport_slot_next[1] == dbuf_hport_slot_next[0])) begin
+        while (slot_busy[next_slot] || (pipe == 1 && next_slot == int'(dbuf_hport_slot_next[0])))
+        begin
+          next_slot = (next_slot + 1) % SLOTS;
+        end
+        dbuf_hport_slot_next[pipe] = SLOT_IDX_W'(next_slot);
+        next_slot = (next_slot + 1) % SLOTS;
+      end
+    end
+    dbuf_hport_slot <= dbuf_hport_slot_next;
   endtask
 
   // Clock
@@ -421,6 +450,7 @@ module slv_hport_smoke_tb;
     req_credit = 0;
     rwd_credit = 0;
     birsp_credit = 0;
+    link_open = 1'b0;
     ndr_grant_left = 0;
     drs_grant_left = 0;
     bisnp_grant_left = 0;
@@ -449,6 +479,11 @@ module slv_hport_smoke_tb;
       end
 
       // Link block credits to and from the device
+      if (hport_lnk_req_credit && !link_open && !hport_reset_active) begin
+        link_open = 1'b1;
+        link_open_cycle = cycle;
+        if (first_open_cycle < 0) first_open_cycle = cycle;
+      end
       if (hport_lnk_req_credit) req_credit++;
       if (hport_lnk_rwd_credit) rwd_credit++;
       if (hport_lnk_birsp_credit) birsp_credit++;
@@ -468,6 +503,7 @@ module slv_hport_smoke_tb;
                                 rwd: 1'b0, request: hport_qos_req[pipe]});
         end
         if (hport_qos_rwd_valid[pipe] && qos_hport_rwd_pop[pipe]) begin
+          grant_write_slot(1'(pipe), hport_qos_rwd[pipe].tag);
           grant_queue.push_back('{due: cycle + DECODE_CYCLES, epoch: resets_seen, pipe: 1'(pipe),
                                 rwd: 1'b1, request: hport_qos_rwd[pipe]});
         end
@@ -718,8 +754,11 @@ module slv_hport_smoke_tb;
       lnk_hport_ndr_credit   <= 1'b0;
       lnk_hport_drs_credit   <= 1'b0;
       lnk_hport_bisnp_credit <= 1'b0;
-      // With +sync_reset the link grants in the first cycle after rst_n rises
-      if (!hport_reset_active && !in_port_reset && (chance(60) || (sync_reset && cycle == 1))) begin
+      // Grant only from the cycle after the port's first REQ credit, and with +sync_reset in exactly
+      // that cycle
+      link_may_grant = !hport_reset_active && !in_port_reset && link_open;
+      if (link_may_grant && (chance(60) || (sync_reset && cycle == link_open_cycle))) begin
+        if (first_grant_cycle < 0) first_grant_cycle = cycle;
         if (ndr_grant_left > 0 || ndr_return_owed > 0) begin
           lnk_hport_ndr_credit <= 1'b1;
           if (ndr_grant_left > 0) ndr_grant_left--;
@@ -747,29 +786,9 @@ module slv_hport_smoke_tb;
         take_grant(grant.pipe, grant.rwd, grant.request, grant.epoch != resets_seen);
       end
 
-      // Tracker sends moves and offers NDRs
+      // Tracker offers NDRs
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         if (hport_trk_ndr_take[pipe]) void'(ndr_queue[pipe].pop_front());
-        trk_hport_move_valid[pipe] <= 1'b0;
-        if (move_queue[pipe].size() != 0 && chance(50)) begin
-          move_t move;
-          move = move_queue[pipe].pop_front();
-          trk_hport_move_valid[pipe] <= 1'b1;
-          trk_hport_move[pipe].host <= HOST_W'(HOST_ID);
-          trk_hport_move[pipe].rwd_buf <= move.rwd_buf;
-          trk_hport_move[pipe].slot <= move.slot;
-          trk_hport_move[pipe].discard <= move.discard;
-          if (move.discard) begin
-            ndr_queue[pipe].push_back('{tag: move.tag,
-                                      status: status_e'(expected_status[move.tag])});
-          end
-        end else if (chance(10)) begin
-          trk_hport_move_valid[pipe] <= 1'b1;
-          trk_hport_move[pipe].host <= HOST_W'((HOST_ID + 1) % MAX_HOSTS);
-          trk_hport_move[pipe].rwd_buf <= RWD_BUF_W'($urandom);
-          trk_hport_move[pipe].slot <= SLOT_IDX_W'($urandom);
-          trk_hport_move[pipe].discard <= 1'($urandom);
-        end
       end
 
       // Data buffer writes
@@ -797,8 +816,7 @@ module slv_hport_smoke_tb;
           slot_state[slot].written[hport_dbuf_wr.beat] = 1'b1;
           if (slot_state[slot].written == 2'b11) begin
             moves_written++;
-            slot_busy[slot] = 1'b0;
-            ndr_queue[pipe_of_slot[slot]].push_back('{tag: tag, status: STATUS_OK});
+            finish_write(slot);
           end
         end
       end
@@ -820,6 +838,7 @@ module slv_hport_smoke_tb;
         if (hport_dbuf_rd.release_slot) slot_busy[slot] = 1'b0;
       end
       dbuf_hport_rd_ready <= chance(75);
+      offer_slots();
 
       // Snoop filter
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -901,10 +920,8 @@ module slv_hport_smoke_tb;
       dbuf_hport_drs <= (drs_queue.size() != 0) ? drs_queue[0] : '0;
       begin
         logic busy;
-        busy = 1'b0;
-        for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-          busy |= (ndr_queue[pipe].size() != 0) || (move_queue[pipe].size() != 0);
-        end
+        busy = grant_queue.size() != 0;
+        for (int pipe = 0; pipe < NUM_PIPES; pipe++) busy |= ndr_queue[pipe].size() != 0;
         for (int slot = 0; slot < SLOTS; slot++) busy |= slot_busy[slot] && !slot_state[slot].read;
         trk_hport_busy <= busy;
       end
@@ -1088,8 +1105,8 @@ module slv_hport_smoke_tb;
     lnk_hport_bisnp_credit = 1'b0;
     qos_hport_req_pop = '0;
     qos_hport_rwd_pop = '0;
-    trk_hport_move_valid = '0;
-    trk_hport_move = '0;
+    dbuf_hport_slot = '0;
+    dbuf_hport_slot_next = '0;
     dbuf_hport_wr_ready = 1'b0;
     dbuf_hport_rd_ready = 1'b0;
     dbuf_hport_rdata_valid = 1'b0;
@@ -1130,6 +1147,10 @@ module slv_hport_smoke_tb;
     bisnp_grant_left = link_credits;
     errors = 0;
     cycle = 0;
+    link_open = 1'b0;
+    link_open_cycle = -1;
+    first_open_cycle = -1;
+    first_grant_cycle = -1;
     traffic_on = 1'b0;
     dup_armed = 1'b0;
     in_port_reset = 1'b0;
@@ -1204,6 +1225,19 @@ module slv_hport_smoke_tb;
            ));
     if (reset_events != 3) fail($sformatf("%0d port reset events", reset_events));
     if (reads_done < 50 || writes_done < 30 || birsp_count < 10) fail("too little traffic");
+    if (sync_reset) begin
+      if (first_open_cycle < 0 || first_grant_cycle != first_open_cycle)
+        fail($sformatf(
+             "first link credit decided in cycle %0d, first REQ credit seen in cycle %0d",
+             first_grant_cycle,
+             first_open_cycle
+             ));
+      else
+        $display(
+            "cycle %0d: link credits granted in the first cycle after the first REQ credit",
+            first_grant_cycle + 1
+        );
+    end
     report_order();
 
     $display("reads %0d, writes %0d, error responses %0d, dropped at reset %0d, snoops %0d/%0d",
