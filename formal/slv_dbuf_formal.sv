@@ -9,10 +9,10 @@ module slv_dbuf_formal
 ) (
     input logic clk,
 
-    // Tracker side
-    input logic        trk_dbuf_alloc_valid,
-    input slot_alloc_t trk_dbuf_alloc,
-    input logic        alloc_refused,
+    // Grant stage and tracker
+    input logic        grant_valid,
+    input slot_alloc_t grant,
+    input logic        grant_refused,
 
     // Requesters
     input logic        [ NUM_HOSTS-1:0] hport_dbuf_wr_valid,
@@ -35,6 +35,21 @@ module slv_dbuf_formal
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
+  // Record a grant's slot a cycle after the grant, as the top level does
+  logic        qos_dbuf_alloc_valid;
+  slot_alloc_t qos_dbuf_alloc;
+  logic        alloc_refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qos_dbuf_alloc_valid <= 1'b0;
+    end else begin
+      qos_dbuf_alloc_valid <= grant_valid;
+    end
+    qos_dbuf_alloc <= grant;
+    alloc_refused  <= grant_refused;
+  end
+
   // Release a refused request's slot one cycle after its allocation, as the tracker does
   logic                  release_valid_q;
   logic [SLOT_IDX_W-1:0] release_slot_q;
@@ -43,14 +58,14 @@ module slv_dbuf_formal
     if (!rst_n) begin
       release_valid_q <= 1'b0;
     end else begin
-      release_valid_q <= trk_dbuf_alloc_valid && alloc_refused;
+      release_valid_q <= qos_dbuf_alloc_valid && alloc_refused;
     end
-    release_slot_q <= trk_dbuf_alloc.slot;
+    release_slot_q <= qos_dbuf_alloc.slot;
   end
 
   // Unit under proof
-  logic          [                 0:0]                                    dbuf_trk_slot_valid;
-  logic          [                 0:0][SLOT_IDX_W-1:0]                    dbuf_trk_slot;
+  logic          [                 0:0]                                    dbuf_qos_slot_valid;
+  logic          [                 0:0][SLOT_IDX_W-1:0]                    dbuf_qos_slot;
   logic          [       NUM_HOSTS-1:0]                                    dbuf_hport_wr_ready;
   logic          [       NUM_HOSTS-1:0]                                    dbuf_hport_rd_ready;
   logic          [       NUM_HOSTS-1:0]                                    dbuf_hport_rdata_valid;
@@ -77,10 +92,10 @@ module slv_dbuf_formal
   ) u_dbuf (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
+      .qos_dbuf_alloc_valid    (qos_dbuf_alloc_valid),
+      .qos_dbuf_alloc          (qos_dbuf_alloc),
       .trk_dbuf_release_valid  (release_valid_q),
       .trk_dbuf_release_slot   (release_slot_q),
       .hport_dbuf_wr_valid     (hport_dbuf_wr_valid),
@@ -128,6 +143,11 @@ module slv_dbuf_formal
   // Shadow of every slot, kept from the ports
   logic [DBUF_SLOTS-1:0]                     shadow_alloc_q;
   logic [DBUF_SLOTS-1:0]                     shadow_refused_q;
+  logic [DBUF_SLOTS-1:0]                     shadow_read_q;
+  logic [DBUF_SLOTS-1:0]                     shadow_wait_q;
+  logic [DBUF_SLOTS-1:0]                     trk_release_hit;
+  logic [DBUF_SLOTS-1:0]                     free_hit;
+  logic [DBUF_SLOTS-1:0]                     wait_set;
   logic [DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0] shadow_written_q;
   logic [DBUF_SLOTS-1:0][        HOST_W-1:0] shadow_host_q;
 
@@ -136,14 +156,16 @@ module slv_dbuf_formal
   logic [DBUF_SLOTS-1:0]                     release_twice;
   logic [DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0] write_hit;
 
-  assign alloc_slot = trk_dbuf_alloc.slot[SLOT_W-1:0];
+  assign alloc_slot = qos_dbuf_alloc.slot[SLOT_W-1:0];
 
   always_comb begin
-    release_hit   = '0;
-    release_twice = '0;
-    write_hit     = '0;
+    release_hit     = '0;
+    release_twice   = '0;
+    write_hit       = '0;
+    trk_release_hit = '0;
     if (release_valid_q) begin
       release_hit[release_slot_q[SLOT_W-1:0]] = 1'b1;
+      trk_release_hit[release_slot_q[SLOT_W-1:0]] = 1'b1;
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
       if (port_rd_valid[port] && port_rd_ready[port] && port_rd[port].release_slot) begin
@@ -154,26 +176,40 @@ module slv_dbuf_formal
         write_hit[port_wr[port].slot[SLOT_W-1:0]][port_wr[port].beat] = 1'b1;
       end
     end
+
+    // A tracker release of a write line still being filled waits for its last beat
+    for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
+      wait_set[slot] = trk_release_hit[slot] && !shadow_read_q[slot] &&
+          !(&(shadow_written_q[slot] | write_hit[slot]));
+      free_hit[slot] = (release_hit[slot] && !wait_set[slot]) ||
+          (shadow_wait_q[slot] && (&(shadow_written_q[slot] | write_hit[slot])));
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_alloc_q   <= '0;
       shadow_refused_q <= '0;
+      shadow_read_q    <= '0;
+      shadow_wait_q    <= '0;
       shadow_written_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
-        if (release_hit[slot]) begin
+        if (free_hit[slot]) begin
           shadow_alloc_q[slot]   <= 1'b0;
+          shadow_wait_q[slot]    <= 1'b0;
           shadow_written_q[slot] <= '0;
         end else begin
+          shadow_wait_q[slot]    <= shadow_wait_q[slot] || wait_set[slot];
           shadow_written_q[slot] <= shadow_written_q[slot] | write_hit[slot];
         end
       end
-      if (trk_dbuf_alloc_valid) begin
+      if (qos_dbuf_alloc_valid) begin
         shadow_alloc_q[alloc_slot]   <= 1'b1;
         shadow_refused_q[alloc_slot] <= alloc_refused;
-        shadow_host_q[alloc_slot]    <= trk_dbuf_alloc.host;
+        shadow_read_q[alloc_slot]    <= qos_dbuf_alloc.read;
+        shadow_wait_q[alloc_slot]    <= 1'b0;
+        shadow_host_q[alloc_slot]    <= qos_dbuf_alloc.host;
         shadow_written_q[alloc_slot] <= write_hit[alloc_slot];
       end
     end
@@ -188,7 +224,7 @@ module slv_dbuf_formal
     release_count = '0;
     for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (release_hit[slot] && (shadow_host_q[slot] == HOST_W'(host))) begin
+        if (free_hit[slot] && (shadow_host_q[slot] == HOST_W'(host))) begin
           release_count[host] += FREE_W'(1);
         end
       end
@@ -208,31 +244,39 @@ module slv_dbuf_formal
   // Constrain the environment
   always_comb begin
     if (!rst_n) begin
-      assume (!trk_dbuf_alloc_valid);
+      assume (!grant_valid);
       assume (hport_dbuf_wr_valid == '0);
       assume (hport_dbuf_rd_valid == '0);
       assume (mport_dbuf_wr_valid == '0);
       assume (mport_dbuf_rd_valid == '0);
       assume (hport_dbuf_drs_take == '0);
     end else begin
-      // Allocate the offered slot only
-      if (trk_dbuf_alloc_valid) begin
-        assume (dbuf_trk_slot_valid[0]);
-        assume (trk_dbuf_alloc.slot == dbuf_trk_slot[0]);
-        assume (32'(trk_dbuf_alloc.host) < NUM_HOSTS);
-        assume (trk_dbuf_alloc.tag[TAG_W-1:2] == '0);
+      // Grant on the offered slot only
+      if (grant_valid) begin
+        assume (dbuf_qos_slot_valid[0]);
+        assume (grant.slot == dbuf_qos_slot[0]);
+        assume (32'(grant.host) < NUM_HOSTS);
+        assume (grant.tag[TAG_W-1:2] == '0);
       end
 
-      // Write each beat of a live slot once, and read only live slots
+      // Write each beat of a live slot once, a refused write line too, and read only live slots
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (port_wr_valid[port]) begin
           assume (port_wr[port].slot[SLOT_IDX_W-1:SLOT_W] == '0);
           assume (port_wr[port].data == '0);
           assume ((shadow_alloc_q[port_wr[port].slot[SLOT_W-1:0]] &&
-                   !shadow_refused_q[port_wr[port].slot[SLOT_W-1:0]]) ||
-                  (trk_dbuf_alloc_valid && !alloc_refused &&
+                   !(shadow_refused_q[port_wr[port].slot[SLOT_W-1:0]] &&
+                     shadow_read_q[port_wr[port].slot[SLOT_W-1:0]])) ||
+                  (qos_dbuf_alloc_valid && !(alloc_refused && qos_dbuf_alloc.read) &&
                    (alloc_slot == port_wr[port].slot[SLOT_W-1:0])));
           assume (!shadow_written_q[port_wr[port].slot[SLOT_W-1:0]][port_wr[port].beat]);
+          // Memory ports fill read lines, and the owner's host port fills a write line
+          if ((qos_dbuf_alloc_valid && (alloc_slot == port_wr[port].slot[SLOT_W-1:0]))) begin
+            assume (qos_dbuf_alloc.read ? (port >= NUM_HOSTS) : (port == 32'(qos_dbuf_alloc.host)));
+          end else begin
+            assume (shadow_read_q[port_wr[port].slot[SLOT_W-1:0]] ? (port >= NUM_HOSTS) :
+                    (port == 32'(shadow_host_q[port_wr[port].slot[SLOT_W-1:0]])));
+          end
         end
         if (port_rd_valid[port]) begin
           assume (port_rd[port].slot[SLOT_IDX_W-1:SLOT_W] == '0);
@@ -246,20 +290,28 @@ module slv_dbuf_formal
     end
   end
 
-  // Offer only free slots, and always offer one while any is free
+  // Offer only free slots, passing over the one being recorded, and offer one while any is free
+  logic [DBUF_SLOTS-1:0] recording;
+
+  always_comb begin
+    recording = '0;
+    if (qos_dbuf_alloc_valid) recording[alloc_slot] = 1'b1;
+  end
+
   always_comb begin
     if (rst_n) begin
-      assert (!dbuf_trk_slot_valid[0] ||
-              ((dbuf_trk_slot[0][SLOT_IDX_W-1:SLOT_W] == '0) &&
-               !shadow_alloc_q[dbuf_trk_slot[0][SLOT_W-1:0]]));
-      assert (dbuf_trk_slot_valid[0] || (shadow_alloc_q == '1));
+      assert (!dbuf_qos_slot_valid[0] ||
+              ((dbuf_qos_slot[0][SLOT_IDX_W-1:SLOT_W] == '0) &&
+               !shadow_alloc_q[dbuf_qos_slot[0][SLOT_W-1:0]] &&
+               !recording[dbuf_qos_slot[0][SLOT_W-1:0]]));
+      assert (dbuf_qos_slot_valid[0] || ((shadow_alloc_q | recording) == '1));
     end
   end
 
   // Allocate a slot once, and release only allocated slots, once
   always_comb begin
     if (rst_n) begin
-      assert (!trk_dbuf_alloc_valid || !shadow_alloc_q[alloc_slot]);
+      assert (!qos_dbuf_alloc_valid || !shadow_alloc_q[alloc_slot]);
       assert ((release_hit & ~shadow_alloc_q) == '0);
       assert (release_twice == '0);
       assert (u_dbuf.slot_allocated == shadow_alloc_q);
@@ -287,7 +339,8 @@ module slv_dbuf_formal
   always_comb begin
     if (rst_n) begin
       cover ((shadow_alloc_q == '1) && (release_hit != '0));
-      cover (trk_dbuf_alloc_valid && (release_count_q2 != '0) && (shadow_alloc_q != '0));
+      cover (qos_dbuf_alloc_valid && (release_count_q2 != '0) && (shadow_alloc_q != '0));
+      cover ((shadow_wait_q != '0) && (free_hit != '0));
       cover (release_valid_q && (dbuf_qos_slot_free_count[0][1] != '0));
       cover (port_rd_valid[PORTS-1] && !port_rd_ready[PORTS-1] && (dbuf_hport_rd_ready != '0) &&
              !shadow_written_q[port_rd[PORTS-1].slot[SLOT_W-1:0]][port_rd[PORTS-1].beat]);

@@ -23,7 +23,6 @@ module slv_owner_formal
     input logic [NUM_HOSTS-1:0][    $clog2(TAGS)-1:0] rwd_tag,
     input logic [NUM_HOSTS-1:0][                 1:0] rwd_kind,
     input logic [NUM_HOSTS-1:0][$clog2(HPA_BLOCKS):0] rwd_line,
-    input logic [NUM_HOSTS-1:0][       RWD_BUF_W-1:0] rwd_buffer,
 
     // Decoder ranges, held for the whole trace
     input logic [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0]                         range_enable,
@@ -104,7 +103,6 @@ module slv_owner_formal
           (rwd_kind[host] == 2'd1) ? OP_WRBACK : OP_BAD;
       rwd_head[host].hpa_line = (HPA_LINE_W'(rwd_line[host][HPA_IDX_W:1]) << BLOCK_LINES_SHIFT) |
           HPA_LINE_W'(rwd_line[host][0]);
-      rwd_head[host].rwd_buf = rwd_buffer[host];
       for (int unsigned range = 0; range < RANGES_PER_HOST; range++) begin
         ranges[host][range] = '0;
         ranges[host][range].enable = range_enable[host][range];
@@ -131,12 +129,10 @@ module slv_owner_formal
   logic          [                0:0]                       dec_trk_valid;
   trk_req_t      [                0:0]                       dec_trk_req;
 
-  logic          [                0:0]                       trk_dbuf_alloc_valid;
-  slot_alloc_t   [                0:0]                       trk_dbuf_alloc;
+  logic          [                0:0]                       qos_dbuf_alloc_valid;
+  slot_alloc_t   [                0:0]                       qos_dbuf_alloc;
   logic          [                0:0]                       trk_dbuf_release_valid;
   logic          [                0:0][ SLOT_IDX_W-1:0]      trk_dbuf_release_slot;
-  logic          [                0:0]                       trk_hport_move_valid;
-  rwd_move_t     [                0:0]                       trk_hport_move;
   logic          [                0:0][            0:0]      trk_mport_valid;
   mem_req_t      [                0:0]                       trk_mport_req;
   logic          [                0:0][            0:0]      mport_trk_ready;
@@ -156,8 +152,8 @@ module slv_owner_formal
   logic                                                      trk_sf_evict_valid;
   logic          [      TRK_IDX_W-1:0]                       trk_sf_evict_entry;
 
-  logic          [                0:0]                       dbuf_trk_slot_valid;
-  logic          [                0:0][ SLOT_IDX_W-1:0]      dbuf_trk_slot;
+  logic          [                0:0]                       dbuf_qos_slot_valid;
+  logic          [                0:0][ SLOT_IDX_W-1:0]      dbuf_qos_slot;
   logic          [      NUM_HOSTS-1:0]                       hport_dbuf_wr_valid;
   dbuf_write_t   [      NUM_HOSTS-1:0]                       hport_dbuf_wr;
   logic          [      NUM_HOSTS-1:0]                       dbuf_hport_wr_ready;
@@ -246,6 +242,8 @@ module slv_owner_formal
       .qos_dec_valid           (qos_dec_valid),
       .qos_dec_req             (qos_dec_req),
       .dcm_qos_hold            (dcm_qos_hold),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
       .trk_qos_entry_free_count(trk_qos_entry_free_count),
       .dbuf_qos_slot_free_count(dbuf_qos_slot_free_count),
       .csr_qos_host_cfg        ('0),
@@ -366,14 +364,8 @@ module slv_owner_formal
       .rst_n                   (rst_n),
       .dec_trk_valid           (dec_trk_valid[0]),
       .dec_trk_req             (dec_trk_req[0]),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid[0]),
-      .dbuf_trk_slot           (dbuf_trk_slot[0]),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid[0]),
-      .trk_dbuf_alloc          (trk_dbuf_alloc[0]),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid[0]),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot[0]),
-      .trk_hport_move_valid    (trk_hport_move_valid[0]),
-      .trk_hport_move          (trk_hport_move[0]),
       .trk_mport_valid         (trk_mport_valid[0]),
       .trk_mport_req           (trk_mport_req[0]),
       .mport_trk_ready         (mport_trk_ready[0]),
@@ -404,6 +396,16 @@ module slv_owner_formal
       .hport_trk_drs_slot      (drs_slot)
   );
 
+  // Record each grant's slot a cycle after the grant, as the top level does
+  always_comb begin
+    qos_dbuf_alloc_valid[0] = qos_dec_valid[0];
+    qos_dbuf_alloc[0].slot = qos_dec_req[0].slot;
+    qos_dbuf_alloc[0].host = qos_dec_req[0].host;
+    qos_dbuf_alloc[0].tag = qos_dec_req[0].tag;
+    qos_dbuf_alloc[0].read = (qos_dec_req[0].op == OP_RDNC) || (qos_dec_req[0].op == OP_RDS) ||
+        (qos_dec_req[0].op == OP_RDE);
+  end
+
   // Data buffer
   slv_dbuf #(
       .DBUF_SLOTS(DBUF_SLOTS),
@@ -414,10 +416,10 @@ module slv_owner_formal
   ) u_dbuf (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
+      .qos_dbuf_alloc_valid    (qos_dbuf_alloc_valid),
+      .qos_dbuf_alloc          (qos_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
       .hport_dbuf_wr_valid     (hport_dbuf_wr_valid),
@@ -649,9 +651,12 @@ module slv_owner_formal
           move_beats_q[rwd_write_slot[host]][rwd_write_beat[host]] <= 1'b0;
         end
       end
-      if (trk_hport_move_valid[0] && !trk_hport_move[0].discard) begin
-        move_beats_q[SLOT_W'(trk_hport_move[0].slot)] <= 2'b11;
-        move_host_q[SLOT_W'(trk_hport_move[0].slot)]  <= trk_hport_move[0].host;
+      // The host port copies a write line into the slot its grant took
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (qos_hport_rwd_pop[host][0]) begin
+          move_beats_q[SLOT_W'(dbuf_qos_slot[0])] <= 2'b11;
+          move_host_q[SLOT_W'(dbuf_qos_slot[0])]  <= HOST_W'(host);
+        end
       end
     end
   end
@@ -876,26 +881,32 @@ module slv_owner_formal
     end
   end
 
-`ifdef SLV_OWNER_FORMAL_COVER
-  // Script the commands and pick the lowest waiting slot, record and beat
-  logic                                 add_taken_q;
-  logic                                 move_taken_q;
-  dcm_cmd_t                             cmd_script;
-  logic     [NUM_HOSTS-1:0][SLOT_W-1:0] first_taken;
-  logic     [NUM_HOSTS-1:0][SLOT_W-1:0] first_move_slot;
-  logic     [ RECORD_W-1:0]             first_read;
-  logic     [ RECORD_W-1:0]             first_written;
+`ifdef SLV_OWNER_FORMAL_SCRIPT
+  // Script the commands: an ADD of block 0 to host 0, then one MOVE of it to host 1
+  logic     add_taken_q;
+  logic     add_done_q;
+  logic     move_taken_q;
+  logic     move_done_q;
+  dcm_cmd_t cmd_script;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       add_taken_q  <= 1'b0;
+      add_done_q   <= 1'b0;
       move_taken_q <= 1'b0;
+      move_done_q  <= 1'b0;
     end else begin
       if (cmd_taken && (cmd.opcode == CMD_ADD)) begin
         add_taken_q <= 1'b1;
       end
       if (cmd_taken && (cmd.opcode == CMD_MOVE)) begin
         move_taken_q <= 1'b1;
+      end
+      if (add_taken_q && !move_taken_q && dcm_csr_event_valid) begin
+        add_done_q <= 1'b1;
+      end
+      if (move_taken_q && dcm_csr_event_valid) begin
+        move_done_q <= 1'b1;
       end
     end
   end
@@ -905,6 +916,44 @@ module slv_owner_formal
     cmd_script.opcode = add_taken_q ? CMD_MOVE : CMD_ADD;
     cmd_script.owners = add_taken_q ? MAX_HOSTS'(2) : MAX_HOSTS'(1);
   end
+
+  always_comb begin
+    assume (!cmd_valid || !move_taken_q);
+    assume (cmd == cmd_script);
+
+    // Map host blocks 0 to 3 to blocks 0 to 3 and use one line, one read tag and one write tag
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      assume (range_enable[host] == 4'b0001);
+      assume (range_base[host][0] == '0);
+      assume (range_limit[host][0] == 3'd3);
+      assume (range_dpa[host][0] == '0);
+      assume (req_kind[host] == 2'd0);
+      assume (req_tag[host] == '0);
+      assume (req_line[host] == '0);
+      assume (rwd_kind[host] == 2'd0);
+      assume (rwd_tag[host] == TAG_IDX_W'(1));
+      assume (rwd_line[host] == '0);
+    end
+
+    // Host 0 writes only until the MOVE is taken, and host 1 reads only once it is taken
+`ifndef SLV_OWNER_FORMAL_WRITES
+    if (move_taken_q) begin
+      assume (!rwd_valid[0] || (rwd_valid_q[0] && !rwd_pop_q[0]));
+    end
+`endif
+    if (!move_taken_q) begin
+      assume (!req_valid[1]);
+    end
+    assume (!rwd_valid[1]);
+  end
+`endif
+
+`ifdef SLV_OWNER_FORMAL_EAGER
+  // Pick the lowest waiting slot, record and beat
+  logic [NUM_HOSTS-1:0][SLOT_W-1:0] first_taken;
+  logic [NUM_HOSTS-1:0][SLOT_W-1:0] first_move_slot;
+  logic [ RECORD_W-1:0]             first_read;
+  logic [ RECORD_W-1:0]             first_written;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -931,11 +980,10 @@ module slv_owner_formal
     end
   end
 
-  // Fix every input to one schedule, to keep the cover search short
+  // Fix every input but host 1's reads to one schedule
   always_comb begin
-    // Offer an ADD of block 0 to host 0 at once, then one MOVE of it to host 1
+    // Offer the commands at once and end sanitizes and flushes at once
     assume (cmd_valid == !move_taken_q);
-    assume (cmd == cmd_script);
     assume (sanitize_ready && sanitize_done && flush_done);
     assume (sf_read_ready && sf_wrback_ready);
 
@@ -949,27 +997,17 @@ module slv_owner_formal
     end
     assume (b_record == first_written);
 
-    // Map host blocks 0 to 3 to blocks 0 to 3 and use one line, one read tag and one write tag
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      assume (range_enable[host] == 4'b0001);
-      assume (range_base[host][0] == '0);
-      assume (range_limit[host][0] == 3'd3);
-      assume (range_dpa[host][0] == '0);
-      assume (req_kind[host] == 2'd0);
-      assume (req_tag[host] == '0);
-      assume (req_line[host] == '0);
-      assume (rwd_kind[host] == 2'd0);
-      assume (rwd_tag[host] == TAG_IDX_W'(1));
-      assume (rwd_line[host] == '0);
-      assume (rwd_buffer[host] == '0);
-    end
-
-    // Send host 0's reads and writes whenever their tag is free, and host 1's reads only
-    // after the MOVE is taken
+    // Send host 0's reads whenever the tag is free
     assume (req_valid[0] == !tag_live_q[0][0]);
+
+`ifdef SLV_OWNER_FORMAL_WRITES
+    // Send host 0's writes whenever the tag is free
     assume (rwd_valid[0] == !tag_live_q[0][1]);
-    assume (req_valid[1] == (move_taken_q && !tag_live_q[1][0]));
-    assume (!rwd_valid[1]);
+`else
+    // Send host 0's writes from the ADD's result until the MOVE is taken
+    assume (rwd_valid[0] == (((add_done_q && !move_taken_q) ||
+                              (rwd_valid_q[0] && !rwd_pop_q[0])) && !tag_live_q[0][1]));
+`endif
 
     // Take every response at once and serve the lowest waiting slot and beat
     assume ((ndr_take == '1) && (drs_take == '1) && (drs_read_valid == '1));
@@ -979,6 +1017,13 @@ module slv_owner_formal
       assume (rwd_write_slot[host] == first_move_slot[host]);
       assume (rwd_write_beat[host] == !move_beats_q[first_move_slot[host]][0]);
     end
+  end
+`endif
+
+`ifdef SLV_OWNER_FORMAL_COVER
+  // Send host 1's reads whenever the tag is free once the MOVE is done
+  always_comb begin
+    assume (req_valid[1] == (move_done_q && !tag_live_q[1][0]));
   end
 `endif
 
@@ -1104,7 +1149,9 @@ module slv_owner_formal
   always_comb begin
     if (rst_n) begin
       cover (event_grant);
+`ifdef SLV_OWNER_FORMAL_WRITES
       cover (mem_w_valid && mem_w_ready);
+`endif
       cover (losing_read != '0);
       cover (gaining_read != '0);
       cover (gaining_read_after_handover != '0);

@@ -571,9 +571,9 @@ module slv_sf_formal
     end
   end
 
-`ifdef SLV_SF_FORMAL_COVER
-  // Make the hosts and the tracker eager in the cover task. Every trace it finds is still one
-  // that the proof allows, and the search is much shorter.
+`ifdef SLV_SF_FORMAL_EAGER
+  // Make the hosts and the tracker eager. Every trace is still one that the proof allows, and
+  // the search is much shorter.
   logic [NUM_HOSTS-1:0]              answer_ready;
   logic [NUM_HOSTS-1:0][TABLE_W-1:0] answer_index;
   logic                              eager_found;
@@ -614,6 +614,22 @@ module slv_sf_formal
       assume (evict_alloc_early);
       assume (lookup_valid_in == eager_found);
       assume (!eager_found || (lookup_entry == eager_entry));
+    end
+  end
+`endif
+
+`ifdef SLV_SF_FORMAL_NARROW
+  // Send only RdS and RdE, with at most two requests live
+  logic [LOCAL_W:0] live_count;
+
+  always_comb begin
+    live_count = '0;
+    for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+      live_count += (LOCAL_W + 1)'(entry_valid_q[entry]);
+    end
+    if (rst_n && alloc_valid) begin
+      assume ((alloc_op == OP_RDS) || (alloc_op == OP_RDE));
+      assume (live_count < (LOCAL_W + 1)'(2));
     end
   end
 `endif
@@ -875,16 +891,19 @@ module slv_sf_formal
   always_comb begin
     if (rst_n) begin
       cover (sf_init_done && !init_seen_q);
-      cover (result_read && (sf_trk_result.outcome == SF_EVICT));
-      cover (result_read && (sf_trk_result.outcome == SF_RETRY));
       cover (result_read && (sf_trk_result.outcome == SF_WAIT_BI));
-      cover (result_wrback && (sf_trk_result.outcome == SF_PROCEED));
       cover (snoop_holder != '0);
       cover (grant_proceed && (entry_op_q[result_entry] == OP_RDS) &&
              own_q[entry_host_q[result_entry]][entry_line_q[result_entry]]);
+      cover (grant_done && (entry_op_q[done_entry] == OP_RDE));
+`ifndef SLV_SF_FORMAL_NARROW
+      // Leave out the cases that need a WrBack, an eviction or a third request
+      cover (result_read && (sf_trk_result.outcome == SF_EVICT));
+      cover (result_read && (sf_trk_result.outcome == SF_RETRY));
+      cover (result_wrback && (sf_trk_result.outcome == SF_PROCEED));
       cover (grant_wake && (victim_holders != '0));
       cover (crossing != '0);
-      cover (grant_done && (entry_op_q[done_entry] == OP_RDE));
+`endif
     end
   end
 

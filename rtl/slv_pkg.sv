@@ -37,7 +37,6 @@ package slv_pkg;
   localparam int unsigned SLOT_IDX_W = 8;
   localparam int unsigned LINE_HASH_W = 12;
   localparam int unsigned BI_IDX_W = 5;
-  localparam int unsigned RWD_BUF_W = 3;
   localparam int unsigned COUNT_W = 9;
 
   // Memory ports
@@ -221,7 +220,6 @@ package slv_pkg;
     logic [TAG_W-1:0]      tag;
     op_e                   op;
     logic [HPA_LINE_W-1:0] hpa_line;
-    logic [RWD_BUF_W-1:0]  rwd_buf;
   } host_req_t;
 
   // Grant to decode
@@ -231,7 +229,7 @@ package slv_pkg;
     logic [TAG_W-1:0]      tag;
     op_e                   op;
     logic [HPA_LINE_W-1:0] hpa_line;
-    logic [RWD_BUF_W-1:0]  rwd_buf;
+    logic [SLOT_IDX_W-1:0] slot;
   } pipe_req_t;
 
   // Decode to tracker
@@ -248,7 +246,7 @@ package slv_pkg;
     logic [MPORT_W-1:0]     mport;
     logic [MEM_LINE_W-1:0]  mem_line;
     logic [LINE_HASH_W-1:0] line_hash;
-    logic [RWD_BUF_W-1:0]   rwd_buf;
+    logic [SLOT_IDX_W-1:0]  slot;
   } trk_req_t;
 
   // Snoop filter: a tracker entry's turn at the filter port
@@ -296,7 +294,6 @@ package slv_pkg;
   // Tracker to host port: move RWD data into its slot, or drop it
   typedef struct packed {
     logic [HOST_W-1:0]     host;
-    logic [RWD_BUF_W-1:0]  rwd_buf;
     logic [SLOT_IDX_W-1:0] slot;
     logic                  discard;
   } rwd_move_t;

@@ -106,12 +106,8 @@ module slv_top
   trk_req_t     [NUM_PIPES-1:0]                  dec_trk_req;
 
   // Tracker
-  logic        [NUM_PIPES-1:0]                  trk_dbuf_alloc_valid;
-  slot_alloc_t [NUM_PIPES-1:0]                  trk_dbuf_alloc;
   logic        [NUM_PIPES-1:0]                  trk_dbuf_release_valid;
   logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0]  trk_dbuf_release_slot;
-  logic        [NUM_PIPES-1:0]                  trk_hport_move_valid;
-  rwd_move_t   [NUM_PIPES-1:0]                  trk_hport_move;
   logic        [NUM_PIPES-1:0][NUM_MPORTS-1:0]  trk_mport_valid;
   mem_req_t    [NUM_PIPES-1:0]                  trk_mport_req;
   logic        [NUM_PIPES-1:0][NUM_MPORTS-1:0]  mport_trk_ready;
@@ -127,8 +123,10 @@ module slv_top
   error_record_t [NUM_PIPES-1:0]                trk_ras_error;
 
   // Data buffer
-  logic        [NUM_PIPES-1:0]                     dbuf_trk_slot_valid;
-  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0]     dbuf_trk_slot;
+  logic        [NUM_PIPES-1:0]                     dbuf_qos_slot_valid;
+  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0]     dbuf_qos_slot;
+  logic        [NUM_PIPES-1:0]                     qos_dbuf_alloc_valid;
+  slot_alloc_t [NUM_PIPES-1:0]                     qos_dbuf_alloc;
   logic        [NUM_HOSTS-1:0]                     hport_dbuf_wr_valid;
   dbuf_write_t [NUM_HOSTS-1:0]                     hport_dbuf_wr;
   logic        [NUM_HOSTS-1:0]                     dbuf_hport_wr_ready;
@@ -317,8 +315,7 @@ module slv_top
         .hport_qos_rwd_valid   (hport_qos_rwd_valid[host]),
         .hport_qos_rwd         (hport_qos_rwd[host]),
         .qos_hport_rwd_pop     (qos_hport_rwd_pop[host]),
-        .trk_hport_move_valid  (trk_hport_move_valid),
-        .trk_hport_move        (trk_hport_move),
+        .dbuf_hport_slot       (dbuf_qos_slot),
         .hport_dbuf_wr_valid   (hport_dbuf_wr_valid[host]),
         .hport_dbuf_wr         (hport_dbuf_wr[host]),
         .dbuf_hport_wr_ready   (dbuf_hport_wr_ready[host]),
@@ -371,6 +368,8 @@ module slv_top
       .qos_dec_valid           (qos_dec_valid),
       .qos_dec_req             (qos_dec_req),
       .dcm_qos_hold            (dcm_qos_hold),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
       .trk_qos_entry_free_count(trk_qos_entry_free_count),
       .dbuf_qos_slot_free_count(dbuf_qos_slot_free_count),
       .csr_qos_host_cfg        (csr_qos_host_cfg),
@@ -413,14 +412,8 @@ module slv_top
         .rst_n                   (core_rst_n),
         .dec_trk_valid           (dec_trk_valid[pipe]),
         .dec_trk_req             (dec_trk_req[pipe]),
-        .dbuf_trk_slot_valid     (dbuf_trk_slot_valid[pipe]),
-        .dbuf_trk_slot           (dbuf_trk_slot[pipe]),
-        .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid[pipe]),
-        .trk_dbuf_alloc          (trk_dbuf_alloc[pipe]),
         .trk_dbuf_release_valid  (trk_dbuf_release_valid[pipe]),
         .trk_dbuf_release_slot   (trk_dbuf_release_slot[pipe]),
-        .trk_hport_move_valid    (trk_hport_move_valid[pipe]),
-        .trk_hport_move          (trk_hport_move[pipe]),
         .trk_mport_valid         (trk_mport_valid[pipe]),
         .trk_mport_req           (trk_mport_req[pipe]),
         .mport_trk_ready         (mport_trk_ready[pipe]),
@@ -541,6 +534,19 @@ module slv_top
       .dcm_csr_host_coherent   (dcm_csr_host_coherent)
   );
 
+  // Record each grant's slot in the data buffer, a cycle after the grant
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      qos_dbuf_alloc_valid[pipe] = qos_dec_valid[pipe];
+      qos_dbuf_alloc[pipe].slot = qos_dec_req[pipe].slot;
+      qos_dbuf_alloc[pipe].host = qos_dec_req[pipe].host;
+      qos_dbuf_alloc[pipe].tag = qos_dec_req[pipe].tag;
+      // Mark every REQ grant a read line, even one with an unknown opcode. A REQ carries no data,
+      // so a write line's held release would wait forever for beats that never come.
+      qos_dbuf_alloc[pipe].read = !qos_dec_req[pipe].rwd;
+    end
+  end
+
   // Data buffer
   slv_dbuf #(
       .DBUF_SLOTS(DBUF_SLOTS),
@@ -551,10 +557,10 @@ module slv_top
   ) u_dbuf (
       .clk                     (clk),
       .rst_n                   (core_rst_n),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
+      .qos_dbuf_alloc_valid    (qos_dbuf_alloc_valid),
+      .qos_dbuf_alloc          (qos_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
       .hport_dbuf_wr_valid     (hport_dbuf_wr_valid),

@@ -8,6 +8,7 @@ module slv_dbuf_chk
     parameter int unsigned NUM_PIPES = 2,
     parameter int unsigned NUM_HOSTS = 8,
     parameter int unsigned NUM_MPORTS = 4,
+    parameter int unsigned FILL_BOUND = 256,
     localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS,
     localparam int unsigned PHYS_W = $clog2(DBUF_SLOTS),
     localparam int unsigned BEATS = BEATS_PER_LINE
@@ -16,10 +17,10 @@ module slv_dbuf_chk
     input logic rst_n,
 
     // Pools
-    input logic        [NUM_PIPES-1:0]                 dbuf_trk_slot_valid,
-    input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_trk_slot,
-    input logic        [NUM_PIPES-1:0]                 trk_dbuf_alloc_valid,
-    input slot_alloc_t [NUM_PIPES-1:0]                 trk_dbuf_alloc,
+    input logic        [NUM_PIPES-1:0]                 dbuf_qos_slot_valid,
+    input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_qos_slot,
+    input logic        [NUM_PIPES-1:0]                 qos_dbuf_alloc_valid,
+    input slot_alloc_t [NUM_PIPES-1:0]                 qos_dbuf_alloc,
     input logic        [NUM_PIPES-1:0]                 trk_dbuf_release_valid,
     input logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot,
 
@@ -63,32 +64,118 @@ module slv_dbuf_chk
     logic hit;
     hit = slot_allocated[phys_of(slot)];
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      hit |= trk_dbuf_alloc_valid[pipe] && (phys_of(trk_dbuf_alloc[pipe].slot) == phys_of(slot));
+      hit |= qos_dbuf_alloc_valid[pipe] && (phys_of(qos_dbuf_alloc[pipe].slot) == phys_of(slot));
     end
     return hit;
   endfunction
+
+  // Keep the kind and host of each slot from its allocation
+  logic [DBUF_SLOTS-1:0] slot_read_q;
+  logic [DBUF_SLOTS-1:0][HOST_W-1:0] slot_host_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_q <= '0;
+      slot_host_q <= '0;
+    end else begin
+      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if (qos_dbuf_alloc_valid[pipe]) begin
+          slot_read_q[phys_of(qos_dbuf_alloc[pipe].slot)] <= qos_dbuf_alloc[pipe].read;
+          slot_host_q[phys_of(qos_dbuf_alloc[pipe].slot)] <= qos_dbuf_alloc[pipe].host;
+        end
+      end
+    end
+  end
+
+  // Name the only requester that may write a slot, the memory ports for a read line and the
+  // owner's host port for a write line, because a held release is counted for that writer
+  function automatic logic rightful_writer(input logic [SLOT_IDX_W-1:0] slot,
+                                           input int unsigned port);
+    logic read;
+    logic [HOST_W-1:0] host;
+    read = slot_read_q[phys_of(slot)];
+    host = slot_host_q[phys_of(slot)];
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (qos_dbuf_alloc_valid[pipe] && (phys_of(qos_dbuf_alloc[pipe].slot) == phys_of(slot))) begin
+        read = qos_dbuf_alloc[pipe].read;
+        host = qos_dbuf_alloc[pipe].host;
+      end
+    end
+    return read ? (port >= NUM_HOSTS) : (port == 32'(host));
+  endfunction
+
+  // Age each write line that is still missing beats
+  // The owner's host port copies a granted line at once, and it holds at most four lines, so
+  // a write line left unfilled for FILL_BOUND cycles has no copy coming and its slot is lost.
+  localparam int unsigned AGE_W = $clog2(FILL_BOUND + 1);
+
+  logic [DBUF_SLOTS-1:0][AGE_W-1:0] fill_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_age_q <= '0;
+    end else begin
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        if (!slot_allocated[phys] || slot_read_q[phys] || (&slot_written[phys])) begin
+          fill_age_q[phys] <= '0;
+        end else if (fill_age_q[phys] != AGE_W'(FILL_BOUND)) begin
+          fill_age_q[phys] <= fill_age_q[phys] + AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar phys = 0; phys < DBUF_SLOTS; phys++) begin : g_slot
+    write_line_filled :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_age_q[phys] != AGE_W'(FILL_BOUND))
+    else
+      $error(
+          "write line in slot %0d of host %0d unfilled for %0d cycles",
+          phys,
+          slot_host_q[phys],
+          FILL_BOUND
+      );
+  end
 
   // Check allocation and release per pool
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pool
     offer_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dbuf_trk_slot_valid[pipe] |-> !slot_allocated[phys_of(
-        dbuf_trk_slot[pipe]
+        dbuf_qos_slot_valid[pipe] |-> !slot_allocated[phys_of(
+        dbuf_qos_slot[pipe]
     )])
-    else $error("pipe %0d offers allocated slot %0d", pipe, dbuf_trk_slot[pipe]);
+    else $error("pipe %0d offers allocated slot %0d", pipe, dbuf_qos_slot[pipe]);
+
+    // Every grant finds a free slot, which the slot charge of the grant stage guarantees
+    alloc_with_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) qos_dbuf_alloc_valid[pipe] |-> $past(
+        dbuf_qos_slot_valid[pipe]
+    ))
+    else $error("pipe %0d granted without a free slot", pipe);
+
+    // The slot of the last grant is recorded only now, so the offer must pass it over
+    offer_not_allocating :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dbuf_qos_slot_valid[pipe] && qos_dbuf_alloc_valid[pipe]
+        |-> phys_of(
+        dbuf_qos_slot[pipe]
+    ) != phys_of(
+        qos_dbuf_alloc[pipe].slot
+    ))
+    else $error("pipe %0d offers slot %0d in the cycle it is recorded", pipe, dbuf_qos_slot[pipe]);
 
     alloc_in_pool :
-    assert property (@(posedge clk) disable iff (!rst_n) trk_dbuf_alloc_valid[pipe] |-> in_pool(
-        trk_dbuf_alloc[pipe].slot, pipe
+    assert property (@(posedge clk) disable iff (!rst_n) qos_dbuf_alloc_valid[pipe] |-> in_pool(
+        qos_dbuf_alloc[pipe].slot, pipe
     ))
-    else $error("pipe %0d allocates slot %0d outside its pool", pipe, trk_dbuf_alloc[pipe].slot);
+    else $error("pipe %0d allocates slot %0d outside its pool", pipe, qos_dbuf_alloc[pipe].slot);
 
     alloc_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_dbuf_alloc_valid[pipe] |-> !slot_allocated[phys_of(
-        trk_dbuf_alloc[pipe].slot
+        qos_dbuf_alloc_valid[pipe] |-> !slot_allocated[phys_of(
+        qos_dbuf_alloc[pipe].slot
     )])
-    else $error("slot %0d allocated twice", trk_dbuf_alloc[pipe].slot);
+    else $error("slot %0d allocated twice", qos_dbuf_alloc[pipe].slot);
 
     release_in_pool :
     assert property (@(posedge clk) disable iff (!rst_n) trk_dbuf_release_valid[pipe] |-> in_pool(
@@ -121,6 +208,13 @@ module slv_dbuf_chk
         port_wr_b0[port].slot
     ))
     else $error("requester %0d writes free slot %0d", port, port_wr_b0[port].slot);
+
+    wr_rightful :
+    assert property (@(posedge clk) disable iff (!rst_n) port_wr_ready_b0[port] |-> rightful_writer(
+        port_wr_b0[port].slot, port
+    ))
+    else
+      $error("requester %0d writes slot %0d, which it does not fill", port, port_wr_b0[port].slot);
 
     // Refuse a second write of a beat, because it could meet a read of that beat in the RAM
     wr_beat_once :

@@ -152,7 +152,7 @@ module slv_decode_chk
   request_carried :
   assert property (dec_trk_valid |-> dec_trk_req.host == out_q.req.host
                    && dec_trk_req.rwd == out_q.req.rwd && dec_trk_req.tag == out_q.req.tag
-                   && dec_trk_req.op == out_q.req.op && dec_trk_req.rwd_buf == out_q.req.rwd_buf
+                   && dec_trk_req.op == out_q.req.op && dec_trk_req.slot == out_q.req.slot
                    && dec_trk_req.generation == out_q.generation)
   else $error("tag %0d: request fields changed in decode", dec_trk_req.tag);
 

@@ -32,10 +32,10 @@ module slv_owner_chk
     input logic                   ras_dcm_sanitize_done,
 
     // Slot allocations, to name the writer of each slot
-    input logic        [NUM_PIPES-1:0] trk_dbuf_alloc_valid,
+    input logic        [NUM_PIPES-1:0] qos_dbuf_alloc_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the slot and host of an allocation are read.
-    input slot_alloc_t [NUM_PIPES-1:0] trk_dbuf_alloc,
+    input slot_alloc_t [NUM_PIPES-1:0] qos_dbuf_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Requests the trackers hand to the memory ports
@@ -239,8 +239,8 @@ module slv_owner_chk
       r_second_q <= '0;
     end else begin
       for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        if (trk_dbuf_alloc_valid[pipe]) begin
-          slot_host_q[trk_dbuf_alloc[pipe].slot] <= trk_dbuf_alloc[pipe].host;
+        if (qos_dbuf_alloc_valid[pipe]) begin
+          slot_host_q[qos_dbuf_alloc[pipe].slot] <= qos_dbuf_alloc[pipe].host;
         end
       end
       // Name the writer while the write still holds its slot, because the slot is released
@@ -385,8 +385,8 @@ bind slv_top slv_owner_chk #(
     .dcm_ras_sanitize_block(dcm_ras_sanitize_block),
     .ras_dcm_sanitize_ready(ras_dcm_sanitize_ready),
     .ras_dcm_sanitize_done (ras_dcm_sanitize_done),
-    .trk_dbuf_alloc_valid  (trk_dbuf_alloc_valid),
-    .trk_dbuf_alloc        (trk_dbuf_alloc),
+    .qos_dbuf_alloc_valid  (qos_dbuf_alloc_valid),
+    .qos_dbuf_alloc        (qos_dbuf_alloc),
     .trk_mport_valid       (trk_mport_valid),
     .trk_mport_req         (trk_mport_req),
     .mport_trk_ready       (mport_trk_ready),

@@ -12,11 +12,11 @@ module slv_dbuf
     input logic clk,
     input logic rst_n,
 
-    // Slot pools
-    output logic        [NUM_PIPES-1:0]                 dbuf_trk_slot_valid,
-    output logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_trk_slot,
-    input  logic        [NUM_PIPES-1:0]                 trk_dbuf_alloc_valid,
-    input  slot_alloc_t [NUM_PIPES-1:0]                 trk_dbuf_alloc,
+    // Slot pools, taken at grant
+    output logic        [NUM_PIPES-1:0]                 dbuf_qos_slot_valid,
+    output logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] dbuf_qos_slot,
+    input  logic        [NUM_PIPES-1:0]                 qos_dbuf_alloc_valid,
+    input  slot_alloc_t [NUM_PIPES-1:0]                 qos_dbuf_alloc,
     input  logic        [NUM_PIPES-1:0]                 trk_dbuf_release_valid,
     input  logic        [NUM_PIPES-1:0][SLOT_IDX_W-1:0] trk_dbuf_release_slot,
 
@@ -67,7 +67,7 @@ module slv_dbuf
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned BEAT_ADDR_W = PHYS_W + 1;
   localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS;
-  localparam int unsigned FREE_SOURCES = NUM_PIPES + PORTS;
+  localparam int unsigned FREE_SOURCES = NUM_PIPES + PORTS + NUM_HOSTS;
   localparam int unsigned FREE_COUNT_W = 4;
 
   if ((NUM_PIPES < 1) || (NUM_PIPES > MAX_PIPES) || (POOL_SLOTS < 2) ||
@@ -90,6 +90,7 @@ module slv_dbuf
     logic                      poison;
     logic                      taken;
     logic                      error_pending;
+    logic                      release_wait;
     logic [HOST_W-1:0]         host;
     logic [TAG_W-1:0]          tag;
   } slot_state_t;
@@ -162,6 +163,10 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0]                                       slot_alloc_hit;
   slot_alloc_t   [  DBUF_SLOTS-1:0]                                       slot_alloc_record;
   logic          [  DBUF_SLOTS-1:0]                                       slot_release_hit;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_trk_release_hit;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_release_defer;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_deferred_free;
+  logic          [   NUM_HOSTS-1:0]                                       host_deferred_free_b0;
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_write_hit;
   logic          [  DBUF_SLOTS-1:0]                                       slot_write_poison;
   logic          [  DBUF_SLOTS-1:0]                                       slot_take_hit;
@@ -319,11 +324,12 @@ module slv_dbuf
     for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
       logic pipe;
       pipe = pipe_of(PHYS_W'(phys));
-      slot_alloc_hit[phys] = trk_dbuf_alloc_valid[pipe] &&
-          (phys_of(trk_dbuf_alloc[pipe].slot) == PHYS_W'(phys));
-      slot_alloc_record[phys] = trk_dbuf_alloc[pipe];
-      slot_release_hit[phys] = trk_dbuf_release_valid[pipe] &&
+      slot_alloc_hit[phys] = qos_dbuf_alloc_valid[pipe] &&
+          (phys_of(qos_dbuf_alloc[pipe].slot) == PHYS_W'(phys));
+      slot_alloc_record[phys] = qos_dbuf_alloc[pipe];
+      slot_trk_release_hit[phys] = trk_dbuf_release_valid[pipe] &&
           (phys_of(trk_dbuf_release_slot[pipe]) == PHYS_W'(phys));
+      slot_release_hit[phys] = slot_trk_release_hit[phys];
       slot_write_hit[phys] = '0;
       slot_write_poison[phys] = 1'b0;
       slot_take_hit[phys] = 1'b0;
@@ -360,22 +366,35 @@ module slv_dbuf
           !(&slot_q[phys].written) && (&(slot_q[phys].written | slot_write_hit[phys])) &&
           (slot_q[phys].poison || slot_write_poison[phys]);
 
+      // Hold the release of a write line the host port is still filling, because its beats
+      // follow the grant and may trail a refusal
+      slot_release_defer[phys] = slot_trk_release_hit[phys] && !slot_q[phys].read &&
+          !(&(slot_q[phys].written | slot_write_hit[phys]));
+      slot_deferred_free[phys] = slot_q[phys].release_wait &&
+          (&(slot_q[phys].written | slot_write_hit[phys]));
+
       if (slot_alloc_hit[phys]) begin
-        // Keep a write of the same cycle, because a writer may follow its allocation at once
+        // Keep a write of the same cycle, because the host port writes from the cycle after grant
         slot_next[phys].allocated     = 1'b1;
         slot_next[phys].read          = slot_alloc_record[phys].read;
         slot_next[phys].written       = slot_write_hit[phys];
         slot_next[phys].poison        = slot_write_poison[phys];
         slot_next[phys].taken         = 1'b0;
         slot_next[phys].error_pending = 1'b0;
+        slot_next[phys].release_wait  = 1'b0;
         slot_next[phys].host          = slot_alloc_record[phys].host;
         slot_next[phys].tag           = slot_alloc_record[phys].tag;
-      end else if (slot_release_hit[phys]) begin
+      end else if (slot_release_defer[phys]) begin
+        slot_next[phys].written      = slot_q[phys].written | slot_write_hit[phys];
+        slot_next[phys].poison       = slot_q[phys].poison | slot_write_poison[phys];
+        slot_next[phys].release_wait = 1'b1;
+      end else if (slot_release_hit[phys] || slot_deferred_free[phys]) begin
         slot_next[phys].allocated     = 1'b0;
         slot_next[phys].written       = '0;
         slot_next[phys].poison        = 1'b0;
         slot_next[phys].taken         = 1'b0;
         slot_next[phys].error_pending = 1'b0;
+        slot_next[phys].release_wait  = 1'b0;
       end else begin
         slot_next[phys].written = slot_q[phys].written | slot_write_hit[phys];
         slot_next[phys].poison = slot_q[phys].poison | slot_write_poison[phys];
@@ -389,6 +408,7 @@ module slv_dbuf
           (&slot_next[phys].written) && !slot_next[phys].taken && !slot_next[phys].error_pending;
 
       slot_enable[phys] = slot_alloc_hit[phys] || slot_release_hit[phys] ||
+          slot_deferred_free[phys] ||
           (slot_write_hit[phys] != '0) || slot_take_hit[phys] || slot_error_clear[phys];
     end
   end
@@ -422,27 +442,29 @@ module slv_dbuf
     end
   end
 
-  // Offer the lowest free slot of each pool
+  // Offer the lowest free slot of each pool to the grant stage
+  // The grant of the cycle before is allocated only now, so its slot is left out of the offer.
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pool
     logic [POOL_SLOTS-1:0] pool_free;
     logic [    POOL_W-1:0] pool_idx;
     logic [    PHYS_W-1:0] pool_phys;
 
-    assign pool_free = ~slot_allocated[pipe*POOL_SLOTS+:POOL_SLOTS];
+    assign pool_free = ~slot_allocated[pipe*POOL_SLOTS+:POOL_SLOTS]
+        & ~slot_alloc_hit[pipe*POOL_SLOTS+:POOL_SLOTS];
 
     /* verilator lint_off PINCONNECTEMPTY */  // The offer needs the index only.
     slv_ffs #(
         .N(POOL_SLOTS)
     ) u_free_ffs (
         .ffs_in    (pool_free),
-        .ffs_valid (dbuf_trk_slot_valid[pipe]),
+        .ffs_valid (dbuf_qos_slot_valid[pipe]),
         .ffs_idx   (pool_idx),
         .ffs_onehot()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign pool_phys = PHYS_W'(pipe * POOL_SLOTS) | PHYS_W'(pool_idx);
-    assign dbuf_trk_slot[pipe] = global_of(pool_phys);
+    assign dbuf_qos_slot[pipe] = global_of(pool_phys);
   end
 
   // Slot state seen by the memory ports
@@ -537,15 +559,28 @@ module slv_dbuf
   assign dbuf_ras_error_valid = error_valid_o;
   assign dbuf_ras_error       = error_o;
 
-  // Collect tracker releases and releasing reads
+  // Find write lines freed by the beat that completes a held release
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      host_deferred_free_b0[host] = port_wr_ready_b0[host] &&
+          slot_deferred_free[port_wr_phys_b0[host]];
+    end
+  end
+
+  // Collect tracker releases, releasing reads and held releases
   always_comb begin
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      free_valid_f0[pipe] = trk_dbuf_release_valid[pipe];
-      free_phys_f0[pipe]  = phys_of(trk_dbuf_release_slot[pipe]);
+      free_valid_f0[pipe] = trk_dbuf_release_valid[pipe] &&
+          !slot_release_defer[phys_of(trk_dbuf_release_slot[pipe])];
+      free_phys_f0[pipe] = phys_of(trk_dbuf_release_slot[pipe]);
     end
     for (int unsigned port = 0; port < PORTS; port++) begin
       free_valid_f0[NUM_PIPES+port] = port_rd_ready_b0[port] && port_rd_b0[port].release_slot;
       free_phys_f0[NUM_PIPES+port]  = port_rd_phys_b0[port];
+    end
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      free_valid_f0[NUM_PIPES+PORTS+host] = host_deferred_free_b0[host];
+      free_phys_f0[NUM_PIPES+PORTS+host]  = port_wr_phys_b0[host];
     end
   end
 
@@ -602,8 +637,8 @@ module slv_dbuf
         busy_next[host] |= slot_q[phys].allocated && (slot_q[phys].host == HOST_W'(host));
       end
       for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        busy_next[host] |= trk_dbuf_alloc_valid[pipe] &&
-            (trk_dbuf_alloc[pipe].host == HOST_W'(host));
+        busy_next[host] |= qos_dbuf_alloc_valid[pipe] &&
+            (qos_dbuf_alloc[pipe].host == HOST_W'(host));
       end
     end
   end

@@ -39,7 +39,7 @@ module slv_decode
     logic                   rwd;
     logic [TAG_W-1:0]       tag;
     op_e                    op;
-    logic [RWD_BUF_W-1:0]   rwd_buf;
+    logic [SLOT_IDX_W-1:0]  slot;
     logic                   range_hit;
     logic                   generation;
     logic [BLOCK_IDX_W-1:0] block;
@@ -102,7 +102,7 @@ module slv_decode
     req_d1.rwd = qos_dec_req.rwd;
     req_d1.tag = qos_dec_req.tag;
     req_d1.op = qos_dec_req.op;
-    req_d1.rwd_buf = qos_dec_req.rwd_buf;
+    req_d1.slot = qos_dec_req.slot;
     req_d1.range_hit = hit_d1;
     req_d1.generation = dcm_dec_generation;
     req_d1.block = dpa_block_d1;
@@ -173,7 +173,7 @@ module slv_decode
     trk_req_d2.mport = channel_d2.mport;
     trk_req_d2.mem_line = channel_d2.mem_line;
     trk_req_d2.line_hash = hash_of_line(req_d2.dpa_line);
-    trk_req_d2.rwd_buf = req_d2.rwd_buf;
+    trk_req_d2.slot = req_d2.slot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -549,6 +549,21 @@ module slv_csr_smoke_tb
     expect_read(REG_LOAD_THRESHOLD0 + 4, 32'd64, "threshold 1");
     expect_read(REG_LOAD_THRESHOLD0 + 8, 32'd96, "threshold 2");
     expect_range(7, 3, 0, 0, 0, 1'b0);
+
+    $display("Checking the range staging registers after reset");
+    expect_read(REG_RANGE_HPA_BASE_LO, 32'd0, "staged HPA base low");
+    expect_read(REG_RANGE_HPA_BASE_HI, 32'd0, "staged HPA base high");
+    expect_read(REG_RANGE_HPA_LIMIT_LO, 32'd0, "staged HPA limit low");
+    expect_read(REG_RANGE_HPA_LIMIT_HI, 32'd0, "staged HPA limit high");
+    expect_read(REG_RANGE_DPA_BASE, 32'd0, "staged DPA base");
+    expect_read(REG_RANGE_ENABLE, 32'd0, "staged enable");
+    expect_read(REG_RANGE_SELECT, 32'd0, "range select");
+    expect_read(REG_RANGE_COMMIT, 32'd0, "commit result");
+
+    // Commit the untouched staging registers and expect range 0 of host 0 to stay disabled
+    apb_write(REG_RANGE_COMMIT, 32'd1);
+    expect_read(REG_RANGE_COMMIT, 32'd0, "commit result of the reset staging registers");
+    expect_range(0, 0, 0, 0, 0, 1'b0);
     expect_unmapped('h0FFC);
     expect_unmapped('h0402);
     expect_unmapped(range_reg(2, 1, 6));

@@ -41,10 +41,10 @@ module slv_dbuf_tb
   logic                                                  clk;
   logic                                                  rst_n;
 
-  logic          [   NUM_PIPES-1:0]                      dbuf_trk_slot_valid;
-  logic          [   NUM_PIPES-1:0][SLOT_IDX_W-1:0]      dbuf_trk_slot;
-  logic          [   NUM_PIPES-1:0]                      trk_dbuf_alloc_valid;
-  slot_alloc_t   [   NUM_PIPES-1:0]                      trk_dbuf_alloc;
+  logic          [   NUM_PIPES-1:0]                      dbuf_qos_slot_valid;
+  logic          [   NUM_PIPES-1:0][SLOT_IDX_W-1:0]      dbuf_qos_slot;
+  logic          [   NUM_PIPES-1:0]                      qos_dbuf_alloc_valid;
+  slot_alloc_t   [   NUM_PIPES-1:0]                      qos_dbuf_alloc;
   logic          [   NUM_PIPES-1:0]                      trk_dbuf_release_valid;
   logic          [   NUM_PIPES-1:0][SLOT_IDX_W-1:0]      trk_dbuf_release_slot;
   logic          [   NUM_HOSTS-1:0]                      hport_dbuf_wr_valid;
@@ -82,10 +82,10 @@ module slv_dbuf_tb
   ) u_dbuf (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .dbuf_trk_slot_valid     (dbuf_trk_slot_valid),
-      .dbuf_trk_slot           (dbuf_trk_slot),
-      .trk_dbuf_alloc_valid    (trk_dbuf_alloc_valid),
-      .trk_dbuf_alloc          (trk_dbuf_alloc),
+      .dbuf_qos_slot_valid     (dbuf_qos_slot_valid),
+      .dbuf_qos_slot           (dbuf_qos_slot),
+      .qos_dbuf_alloc_valid    (qos_dbuf_alloc_valid),
+      .qos_dbuf_alloc          (qos_dbuf_alloc),
       .trk_dbuf_release_valid  (trk_dbuf_release_valid),
       .trk_dbuf_release_slot   (trk_dbuf_release_slot),
       .hport_dbuf_wr_valid     (hport_dbuf_wr_valid),
@@ -125,6 +125,9 @@ module slv_dbuf_tb
   logic                      model_taken         [DBUF_SLOTS];
   logic                      model_record_due    [DBUF_SLOTS];
   logic                      model_record_seen   [DBUF_SLOTS];
+  logic                      model_refused       [DBUF_SLOTS];
+  logic                      model_release_wait  [DBUF_SLOTS];
+  int unsigned               model_grant_cycle   [DBUF_SLOTS];
   int unsigned               model_complete_cycle[DBUF_SLOTS];
   int unsigned               model_record_cycle  [DBUF_SLOTS];
   logic         [BEAT_W-1:0] model_data          [DBUF_SLOTS] [        2];
@@ -138,6 +141,8 @@ module slv_dbuf_tb
   write_job_t                write_queue         [     PORTS] [        $];
   read_job_t                 read_queue          [     PORTS] [        $];
   release_job_t              release_queue       [ NUM_PIPES] [        $];
+  logic                      grant_pending       [ NUM_PIPES];
+  slot_alloc_t               grant_record        [ NUM_PIPES];
   logic                      write_active        [     PORTS];
   logic                      read_active         [     PORTS];
   logic                      return_due          [     PORTS];
@@ -260,10 +265,8 @@ module slv_dbuf_tb
     end
   endtask
 
-  // Check slot offers, slot state and status outputs
-  task automatic check_state();
-    logic busy_now[NUM_HOSTS];
-
+  // Check the slot offers, which leave out the grant recorded in this cycle
+  task automatic check_offers();
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       int lowest;
       lowest = -1;
@@ -273,19 +276,24 @@ module slv_dbuf_tb
         end
       end
       if (lowest < 0) pool_full_cycles++;
-      if (dbuf_trk_slot_valid[pipe] != (lowest >= 0)) begin
-        fail($sformatf("pipe %0d slot offer valid %0b", pipe, dbuf_trk_slot_valid[pipe]));
-      end else if ((lowest >= 0) && (dbuf_trk_slot[pipe] != global_slot(lowest))) begin
+      if (dbuf_qos_slot_valid[pipe] != (lowest >= 0)) begin
+        fail($sformatf("pipe %0d slot offer valid %0b", pipe, dbuf_qos_slot_valid[pipe]));
+      end else if ((lowest >= 0) && (dbuf_qos_slot[pipe] != global_slot(lowest))) begin
         fail($sformatf(
              "pipe %0d offers slot %0h, lowest free is %0h",
              pipe,
-             dbuf_trk_slot[pipe],
+             dbuf_qos_slot[pipe],
              global_slot(
                  lowest
              )
              ));
       end
     end
+  endtask
+
+  // Check slot state and status outputs
+  task automatic check_state();
+    logic busy_now[NUM_HOSTS];
 
     for (int unsigned host = 0; host < NUM_HOSTS; host++) busy_now[host] = 1'b0;
 
@@ -318,7 +326,10 @@ module slv_dbuf_tb
              model_poison[slot]
              ));
       end
-      if (model_allocated[slot]) busy_now[model_host[slot]] = 1'b1;
+      // The buffer records a grant a cycle after it, and busy follows a cycle after that
+      if (model_allocated[slot] && (model_grant_cycle[slot] + 1 != cycle)) begin
+        busy_now[model_host[slot]] = 1'b1;
+      end
     end
 
     for (int unsigned slot = 0; slot < GLOBAL_SLOTS; slot++) begin
@@ -425,11 +436,12 @@ module slv_dbuf_tb
     end
   endtask
 
-  // Allocate and release slots like the trackers
+  // Record last cycle's grants like the grant stage, and release slots like the trackers
   task automatic drive_pools();
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      trk_dbuf_alloc_valid[pipe]   = 1'b0;
-      trk_dbuf_alloc[pipe]         = '0;
+      qos_dbuf_alloc_valid[pipe]   = grant_pending[pipe];
+      qos_dbuf_alloc[pipe]         = grant_record[pipe];
+      grant_pending[pipe]          = 1'b0;
       trk_dbuf_release_valid[pipe] = 1'b0;
       trk_dbuf_release_slot[pipe]  = '0;
 
@@ -437,8 +449,13 @@ module slv_dbuf_tb
         trk_dbuf_release_valid[pipe] = 1'b1;
         trk_dbuf_release_slot[pipe]  = global_slot(release_queue[pipe][0].slot);
       end
+    end
+  endtask
 
-      if (traffic_on && dbuf_trk_slot_valid[pipe] && (force_alloc || chance(load_percent))) begin
+  // Grant a request on the slot offered in this cycle
+  task automatic grant_slots();
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (traffic_on && dbuf_qos_slot_valid[pipe] && (force_alloc || chance(load_percent))) begin
         int unsigned host;
         int tag;
         host = $urandom_range(NUM_HOSTS - 1);
@@ -449,11 +466,76 @@ module slv_dbuf_tb
           if (!model_tag_used[host][candidate]) tag = candidate;
         end
         if (tag >= 0) begin
-          trk_dbuf_alloc_valid[pipe] = 1'b1;
-          trk_dbuf_alloc[pipe].slot  = dbuf_trk_slot[pipe];
-          trk_dbuf_alloc[pipe].host  = HOST_W'(host);
-          trk_dbuf_alloc[pipe].tag   = TAG_W'(tag);
-          trk_dbuf_alloc[pipe].read  = chance(50);
+          grant_pending[pipe]     = 1'b1;
+          grant_record[pipe].slot = dbuf_qos_slot[pipe];
+          grant_record[pipe].host = HOST_W'(host);
+          grant_record[pipe].tag  = TAG_W'(tag);
+          grant_record[pipe].read = chance(50);
+          model_grant(pipe);
+        end
+      end
+    end
+  endtask
+
+  task automatic model_grant(input int unsigned pipe);
+    begin
+      int unsigned slot;
+      int unsigned host;
+      slot = pool_slot(grant_record[pipe].slot);
+      host = grant_record[pipe].host;
+      allocations++;
+      progress                                     = 1'b1;
+      model_allocated[slot]                        = 1'b1;
+      model_read[slot]                             = grant_record[pipe].read;
+      model_host[slot]                             = host;
+      model_tag[slot]                              = grant_record[pipe].tag;
+      model_written[slot]                          = 2'b00;
+      model_poison[slot]                           = 1'b0;
+      model_taken[slot]                            = 1'b0;
+      model_record_due[slot]                       = 1'b0;
+      model_record_seen[slot]                      = 1'b0;
+      model_refused[slot]                          = 1'b0;
+      model_release_wait[slot]                     = 1'b0;
+      model_grant_cycle[slot]                      = cycle;
+      model_tag_used[host][grant_record[pipe].tag] = 1'b1;
+
+      if (chance(8)) begin
+        // Release a refused request a few cycles after its grant, unwritten if a read, while
+        // the host port may still copy it if a write
+        release_queue[pipe].push_back('{slot: slot, due: cycle + 2 + $urandom_range(3)});
+        refusals++;
+        model_refused[slot] = 1'b1;
+        if (!model_read[slot]) begin
+          write_job_t job;
+          for (int unsigned index = 0; index < 2; index++) begin
+            job.slot   = slot;
+            job.beat   = 1'(index);
+            job.poison = chance(6);
+            job.data   = random_beat();
+            write_queue[host].push_back(job);
+          end
+        end
+      end else begin
+        int unsigned writer;
+        logic reversed;
+        write_job_t job;
+        // Fill read lines from a memory port in beat order and write lines from their host
+        writer   = model_read[slot] ? NUM_HOSTS + $urandom_range(NUM_MPORTS - 1) : host;
+        reversed = !model_read[slot] && chance(25);
+        for (int unsigned index = 0; index < 2; index++) begin
+          job.slot   = slot;
+          job.beat   = 1'(index) ^ reversed;
+          job.poison = chance(6);
+          job.data   = random_beat();
+          write_queue[writer].push_back(job);
+        end
+        // Some write lines are read before their data is in, to test the written check
+        if (!model_read[slot] && chance(40)) begin
+          int unsigned reader;
+          reader = NUM_HOSTS + $urandom_range(NUM_MPORTS - 1);
+          read_queue[reader].push_back('{slot: slot, beat: 1'b0, release_slot: 1'b0});
+          read_queue[reader].push_back('{slot: slot, beat: 1'b1, release_slot: 1'b1});
+          early_reads++;
         end
       end
     end
@@ -515,58 +597,13 @@ module slv_dbuf_tb
 
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
       if (trk_dbuf_release_valid[pipe]) begin
-        model_free(release_queue[pipe][0].slot);
+        int unsigned slot;
+        slot = release_queue[pipe][0].slot;
         void'(release_queue[pipe].pop_front());
         progress = 1'b1;
-      end
-    end
-
-    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (trk_dbuf_alloc_valid[pipe]) begin
-        int unsigned slot;
-        int unsigned host;
-        slot = pool_slot(trk_dbuf_alloc[pipe].slot);
-        host = trk_dbuf_alloc[pipe].host;
-        allocations++;
-        progress                                       = 1'b1;
-        model_allocated[slot]                          = 1'b1;
-        model_read[slot]                               = trk_dbuf_alloc[pipe].read;
-        model_host[slot]                               = host;
-        model_tag[slot]                                = trk_dbuf_alloc[pipe].tag;
-        model_written[slot]                            = 2'b00;
-        model_poison[slot]                             = 1'b0;
-        model_taken[slot]                              = 1'b0;
-        model_record_due[slot]                         = 1'b0;
-        model_record_seen[slot]                        = 1'b0;
-        model_tag_used[host][trk_dbuf_alloc[pipe].tag] = 1'b1;
-
-        if (chance(8)) begin
-          // Release a refused request within a few cycles, unwritten
-          release_queue[pipe].push_back('{slot: slot, due: cycle + 1 + $urandom_range(3)});
-          refusals++;
-        end else begin
-          int unsigned writer;
-          logic reversed;
-          write_job_t job;
-          // Fill read lines from a memory port in beat order and write lines from their host
-          writer   = model_read[slot] ? NUM_HOSTS + $urandom_range(NUM_MPORTS - 1) : host;
-          reversed = !model_read[slot] && chance(25);
-          for (int unsigned index = 0; index < 2; index++) begin
-            job.slot   = slot;
-            job.beat   = 1'(index) ^ reversed;
-            job.poison = chance(6);
-            job.data   = random_beat();
-            write_queue[writer].push_back(job);
-          end
-          // Some write lines are read before their data is in, to test the written check
-          if (!model_read[slot] && chance(40)) begin
-            int unsigned reader;
-            reader = NUM_HOSTS + $urandom_range(NUM_MPORTS - 1);
-            read_queue[reader].push_back('{slot: slot, beat: 1'b0, release_slot: 1'b0});
-            read_queue[reader].push_back('{slot: slot, beat: 1'b1, release_slot: 1'b1});
-            early_reads++;
-          end
-        end
+        // A write line still being filled is freed by its last beat
+        if (!model_read[slot] && (model_written[slot] != 2'b11)) model_release_wait[slot] = 1'b1;
+        else model_free(slot);
       end
     end
 
@@ -626,8 +663,11 @@ module slv_dbuf_tb
             records_due++;
           end
           if (model_poison[job.slot]) poisoned_lines++;
-          // Write lines not yet queued for reading go to a memory port now
-          if (!model_read[job.slot]) begin
+          // A refused write line whose release came first is freed by this beat
+          if (model_release_wait[job.slot]) begin
+            model_free(job.slot);
+          end else if (!model_read[job.slot] && !model_refused[job.slot]) begin
+            // Write lines not yet queued for reading go to a memory port now
             int unsigned reader;
             logic queued;
             queued = 1'b0;
@@ -686,7 +726,9 @@ module slv_dbuf_tb
     drive_pools();
     drive_ports();
     #1;
+    check_offers();
     sample_handshakes();
+    grant_slots();
     idle_cycles = progress ? 0 : idle_cycles + 1;
     if (idle_cycles > IDLE_LIMIT) begin
       $fatal(1, "slv_dbuf_tb: watchdog, no handshake for %0d cycles at cycle %0d", IDLE_LIMIT,
@@ -703,15 +745,18 @@ module slv_dbuf_tb
   // Clear the model and the agents
   task automatic clear_model();
     for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
-      model_allocated[slot]   = 1'b0;
-      model_read[slot]        = 1'b0;
-      model_host[slot]        = 0;
-      model_tag[slot]         = 0;
-      model_written[slot]     = 2'b00;
-      model_poison[slot]      = 1'b0;
-      model_taken[slot]       = 1'b0;
-      model_record_due[slot]  = 1'b0;
-      model_record_seen[slot] = 1'b0;
+      model_allocated[slot]    = 1'b0;
+      model_read[slot]         = 1'b0;
+      model_host[slot]         = 0;
+      model_tag[slot]          = 0;
+      model_written[slot]      = 2'b00;
+      model_poison[slot]       = 1'b0;
+      model_taken[slot]        = 1'b0;
+      model_record_due[slot]   = 1'b0;
+      model_record_seen[slot]  = 1'b0;
+      model_refused[slot]      = 1'b0;
+      model_release_wait[slot] = 1'b0;
+      model_grant_cycle[slot]  = 0;
     end
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       model_busy_previous[host] = 1'b0;
@@ -728,6 +773,8 @@ module slv_dbuf_tb
       read_queue[port].delete();
     end
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      grant_pending[pipe] = 1'b0;
+      grant_record[pipe]  = '0;
       release_queue[pipe].delete();
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
         expected_free[pipe][host] = 0;
@@ -741,8 +788,8 @@ module slv_dbuf_tb
 
   // Drive idle inputs
   task automatic drive_idle();
-    trk_dbuf_alloc_valid   = '0;
-    trk_dbuf_alloc         = '0;
+    qos_dbuf_alloc_valid   = '0;
+    qos_dbuf_alloc         = '0;
     trk_dbuf_release_valid = '0;
     trk_dbuf_release_slot  = '0;
     hport_dbuf_wr_valid    = '0;
@@ -768,7 +815,9 @@ module slv_dbuf_tb
     force_alloc = 1'b1;
     run_cycle();
     force_alloc = 1'b0;
-    if (trk_dbuf_alloc_valid == '0) fail("no allocation in the first cycle after reset");
+    if (grant_pending[0] == 1'b0 && grant_pending[NUM_PIPES-1] == 1'b0) begin
+      fail("no grant in the first cycle after reset");
+    end
     resets_done++;
   endtask
 
@@ -825,7 +874,7 @@ module slv_dbuf_tb
 
     // Check that every slot came back
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      if (!dbuf_trk_slot_valid[pipe] || (dbuf_trk_slot[pipe] != global_slot(
+      if (!dbuf_qos_slot_valid[pipe] || (dbuf_qos_slot[pipe] != global_slot(
               pipe * POOL_SLOTS
           ))) begin
         fail($sformatf("pipe %0d pool not empty at the end", pipe));

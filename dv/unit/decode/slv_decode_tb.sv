@@ -17,7 +17,7 @@ module slv_decode_tb;
     logic                   rwd;
     logic [TAG_W-1:0]       tag;
     op_e                    op;
-    logic [RWD_BUF_W-1:0]   rwd_buf;
+    logic [SLOT_IDX_W-1:0]  slot;
     logic                   generation;
     status_e                status;
     logic                   mapped;
@@ -128,7 +128,7 @@ module slv_decode_tb;
         rwd: 1'b0,
         tag: '0,
         op: OP_BAD,
-        rwd_buf: '0,
+        slot: '0,
         generation: 1'b0,
         status: STATUS_OK,
         mapped: 1'b0,
@@ -142,7 +142,7 @@ module slv_decode_tb;
     result.rwd = req.rwd;
     result.tag = req.tag;
     result.op = req.op;
-    result.rwd_buf = req.rwd_buf;
+    result.slot = req.slot;
     result.generation = generation;
     hpa_block = longint'(req.hpa_line) >> BLOCK_LINES_SHIFT;
     result.mapped = 1'b0;
@@ -214,7 +214,7 @@ module slv_decode_tb;
     end
     if (dec_trk_req.host != expected.host || dec_trk_req.rwd != expected.rwd
         || dec_trk_req.tag != expected.tag || dec_trk_req.op != expected.op
-        || dec_trk_req.rwd_buf != expected.rwd_buf
+        || dec_trk_req.slot != expected.slot
         || dec_trk_req.generation != expected.generation) begin
       report("request fields changed", expected);
     end
@@ -274,7 +274,7 @@ module slv_decode_tb;
     req.tag = tag;
     req.op = op;
     req.hpa_line = HPA_LINE_W'(hpa_line);
-    req.rwd_buf = RWD_BUF_W'($urandom);
+    req.slot = SLOT_IDX_W'($urandom);
     generation = 1'($urandom);
     @(negedge clk);
     qos_dec_valid = 1'b1;
@@ -402,7 +402,7 @@ module slv_decode_tb;
             tag: '0,
             op: op,
             hpa_line: HPA_LINE_W'(hpa_block * BLOCK_LINES + 5),
-            rwd_buf: '0
+            slot: '0
         },
         1'b0
     );
