@@ -236,6 +236,9 @@ module slv_gate_reset_tb;
   int ndr_device_credit[NUM_HOSTS];
   int drs_device_credit[NUM_HOSTS];
   int bisnp_device_credit[NUM_HOSTS];
+  logic link_open[NUM_HOSTS];
+  int link_open_cycle[NUM_HOSTS];
+  int link_first_grant_cycle[NUM_HOSTS];
 
   // Expected responses, indexed by host and tag
   logic expect_pending[NUM_HOSTS*NUM_TAGS];
@@ -352,9 +355,14 @@ module slv_gate_reset_tb;
       lnk_slv_drs_ready[host] = 1'b1;
       lnk_slv_bisnp_ready[host] = 1'b1;
 
-      lnk_slv_ndr_credit[host] = ndr_grant_pending[host] > 0;
-      lnk_slv_drs_credit[host] = drs_grant_pending[host] > 0;
-      lnk_slv_bisnp_credit[host] = bisnp_grant_pending[host] > 0;
+      // Grant link credits only from the cycle after the port's first REQ credit
+      lnk_slv_ndr_credit[host] = link_open[host] && ndr_grant_pending[host] > 0;
+      lnk_slv_drs_credit[host] = link_open[host] && drs_grant_pending[host] > 0;
+      lnk_slv_bisnp_credit[host] = link_open[host] && bisnp_grant_pending[host] > 0;
+      if (link_first_grant_cycle[host] < 0 && (lnk_slv_ndr_credit[host]
+          || lnk_slv_drs_credit[host] || lnk_slv_bisnp_credit[host])) begin
+        link_first_grant_cycle[host] = cycle;
+      end
     end
 
     // Drive the memory ports
@@ -381,6 +389,10 @@ module slv_gate_reset_tb;
 
     for (int host = 0; host < NUM_HOSTS; host++) begin
       // Count the device's credits and the first open cycle
+      if (slv_lnk_req_credit[host] === 1'b1 && !link_open[host]) begin
+        link_open[host] = 1'b1;
+        link_open_cycle[host] = cycle;
+      end
       if (slv_lnk_req_credit[host] === 1'b1) begin
         req_credit[host]++;
         req_credit_total[host]++;
@@ -928,10 +940,18 @@ module slv_gate_reset_tb;
       ndr_device_credit[host] = 0;
       drs_device_credit[host] = 0;
       bisnp_device_credit[host] = 0;
+      link_open[host] = 1'b0;
+      link_open_cycle[host] = -1;
+      link_first_grant_cycle[host] = -1;
       ndr_seen[host] = 0;
       ndr_stalled[host] = 1'b0;
       ndr_stalled_msg[host] = '0;
     end
+    // Host 0's link grants one NDR credit, and host 1's one DRS and one BISNP credit, in the first
+    // cycle allowed
+    ndr_grant_pending[0]   = 1;
+    drs_grant_pending[1]   = 1;
+    bisnp_grant_pending[1] = 1;
     for (int slot = 0; slot < NUM_HOSTS * NUM_TAGS; slot++) begin
       expect_pending[slot] = 1'b0;
       expect_status[slot]  = '0;
@@ -1043,6 +1063,20 @@ module slv_gate_reset_tb;
              ));
       end
     end
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      checks++;
+      if (link_open_cycle[host] < 0 || link_first_grant_cycle[host] != link_open_cycle[host] + 1) begin
+        fail($sformatf(
+             "host %0d: first link credit in cycle %0d, first REQ credit in cycle %0d",
+             host,
+             link_first_grant_cycle[host],
+             link_open_cycle[host]
+             ));
+      end
+    end
+    $display(
+        "gate: link credits granted in cycles %0d and %0d, each the cycle after the port's first REQ credit",
+        link_first_grant_cycle[0], link_first_grant_cycle[1]);
     $display("gate: credits granted, checking register reset values");
 
     // Reset values
@@ -1197,11 +1231,12 @@ module slv_gate_reset_tb;
 
     // Host 0: refused reads and writes, answered by NDR
     $display("gate: host 0 sends refused requests");
-    ndr_grant_pending[0]   = 3;
+    // The NDR credit granted in the first allowed cycle is one of host 0's three
+    ndr_grant_pending[0]   = 2;
     drs_grant_pending[0]   = 2;
     bisnp_grant_pending[0] = 2;
-    drs_grant_pending[1]   = 2;
-    bisnp_grant_pending[1] = 2;
+    drs_grant_pending[1]   = 1;
+    bisnp_grant_pending[1] = 1;
     send_req(0, 7'd1, REQ_RDNC, block_line(16'h10, 5), 1'b1, STATUS_ACCESS_ERR);
     send_req(0, 7'd2, REQ_RDNC, block_line(16'h30, 0), 1'b1, STATUS_DECODE_ERR);
     send_req(0, 7'd3, 3'd6, block_line(16'h30, 0), 1'b1, STATUS_OPCODE_ERR);

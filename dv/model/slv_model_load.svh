@@ -30,6 +30,16 @@ class slv_model_load;
   int host_in_flight[MAX_HOSTS][MAX_PIPES];
   int host_peak[MAX_HOSTS][MAX_PIPES];
 
+  // Bursts of each host sent to memory since the start, and the sends of one watched host
+  longint host_bursts[MAX_HOSTS];
+  int watch_host;
+  typedef struct {
+    int port;
+    longint addr;
+    longint cycle;
+  } burst_t;
+  burst_t watched[$];
+
   // Bounds of each recent cycle, oldest first
   typedef struct {
     longint cycle;
@@ -48,6 +58,8 @@ class slv_model_load;
     enabled = 1'b0;
     lag = 4;
     thresholds = '{32, 64, 96};
+    watch_host = -1;
+    foreach (host_bursts[host]) host_bursts[host] = 0;
     failures = 0;
     worst_text = "";
     foreach (checked[index]) checked[index] = 0;
@@ -218,6 +230,8 @@ class slv_model_load;
     else read_owner[key] = host * MAX_PIPES + pipe;
     in_flight++;
     if (host >= 0) begin
+      host_bursts[host]++;
+      if (host == watch_host) watched.push_back('{port, addr, now});
       host_in_flight[host][pipe]++;
       if (host_in_flight[host][pipe] > host_peak[host][pipe])
         host_peak[host][pipe] = host_in_flight[host][pipe];

@@ -199,6 +199,17 @@ module slv_tb
   end
 
 
+  // Raise an armed port reset request in the cycle after an RWD first beat
+  always @(posedge clk) begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (ctrl.reset_in_rwd_line[host] && lnk_slv_rwd_valid[host] && slv_lnk_rwd_ready[host]
+          && !lnk_slv_rwd_msg[host].last) begin
+        ctrl.port_reset_req[host] <= 1'b1;
+        ctrl.reset_in_rwd_line[host] <= 1'b0;
+      end
+    end
+  end
+
   // Clock and cycle count
   initial begin
     clk = 1'b0;
@@ -235,6 +246,7 @@ module slv_tb
     cycle = 0;
     ctrl.rst_n = 1'b0;
     ctrl.port_reset_req = '0;
+    ctrl.reset_in_rwd_line = '0;
     if (!$value$plusargs("seed=%d", value)) value = 1;
     seed = longint'(value);
     verbose = $test$plusargs("verbose");

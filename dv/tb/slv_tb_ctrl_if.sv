@@ -16,5 +16,6 @@ interface slv_tb_ctrl_if
   logic                  pslverr;
   logic [MAX_HOSTS-1:0]  port_reset_req;
   logic [MAX_HOSTS-1:0]  port_reset_active;
+  logic [MAX_HOSTS-1:0]  reset_in_rwd_line;
   logic                  irq;
 endinterface

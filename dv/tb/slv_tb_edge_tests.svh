@@ -24,6 +24,7 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_credit_return": test_edge_credit_return();
       "edge_credit_coherent": test_edge_credit_coherent();
       "edge_credit_single": test_edge_credit_single();
+      "edge_credit_first_cycle": test_edge_credit_first_cycle();
       "edge_error_rows": test_edge_error_rows();
       "edge_port_reset_stages": test_edge_port_reset_stages();
       "edge_axi_order": test_edge_axi_order(1'b0);
@@ -33,6 +34,12 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_range_commit": test_edge_range_commit();
       "edge_rwd_beat1_header": test_edge_rwd_beat1_header();
       "edge_init_credits": test_edge_init_credits();
+      "edge_event_log_full": test_edge_event_log_full();
+      "edge_cmd_queue_refusals": test_edge_cmd_queue_refusals();
+      "edge_port_reset_sources": test_edge_port_reset_sources();
+      "edge_reset_bisnp_waiting": test_edge_reset_bisnp_waiting();
+      "edge_birsp_overrun": test_edge_birsp_overrun();
+      "edge_sf_marked_way": test_edge_sf_marked_way();
       default: super.run_test(name);
     endcase
   endtask
@@ -398,6 +405,44 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     expect_credits_home("after traffic on single link credits");
     expect_device_empty("after traffic on single link credits");
     check_logs();
+  endtask
+
+  // Each link grants one credit per device-to-host channel in the first cycle the interface allows
+  task test_edge_credit_first_cycle();
+    string names[3] = '{"NDR", "DRS", "BISNP"};
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].link_ndr_credits = 1;
+      host_ctl[host].link_drs_credits = 1;
+      host_ctl[host].link_bisnp_credits = 1;
+      host_ctl[host].credit_gap_percent = 0;
+      host_ctl[host].withhold_per_mille = 0;
+    end
+
+    // Check the first grant of every channel against the port's first REQ credit
+    wait_init();
+    repeat (20) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int channel = 0; channel < 3; channel++) begin
+        model.bump("first-cycle link grants checked");
+        if (host_ctl[host].link_open_cycle < 0
+            || host_ctl[host].link_first_grant[channel] != host_ctl[host].link_open_cycle)
+          model.error($sformatf("host %0d: first %0s link credit at cycle %0d, first REQ credit at cycle %0d",
+                                host, names[channel], host_ctl[host].link_first_grant[channel],
+                                host_ctl[host].link_open_cycle));
+      end
+    end
+    $display("cycle %0d: every link granted NDR, DRS and BISNP in the cycle after the first REQ credit (host 0 at cycle %0d)",
+             cycle, host_ctl[0].link_open_cycle + 1);
+
+    // Run coherent traffic on those single credits, so a lost credit stops a channel
+    test_coherent_random();
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].withhold_per_mille = 0;
+      host_ctl[host].credit_gap_percent = 0;
+    end
+    required.push_back("first-cycle link grants checked");
+    required.push_back("credit returns checked");
+    expect_credits_home("after coherent traffic on first-cycle link credits");
   endtask
 
   // Random coherent traffic while the link grants two NDR and DRS credits and one BISNP credit
@@ -1275,6 +1320,543 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       end
     end
     sent_all.delete();
+    check_logs();
+  endtask
+
+  // Bad BIAcks of one host until the event log and the error record queue overflow
+  task test_edge_event_log_full();
+    localparam int LOG_DEPTH = 16;
+    localparam int SENT = 20;
+    bit [31:0] word;
+    bit [31:0] high;
+    bit [31:0] low;
+    int host;
+    longint started;
+    required = '{"directed checks"};
+    min_transactions = 0;
+    wait_init();
+    host = num_hosts - 1;
+
+    // Tags with bit 6 set name no back-invalidate in any build
+    for (int index = 0; index < SENT; index++) host_ctl[host].biack_ready.push_back('h40 + index);
+    started = cycle;
+    while (host_ctl[host].biack_ready.size() > 0 || host_ctl[host].birsp_credits != BIRSP_CREDITS) begin
+      @(posedge vif.clk);
+      if (cycle - started > 5_000) fail_now("the bad BIAcks were not sent");
+    end
+    repeat (50) @(posedge vif.clk);
+    $display("cycle %0d: %0d bad BIAcks sent by host %0d", cycle, SENT, host);
+
+    // Counts, overflow counters and the port's protocol error counter
+    expect_register(REG_EVENT_COUNT, 5, LOG_DEPTH, "EVENT_COUNT");
+    expect_register(REG_EVENT_OVERFLOW, 16, SENT - LOG_DEPTH, "EVENT_OVERFLOW");
+    expect_register(REG_ERROR_COUNT, 5, LOG_DEPTH, "ERROR_COUNT");
+    expect_register(REG_ERROR_OVERFLOW, 16, SENT - LOG_DEPTH, "ERROR_OVERFLOW");
+    reg_read(REG_PORT_ERR_BASE + APB_ADDR_W'(host) * PORT_ERR_HOST_STRIDE + PORT_ERR_COUNT1, word);
+    model.bump("directed checks");
+    if (int'(word[15:8]) != SENT)
+      model.error($sformatf("PORT_ERR_COUNT1 counts %0d bad BIRSPs, expected %0d", word[15:8], SENT));
+
+    // The first sixteen of each, in order
+    for (int index = 0; index <= LOG_DEPTH; index++) begin
+      reg_read(REG_EVENT, word);
+      model.bump("directed checks");
+      if (index == LOG_DEPTH) begin
+        if (word[31]) model.error("the event log holds more than 16 events");
+      end else if (!word[31] || int'(word[30:27]) != int'(EVT_BAD_BIRSP) || int'(word[26:24]) != host) begin
+        model.error($sformatf("event %0d reads 0x%08h, expected BAD_BIRSP of host %0d", index, word, host));
+      end
+      reg_read(REG_ERROR_LO, low);
+      reg_read(REG_ERROR_HI, high);
+      model.bump("directed checks");
+      if (index == LOG_DEPTH) begin
+        if (high[31]) model.error("the error record queue holds more than 16 records");
+      end else if (!high[31] || int'(high[30:28]) != int'(ERR_PROTOCOL) || int'(high[26:24]) != host
+                   || int'(high[22:16]) != 'h40 + index) begin
+        model.error($sformatf("record %0d reads 0x%08h, expected PROTOCOL of host %0d tag 0x%0h",
+                              index, high, host, 'h40 + index));
+      end
+    end
+  endtask
+
+  task expect_register(input bit [APB_ADDR_W-1:0] addr, input int width, input int expected,
+                       input string name);
+    bit [31:0] word;
+    reg_read(addr, word);
+    model.bump("directed checks");
+    if (int'(word & ((32'd1 << width) - 1)) != expected)
+      model.error($sformatf("%0s reads %0d, expected %0d", name, word & ((32'd1 << width) - 1), expected));
+  endtask
+
+  // Every opcode written to a full command queue, known and unknown
+  task test_edge_cmd_queue_refusals();
+    typedef struct {
+      int opcode;
+      int block;
+      bit [7:0] owners;
+      int ways;
+      int granule;
+    } refused_t;
+    bit [31:0] words[$];
+    bit [31:0] expected[$];
+    refused_t refused[$];
+    dcm_cmd_t command;
+    longint started;
+    int result;
+    slv_model_txn txn;
+    required = '{"register values checked", "command results checked", "directed checks"};
+    min_transactions = 3;
+    wait_init();
+    set_range(0, 0, 1'b1, hpa_block(0, 0), hpa_block(0, 0) + 7, 40, result);
+
+    // Five ADDs, the first sanitizing while four wait
+    for (int index = 0; index < 5; index++) begin
+      command = '{opcode: CMD_ADD, block: BLOCK_IDX_W'(40 + index), owners: 8'b1,
+                  coherent: 1'b0, ways: WAYS_1, granule: '0};
+      expected.push_back(result_event(int'(model.cmd_issue(command)), 40 + index));
+      reg_write(REG_CMD, cmd_word(3'(CMD_ADD), 11'(40 + index), 8'b1, 1'b0, 2'(WAYS_1), 3'd0));
+    end
+    expect_read(REG_CMD_COUNT, 32'd4, "CMD_COUNT with four commands behind a running one");
+
+    // Writes of each other opcode to the full queue
+    refused.push_back('{opcode: CMD_SET_INTERLEAVE, block: 1024, owners: 8'b0, ways: 1, granule: 2});
+    refused.push_back('{opcode: CMD_RELEASE, block: 40, owners: 8'b0, ways: 0, granule: 0});
+    refused.push_back('{opcode: CMD_MOVE, block: 41, owners: 8'b10, ways: 0, granule: 0});
+    refused.push_back('{opcode: CMD_ADD, block: 45, owners: 8'b1, ways: 0, granule: 0});
+    refused.push_back('{opcode: 4, block: 46, owners: 8'b1, ways: 0, granule: 0});
+    refused.push_back('{opcode: 7, block: 47, owners: 8'b0, ways: 3, granule: 7});
+    foreach (refused[i]) begin
+      reg_write(REG_CMD, cmd_word(3'(refused[i].opcode), 11'(refused[i].block), refused[i].owners,
+                                  1'b0, 2'(refused[i].ways), 3'(refused[i].granule)));
+      expect_read(REG_CMD_COUNT, 32'd4, $sformatf("CMD_COUNT after opcode %0d was written to the full queue",
+                                                   refused[i].opcode));
+      pop_events(words);
+      model.bump("directed checks");
+      if (words.size() != 1 || !same_event(words[0], result_event(CMD_RESULT_QUEUE_FULL, refused[i].block)))
+        model.error($sformatf("opcode %0d to the full queue: the log holds %0d events, first 0x%08h, expected one QUEUE_FULL event 0x%08h",
+                              refused[i].opcode, words.size(), words.size() > 0 ? words[0] : 0,
+                              result_event(CMD_RESULT_QUEUE_FULL, refused[i].block)));
+    end
+    $display("cycle %0d: %0d commands refused by the full queue", cycle, refused.size());
+
+    // The five ADDs end in order
+    started = cycle;
+    while (expected.size() > 0) begin
+      repeat (16) @(posedge vif.clk);
+      pop_events(words);
+      foreach (words[i]) begin
+        model.bump("directed checks");
+        if (expected.size() == 0) begin
+          model.error($sformatf("event 0x%08h after every command had its result", words[i]));
+          continue;
+        end
+        if (!same_event(words[i], expected[0]))
+          model.error($sformatf("result event 0x%08h, expected 0x%08h", words[i], expected[0]));
+        model.cmd_result(cmd_result_e'((words[i] >> 11) & 'hF), int'(words[i] & 'h7FF));
+        void'(expected.pop_front());
+      end
+      if (cycle - started > 2_000_000) begin
+        model.error($sformatf("%0d commands without a result", expected.size()));
+        break;
+      end
+    end
+    expect_read(REG_CMD_COUNT, 32'd0, "CMD_COUNT after every command ran");
+
+    // The refused RELEASE and MOVE left host 0 its blocks
+    do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 5), '0, txn);
+    expect_data(txn, '0, "read of the block whose RELEASE was refused");
+    do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0) + 1, 5), '0, txn);
+    expect_data(txn, '0, "read of the block whose MOVE was refused");
+    do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0) + 5, 5), '0, txn);
+    expect_status(txn, STATUS_ACCESS_ERR, "read of the block whose ADD was refused");
+
+    // The group of the refused SET_INTERLEAVE takes one normally
+    fm_command(CMD_SET_INTERLEAVE, 1024, '0, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 1, result);
+    model.bump("directed checks");
+    if (result != CMD_DONE) model.error($sformatf("SET_INTERLEAVE after the refusals gave %0d", result));
+    check_logs();
+  endtask
+
+  // Tell the host model that the port may drop ready from the cycle after the register write
+  task request_by_register(input int host);
+    reg_write(REG_PORT_RESET, 32'(1 << host));
+    host_ctl[host].reset_requested = 1'b1;
+  endtask
+
+  // Hold a port reset by one source while the other comes and goes
+  task hold_second_source(input int host, input bit register_first, input string stage);
+    longint started;
+    if (register_first) request_by_register(host);
+    else vif.port_reset_req[host] <= 1'b1;
+    repeat (40) @(posedge vif.clk);
+    if (register_first) vif.port_reset_req[host] <= 1'b1;
+    else reg_write(REG_PORT_RESET, 32'(1 << host));
+    repeat (20) @(posedge vif.clk);
+    if (register_first) reg_write(REG_PORT_RESET, 32'h0);
+    else vif.port_reset_req[host] <= 1'b0;
+    repeat (300) @(posedge vif.clk);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[host])
+      model.error($sformatf("%0s: the port left reset while the %0s still requested it", stage,
+                            register_first ? "link" : "PORT_RESET register"));
+    port_release(host, !register_first, stage);
+  endtask
+
+  // The port works at full credit after a reset
+  task expect_port_back(input int host, input int round, input string stage);
+    slv_model_txn txn;
+    slv_line_t data;
+    while (!host_ctl[host].idle()) @(posedge vif.clk);
+    expect_credits_home_one(host, stage);
+    data = rng.line();
+    do_request(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 500 + round), data, txn);
+    do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 500 + round), '0, txn);
+    expect_data(txn, data, {"write and read after a port reset ", stage});
+  endtask
+
+  // Port resets from both sources in one cycle, a second source during a reset, a reset before
+  // INIT_DONE and one between the beats of an RWD line
+  task test_edge_port_reset_sources();
+    slv_model_txn txns[$];
+    bit [31:0] status;
+    bit both_seen;
+    int round;
+    longint started;
+    string stage;
+    required = '{"read data checked", "write completions checked", "directed checks",
+                 "credit returns checked", "reset requested before INIT_DONE",
+                 "reset request in the cycle after an RWD first beat"};
+    min_transactions = 500;
+
+    // A link reset request while the block table is cleared, once the reset synchronizer lets go
+    stage = "requested before INIT_DONE";
+    repeat (4) @(posedge vif.clk);
+    vif.port_reset_req[0] <= 1'b1;
+    @(posedge vif.clk);
+    @(posedge vif.clk);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[0])
+      model.error($sformatf("%0s: port reset active did not rise the cycle after the request", stage));
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_INIT_DONE]) model.bump("reset requested before INIT_DONE");
+    wait_init();
+    repeat (100) @(posedge vif.clk);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[0] || host_ctl[0].req_credits != 0)
+      model.error($sformatf("%0s: port 0 reset active %0d with %0d REQ credits after INIT_DONE", stage,
+                            vif.port_reset_active[0], host_ctl[0].req_credits));
+    for (int host = 1; host < num_hosts; host++) begin
+      model.bump("directed checks");
+      if (host_ctl[host].req_credits != REQ_CREDITS)
+        model.error($sformatf("%0s: host %0d holds %0d REQ credits after INIT_DONE", stage, host,
+                              host_ctl[host].req_credits));
+    end
+    port_release(0, 1'b0, stage);
+    expect_credits_home_one(0, stage);
+
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 128);
+    start_hosts(1, num_hosts - 1);
+    repeat (500) @(posedge vif.clk);
+    round = 0;
+
+    // Both sources rise in one cycle at one of these offsets from the APB write
+    for (int offset = 1; offset <= 5; offset++) begin
+      stage = $sformatf("from the link %0d cycles into the PORT_RESET write", offset);
+      txns.delete();
+      for (int index = 0; index < 20; index++)
+        txns.push_back(queue(0, index % 2, index % 2 ? RWD_WRNC : REQ_RDNC,
+                             line_addr(hpa_block(0, 0), 20 * offset + index), rng.line()));
+      repeat (int'(rng.range(2, 30))) @(posedge vif.clk);
+      fork
+        request_by_register(0);
+        begin
+          repeat (offset) @(posedge vif.clk);
+          vif.port_reset_req[0] <= 1'b1;
+        end
+      join
+      @(posedge vif.clk);
+      @(posedge vif.clk);
+      model.bump("directed checks");
+      if (!vif.port_reset_active[0]) model.error($sformatf("%0s: port reset active is low", stage));
+      repeat (60) @(posedge vif.clk);
+      if (offset[0]) begin
+        vif.port_reset_req[0] <= 1'b0;
+        repeat (200) @(posedge vif.clk);
+        model.bump("directed checks");
+        if (!vif.port_reset_active[0])
+          model.error($sformatf("%0s: the port left reset while PORT_RESET still requested it", stage));
+        port_release(0, 1'b1, stage);
+      end else begin
+        reg_write(REG_PORT_RESET, 32'h0);
+        repeat (200) @(posedge vif.clk);
+        model.bump("directed checks");
+        if (!vif.port_reset_active[0])
+          model.error($sformatf("%0s: the port left reset while the link still requested it", stage));
+        port_release(0, 1'b0, stage);
+      end
+      wait_list(txns, 100_000);
+      expect_port_back(0, round++, stage);
+    end
+
+    // A second source while the first holds the port in reset
+    for (int order = 0; order < 2; order++) begin
+      stage = order ? "with the link joining PORT_RESET" : "with PORT_RESET joining the link";
+      txns.delete();
+      for (int index = 0; index < 20; index++)
+        txns.push_back(queue(0, index % 2, index % 2 ? RWD_WRNC : REQ_RDNC,
+                             line_addr(hpa_block(0, 0), 140 + 20 * order + index), rng.line()));
+      hold_second_source(0, order[0], stage);
+      wait_list(txns, 100_000);
+      expect_port_back(0, round++, stage);
+    end
+
+    // A link reset request in the cycle after the first beat of a WrNC
+    stage = "between the beats of an RWD line";
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      txns.delete();
+      for (int index = 0; index < 8; index++)
+        txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), 600 + 8 * attempt + index),
+                             rng.line()));
+      vif.reset_in_rwd_line[0] <= 1'b1;
+      started = cycle;
+      while (!vif.port_reset_req[0]) begin
+        @(posedge vif.clk);
+        if (cycle - started > 20_000) fail_now($sformatf("%0s: no RWD first beat was seen", stage));
+      end
+      model.bump("reset request in the cycle after an RWD first beat");
+      @(posedge vif.clk);
+      @(posedge vif.clk);
+      model.bump("directed checks");
+      if (!vif.port_reset_active[0])
+        model.error($sformatf("%0s: port reset active did not rise the cycle after the request", stage));
+      repeat (100) @(posedge vif.clk);
+      port_release(0, 1'b0, stage);
+      wait_list(txns, 100_000);
+      expect_port_back(0, round++, stage);
+    end
+
+    stop_generators();
+    wait_idle(100_000);
+    sent_all.delete();
+    expect_credits_home("after the port resets");
+    expect_device_empty("after the port resets");
+    check_logs();
+  endtask
+
+  // Back-invalidates pile up for a host that drains no BISNP, and its port is reset
+  task test_edge_reset_bisnp_waiting();
+    localparam int LINES = 24;
+    slv_model_txn txn;
+    slv_model_txn taken[$];
+    slv_line_t values[LINES];
+    int owner;
+    int taker;
+    longint started;
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "directed checks", "lines read back"};
+    min_transactions = 100;
+
+    // The link grants the device all 16 BISNP credits it can hold
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].link_bisnp_credits = 16;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    taker = 1;
+    for (int index = 0; index < LINES; index++) begin
+      take(owner, 0, 300 + index, REQ_RDE, txn);
+      values[index] = current_value(0, 300 + index);
+    end
+    wait_quiet(10_000, "owner fills");
+
+    // RdE of every line from the other host while the owner drains nothing
+    host_ctl[owner].bisnp_ready_percent = 0;
+    for (int index = 0; index < LINES; index++)
+      taken.push_back(caches[taker].request(shared_line(taker, 0, 300 + index), REQ_RDE));
+    started = cycle;
+    while (!host_ctl[owner].bisnp_offered) begin
+      @(posedge vif.clk);
+      if (cycle - started > 5_000) fail_now("no BIInv offered to the owner");
+    end
+    repeat (400) @(posedge vif.clk);
+    model.bump("directed checks");
+    foreach (taken[i])
+      if (taken[i].done)
+        model.error($sformatf("%0s answered while the owner had not answered its BIInv", taken[i].describe()));
+    $display("cycle %0d: %0d RdEs wait for BIInvs to host %0d, which drains nothing", cycle, LINES, owner);
+
+    // The owner's port is reset, and the device answers every BIInv for it
+    vif.port_reset_req[owner] <= 1'b1;
+    started = cycle;
+    while (!host_ctl[owner].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100) fail_now("the owner's port did not enter reset");
+    end
+    host_ctl[owner].bisnp_ready_percent = -1;
+    wait_all(taken, 40_000);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[owner]) model.error("the owner's port left reset before the RdEs completed");
+    foreach (taken[i]) expect_data(taken[i], values[i], "RdE answered while the owner's port is in reset");
+    vif.port_reset_req[owner] <= 1'b0;
+    started = cycle;
+    while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
+    end
+
+    // Traffic on the same lines after the reset
+    for (int host = 0; host < num_hosts; host++)
+      for (int index = 0; index < LINES; index++)
+        caches[host].lines.push_back(shared_line(host, 0, 300 + index));
+    run_coherent(80, 0, 1_000_000);
+    for (int index = 0; index < 4; index++) read_current(owner, 0, 300 + index);
+    wait_quiet(20_000, "read-back");
+    repeat (40) @(posedge vif.clk);
+    check_credits(owner);
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // Bad BIAcks, the first of them offered as the port leaves a reset and before its BIRSP
+  // credits come back
+  task test_edge_birsp_overrun();
+    localparam int LATE = 4;
+    localparam int WITH_CREDIT = 8;
+    bit [31:0] word;
+    int host;
+    int sent;
+    int seen;
+    longint started;
+    required = '{"directed checks", "credit returns checked", "BIRSP overrun sent"};
+    min_transactions = 0;
+    wait_init();
+    host = num_hosts - 1;
+
+    // Queue the BIAcks while the port is in reset, so they wait for it to open
+    vif.port_reset_req[host] <= 1'b1;
+    started = cycle;
+    while (!host_ctl[host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100) fail_now("the port did not enter reset");
+    end
+    host_ctl[host].birsp_overrun_requests = 1;
+    for (int index = 0; index < LATE; index++) host_ctl[host].biack_ready.push_back('h40 + index);
+    sent = LATE;
+    repeat (20) @(posedge vif.clk);
+    port_release(host, 1'b0, "BIAcks queued in reset");
+
+    // Tags with bit 6 set name no back-invalidate in any build
+    started = cycle;
+    while (host_ctl[host].biack_ready.size() > 0 || host_ctl[host].birsp_credits != BIRSP_CREDITS) begin
+      @(posedge vif.clk);
+      if (cycle - started > 5_000) fail_now("the BIAcks queued in reset were not sent");
+    end
+    $display("cycle %0d: %0d bad BIAcks sent by host %0d after its reset, %0d of them without a credit",
+             cycle, LATE, host, host_ctl[host].overruns_sent);
+    if (host_ctl[host].overruns_sent == 1) model.bump("BIRSP overrun sent");
+    else model.error($sformatf("host %0d sent %0d BIAcks without a credit, expected 1", host,
+                               host_ctl[host].overruns_sent));
+
+    // Back to back with credits
+    for (int index = 0; index < WITH_CREDIT; index++)
+      host_ctl[host].biack_ready.push_back('h40 + (LATE + index) % 64);
+    sent += WITH_CREDIT;
+    started = cycle;
+    while (host_ctl[host].biack_ready.size() > 0 || host_ctl[host].birsp_credits != BIRSP_CREDITS) begin
+      @(posedge vif.clk);
+      if (cycle - started > 5_000) fail_now("the bad BIAcks were not sent");
+    end
+    repeat (50) @(posedge vif.clk);
+    drain_events();
+    drain_records();
+    $display("cycle %0d: %0d bad BIAcks sent by host %0d", cycle, sent, host);
+
+    // Each BIAck was dropped and logged, and the overrun once more
+    seen = events_seen.exists(EVT_BAD_BIRSP) ? events_seen[EVT_BAD_BIRSP] : 0;
+    model.bump("directed checks");
+    if (seen != sent) model.error($sformatf("%0d BAD_BIRSP events, expected %0d", seen, sent));
+    check_event_count(EVT_CREDIT_OVERRUN, host, host_ctl[host].overruns_sent);
+    seen = records_seen.exists(ERR_PROTOCOL) ? records_seen[ERR_PROTOCOL] : 0;
+    model.bump("directed checks");
+    if (seen != sent + host_ctl[host].overruns_sent)
+      model.error($sformatf("%0d PROTOCOL records, expected %0d", seen, sent + host_ctl[host].overruns_sent));
+    reg_read(REG_PORT_ERR_BASE + APB_ADDR_W'(host) * PORT_ERR_HOST_STRIDE + PORT_ERR_COUNT1, word);
+    model.bump("directed checks");
+    if (int'(word[7:0]) != host_ctl[host].overruns_sent || int'(word[15:8]) != sent)
+      model.error($sformatf("PORT_ERR_COUNT1 counts %0d BIRSP overruns and %0d bad BIRSPs, expected %0d and %0d",
+                            word[7:0], word[15:8], host_ctl[host].overruns_sent, sent));
+    expect_register(REG_EVENT_OVERFLOW, 16, 0, "EVENT_OVERFLOW");
+    expect_register(REG_ERROR_OVERFLOW, 16, 0, "ERROR_OVERFLOW");
+    expect_credits_home("after the BIRSP overrun");
+  endtask
+
+  // Reads of every line of a set while the eviction of one of them waits for its owner
+  task test_edge_sf_marked_way();
+    int owner;
+    int follower;
+    int evicter;
+    int opcodes[3];
+    string names[3];
+    required = '{"coherent fills checked", "BISNP checked", "back-invalidates answered",
+                 "directed checks", "lines read back"};
+    min_transactions = 100;
+    setup_coherent(12, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    follower = 1;
+    evicter = other_host(owner, follower);
+    opcodes = '{REQ_RDNC, REQ_RDS, REQ_RDE};
+    names = '{"RdNC", "RdS", "RdE"};
+    foreach (opcodes[round]) begin
+      slv_model_txn txns[$];
+      slv_model_txn follow[$];
+      slv_model_txn evict;
+      slv_line_t values[8];
+      longint offset;
+      longint started;
+      offset = longint'(11 + 13 * round);
+
+      // Fill the set with the owner's modified lines
+      for (int index = 0; index < 8; index++)
+        txns.push_back(caches[owner].request(shared_line(owner, index, offset), REQ_RDE));
+      wait_all(txns, 20_000);
+      for (int index = 0; index < 8; index++) begin
+        caches[owner].store(shared_line(owner, index, offset));
+        values[index] = cached_data(owner, index, offset);
+      end
+
+      // Start an eviction whose BIInv the owner leaves at its port. The ninth line's RdS does
+      // not wait for it, so only the victim's way stays marked.
+      host_ctl[owner].bisnp_ready_percent = 0;
+      evict = caches[evicter].request(shared_line(evicter, 8, offset), REQ_RDS);
+      started = cycle;
+      while (!host_ctl[owner].bisnp_offered) begin
+        @(posedge vif.clk);
+        if (cycle - started > 5_000) fail_now("a ninth line of a full set offered the owner no BIInv");
+      end
+
+      // Read every line of the set, the victim among them
+      for (int index = 0; index < 8; index++)
+        follow.push_back(caches[follower].request(shared_line(follower, index, offset), opcodes[round]));
+      repeat (400) @(posedge vif.clk);
+      model.bump("directed checks");
+      foreach (follow[index])
+        if (follow[index].done)
+          model.error($sformatf("%0s answered while the owner had not answered its BIInv",
+                                follow[index].describe()));
+      host_ctl[owner].bisnp_ready_percent = -1;
+      wait_all(follow, 40_000);
+      wait_txn(evict, 40_000);
+      wait_quiet(20_000, "marked-way round");
+      foreach (follow[index])
+        expect_data(follow[index], values[index], $sformatf("%0s of a line of a set under eviction",
+                                                            names[round]));
+      $display("cycle %0d: round %0d (%0s) at line offset %0d done", cycle, round,
+               names[round], offset);
+    end
+
+    // Read the lines back through a host that gave its copies up
+    for (int round = 0; round < 3; round++)
+      for (int index = 0; index < 9; index++) read_current(evicter, index, longint'(11 + 13 * round));
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
     check_logs();
   endtask
 

@@ -81,6 +81,7 @@ module slv_tb_host
   bit in_global_reset;
   bit in_port_reset;
   bit device_up;
+  bit link_open;
   slv_model_txn abandoned[$];
 
   initial begin
@@ -177,6 +178,7 @@ module slv_tb_host
       dup_hold[txn.tag] = 1'b0;
       txn.dup = 1'b0;
     end
+    ctl.sent_in_pipe[ctl.pipe_of(txn.addr)]++;
     model.on_request(txn, cycle);
     ctl.outstanding[int'(txn.tag)] = txn;
   endfunction
@@ -253,6 +255,7 @@ module slv_tb_host
       return 1'b0;
     end
     if (rng.percent(ctl.credit_gap_percent)) return 1'b0;
+    if (ctl.link_first_grant[channel] < 0) ctl.link_first_grant[channel] = cycle;
     link_to_grant[channel]--;
     link_held[channel]++;
     return 1'b1;
@@ -291,6 +294,9 @@ module slv_tb_host
       drs_was_waiting = 1'b0;
       bisnp_was_waiting = 1'b0;
       device_up = 1'b0;
+      link_open = 1'b0;
+      ctl.link_open_cycle = -1;
+      foreach (ctl.link_first_grant[channel]) ctl.link_first_grant[channel] = -1;
       in_port_reset = 1'b0;
       ctl.req_credits = 0;
       ctl.rwd_credits = 0;
@@ -329,7 +335,8 @@ module slv_tb_host
         ctl.req_credits--;
         issue(req_txn);
         req_txn = null;
-      end else if (req_valid && !req_txn.overrun && device_up && !in_port_reset && !port_reset_req)
+      end else if (req_valid && !req_txn.overrun && device_up && !in_port_reset && !port_reset_req
+                   && !ctl.reset_requested)
         fail($sformatf("REQ ready low while the host holds %0d credits", ctl.req_credits));
       if (rwd_valid && rwd_ready) begin
         if (in_port_reset) fail("RWD accepted while the port is in reset");
@@ -342,7 +349,8 @@ module slv_tb_host
           rwd_second = 1'b0;
           rwd_txn = null;
         end
-      end else if (rwd_valid && !rwd_txn.overrun && device_up && !in_port_reset && !port_reset_req)
+      end else if (rwd_valid && !rwd_txn.overrun && device_up && !in_port_reset && !port_reset_req
+                   && !ctl.reset_requested)
         fail("RWD ready low while the host holds a credit");
       if (birsp_valid && birsp_ready) begin
         ctl.birsp_credits--;
@@ -426,6 +434,11 @@ module slv_tb_host
         ctl.first_credit_cycle = cycle;
         ctl.credit_strobes = 0;
       end
+      // The link grants its own credits from the cycle after the port's first REQ credit
+      if (req_credit && !link_open && !in_port_reset) begin
+        link_open = 1'b1;
+        if (ctl.link_open_cycle < 0) ctl.link_open_cycle = cycle;
+      end
       if (req_credit || rwd_credit || birsp_credit) begin
         if (in_port_reset) fail("credit granted while the port is in reset");
         device_up = 1'b1;
@@ -442,6 +455,7 @@ module slv_tb_host
       if (port_reset_active && !in_port_reset) begin
         in_port_reset = 1'b1;
         ctl.in_reset = 1'b1;
+        ctl.reset_requested = 1'b0;
         ctl.resets_seen++;
         if (ctl.cache != null) ctl.cache.port_reset_start();
         ctl.biack_ready.delete();
@@ -456,6 +470,7 @@ module slv_tb_host
         biack_tags.delete();
         birsp_busy = 1'b0;
         device_up = 1'b0;
+        link_open = 1'b0;
         ctl.req_credits = 0;
         ctl.rwd_credits = 0;
         ctl.birsp_credits = 0;
@@ -532,6 +547,13 @@ module slv_tb_host
       if (!birsp_busy && can_send && biack_tags.size() > 0 && ctl.birsp_credits > 0) begin
         birsp_busy = 1'b1;
         birsp_msg <= '{tag: TAG_W'(biack_tags.pop_front()), opcode: BIRSP_BIACK};
+      end else if (!birsp_busy && can_send && biack_tags.size() > 0 && ctl.birsp_credits == 0
+                   && ctl.birsp_overrun_requests > 0) begin
+        if (verbose) $display("host %0d at cycle %0d: sends a BIAck without a credit", HOST, cycle);
+        birsp_busy = 1'b1;
+        birsp_msg <= '{tag: TAG_W'(biack_tags.pop_front()), opcode: BIRSP_BIACK};
+        ctl.birsp_overrun_requests--;
+        ctl.overruns_sent++;
       end
       birsp_valid <= birsp_busy;
 
@@ -540,7 +562,7 @@ module slv_tb_host
       drs_ready <= rng.percent(ctl.drs_ready_percent >= 0 ? ctl.drs_ready_percent : ctl.ready_percent);
       bisnp_ready <= rng.percent(ctl.bisnp_ready_percent >= 0 ? ctl.bisnp_ready_percent
                                                              : ctl.ready_percent);
-      if (!in_port_reset) begin
+      if (!in_port_reset && link_open) begin
         ndr_credit <= link_grant(NDR);
         drs_credit <= link_grant(DRS);
         bisnp_credit <= link_grant(BISNP);

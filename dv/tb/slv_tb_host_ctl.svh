@@ -29,14 +29,18 @@ class slv_tb_host_ctl;
   int link_bisnp_credits;
   int overrun_requests;
   int rwd_overrun_requests;
+  int birsp_overrun_requests;
   int dup_requests;
   bit rwd_beat1_noise;
+  bit reset_requested;
 
   // Record
   slv_model_txn outstanding[int];
   slv_model_txn finished[$];
   bit keep_finished;
   int requests_sent;
+  int pipe_lines_shift;
+  int sent_in_pipe[MAX_PIPES];
   int reads_done;
   int writes_done;
   int lines_delivered;
@@ -55,6 +59,11 @@ class slv_tb_host_ctl;
   longint first_credit_cycle;
   longint full_credit_cycle;
   int credit_strobes;
+
+  // Cycle of the first REQ credit after the global reset, and of the first link grant of each
+  // device-to-host channel after it
+  longint link_open_cycle;
+  longint link_first_grant[3];
 
   // Link transfers, for rate figures
   longint rwd_beats;
@@ -82,14 +91,18 @@ class slv_tb_host_ctl;
     link_bisnp_credits = 8;
     overrun_requests = 0;
     rwd_overrun_requests = 0;
+    birsp_overrun_requests = 0;
     dup_requests = 0;
     rwd_beat1_noise = 1'b0;
+    reset_requested = 1'b0;
     keep_finished = 1'b0;
+    pipe_lines_shift = 0;
     clear_counts();
   endfunction
 
   function void clear_counts();
     requests_sent = 0;
+    foreach (sent_in_pipe[pipe]) sent_in_pipe[pipe] = 0;
     reads_done = 0;
     writes_done = 0;
     lines_delivered = 0;
@@ -105,6 +118,15 @@ class slv_tb_host_ctl;
     ready_percent = 100;
     credit_gap_percent = 0;
     withhold_per_mille = 0;
+  endfunction
+
+  // Pipeline of a line: parity of its line bits inside the block
+  function int pipe_of(bit [HPA_LINE_W-1:0] addr);
+    int parity;
+    parity = 0;
+    for (int bit_index = 0; bit_index < pipe_lines_shift; bit_index++)
+      parity ^= int'(addr[bit_index]);
+    return parity;
   endfunction
 
   function bit idle();

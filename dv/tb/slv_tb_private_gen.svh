@@ -17,6 +17,12 @@ class slv_tb_private_gen extends slv_tb_gen;
   int wrback_pending[longint];
   bit read_only[longint];
 
+  // Alternate the pipeline of each channel's lines, so that a saturating host keeps a request
+  // waiting for both pipelines
+  bit alternate_pipes;
+  int pipe_lines_shift;
+  int next_pipe[2];
+
   function new(longint seed, int host);
     rng = new(seed, 100 + host);
     read_percent = 67;
@@ -28,6 +34,17 @@ class slv_tb_private_gen extends slv_tb_gen;
     limit = -1;
     reads_issued = 0;
     writes_issued = 0;
+    alternate_pipes = 1'b0;
+    pipe_lines_shift = 0;
+    next_pipe = '{0, 0};
+  endfunction
+
+  function int pipe_of(longint line);
+    int parity;
+    parity = 0;
+    for (int bit_index = 0; bit_index < pipe_lines_shift; bit_index++)
+      parity ^= int'(line[bit_index]);
+    return parity;
   endfunction
 
   // Pick a set of lines spread over one host block
@@ -80,8 +97,13 @@ class slv_tb_private_gen extends slv_tb_gen;
       line = pick(access_lines, rwd);
     end else begin
       line = pick(good_lines, rwd);
+      for (int attempt = 0; alternate_pipes && attempt < 32 && line >= 0
+           && pipe_of(line) != next_pipe[rwd]; attempt++)
+        line = pick(good_lines, rwd);
+      if (alternate_pipes && line >= 0 && pipe_of(line) != next_pipe[rwd]) line = -1;
     end
     if (line < 0) return null;
+    if (alternate_pipes) next_pipe[rwd] = 1 - next_pipe[rwd];
     if (roll >= bad_opcode_per_mille) begin
       if (rwd) txn.opcode = rng.percent(wrback_percent) ? 3'(RWD_WRBACK) : 3'(RWD_WRNC);
       else txn.opcode = 3'(rng.below(3));

@@ -6,9 +6,12 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     super.new(vif, num_hosts, num_mports, block_shift);
   endfunction
 
-  // Per-cycle samples of requests accepted and of credits received (accepted plus held)
+  // Per-cycle samples of requests accepted, of those by pipeline, of credits received
+  // (accepted plus held) and of bursts sent to memory
   int accepted_trace[MAX_HOSTS][$];
+  int sent_trace[MAX_HOSTS][MAX_PIPES][$];
   int credit_trace[MAX_HOSTS][$];
+  int burst_trace[MAX_HOSTS][$];
   bit sampling = 1'b0;
   int most_outstanding[MAX_HOSTS];
 
@@ -16,6 +19,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
   bit toggling = 1'b0;
   longint on_cycles[MAX_HOSTS];
   int credit_delay = 16;
+  int path_delay = 14;
 
   task run_test(string name);
     case (name)
@@ -23,6 +27,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       "qos_rate_limit": test_qos_rate_limit();
       "qos_min_reserve": test_qos_min_reserve();
       "qos_min_refused": test_qos_min_refused();
+      "qos_min_within_share": test_qos_min_within_share();
+      "qos_min_light_host": test_qos_min_light_host();
       "load_class_random": test_load_class_random();
       "load_class_held": test_load_class_held();
       default: super.run_test(name);
@@ -33,8 +39,11 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
   task start_sampling();
     for (int host = 0; host < MAX_HOSTS; host++) begin
       accepted_trace[host].delete();
+      foreach (sent_trace[host][pipe]) sent_trace[host][pipe].delete();
       credit_trace[host].delete();
+      burst_trace[host].delete();
       most_outstanding[host] = 0;
+      host_ctl[host].pipe_lines_shift = lines_shift;
     end
     sampling = 1'b1;
     fork
@@ -42,6 +51,9 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
         @(negedge vif.clk);
         for (int host = 0; host < num_hosts; host++) begin
           accepted_trace[host].push_back(host_ctl[host].requests_sent);
+          foreach (sent_trace[host][pipe])
+            sent_trace[host][pipe].push_back(host_ctl[host].sent_in_pipe[pipe]);
+          burst_trace[host].push_back(int'(model.load.host_bursts[host]));
           credit_trace[host].push_back(host_ctl[host].requests_sent + host_ctl[host].req_credits
                                        + host_ctl[host].rwd_credits);
           if (host_ctl[host].outstanding.size() > most_outstanding[host])
@@ -81,65 +93,128 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     host_ctl[host].gen = gens[host];
   endtask
 
-  // Check every window of the samples for 90% of each host's weighted share
+  // A weight of 0 counts as 1
+  function int weight_of(int weights[MAX_HOSTS], int host);
+    return (weights[host] == 0) ? 1 : weights[host];
+  endfunction
+
+  // A host's grants in a pipeline can be no more than its requests for it, so the share tests
+  // alternate every host's lines between the pipelines to keep both of its queues busy
+  function void alternate_pipes();
+    for (int host = 0; host < num_hosts; host++) begin
+      gens[host].alternate_pipes = 1'b1;
+      gens[host].pipe_lines_shift = lines_shift;
+    end
+  endfunction
+
+  // Check every window of the samples for 90% of each host's weighted share of each pipeline.
+  // A request counts for the pipeline of its line when the host transfers it. The count of a
+  // window differs from the pipeline's grants only by the change of the host's queue for that
+  // pipeline, at most REQ_CREDITS + RWD_CREDITS.
   function void check_shares(int hosts[$], int weights[MAX_HOSTS], int window, string what);
     int samples;
     int weight_sum;
-    real worst;
-    int worst_host;
-    int worst_start;
-    int worst_got;
-    real worst_share;
-    int short_windows;
-    samples = accepted_trace[hosts[0]].size();
+    samples = sent_trace[hosts[0]][0].size();
     weight_sum = 0;
-    foreach (hosts[i]) weight_sum += weights[hosts[i]];
-    worst = 1.0e9;
-    worst_host = -1;
-    worst_start = 0;
-    worst_got = 0;
-    worst_share = 0.0;
-    short_windows = 0;
+    foreach (hosts[i]) weight_sum += weight_of(weights, hosts[i]);
     model.bump("share windows checked");
     if (samples <= window) begin
       model.error($sformatf("%0s: %0d cycles sampled, fewer than one window of %0d", what, samples,
                             window));
       return;
     end
-    for (int start = 0; start + window < samples; start++) begin
-      int total;
-      bit short_window;
-      total = 0;
-      foreach (hosts[i])
-        total += accepted_trace[hosts[i]][start + window] - accepted_trace[hosts[i]][start];
-      short_window = 1'b0;
-      foreach (hosts[i]) begin
-        int host;
-        int got;
-        real share;
-        host = hosts[i];
-        got = accepted_trace[host][start + window] - accepted_trace[host][start];
-        share = real'(total) * real'(weights[host]) / real'(weight_sum);
-        if (share > 0.0 && real'(got) / share < worst) begin
-          worst = real'(got) / share;
-          worst_host = host;
-          worst_start = start;
-          worst_got = got;
-          worst_share = share;
+    for (int pipe = 0; pipe < MAX_PIPES; pipe++) begin
+      real worst;
+      int worst_host;
+      int worst_start;
+      int worst_got;
+      real worst_share;
+      int short_windows;
+      int fewest_total;
+      worst = 1.0e9;
+      worst_host = -1;
+      worst_start = 0;
+      worst_got = 0;
+      worst_share = 0.0;
+      short_windows = 0;
+      fewest_total = -1;
+      for (int start = 0; start + window < samples; start++) begin
+        int total;
+        bit short_window;
+        total = 0;
+        foreach (hosts[i])
+          total += sent_trace[hosts[i]][pipe][start + window] - sent_trace[hosts[i]][pipe][start];
+        if (fewest_total < 0 || total < fewest_total) fewest_total = total;
+        short_window = 1'b0;
+        foreach (hosts[i]) begin
+          int host;
+          int got;
+          real share;
+          host = hosts[i];
+          got = sent_trace[host][pipe][start + window] - sent_trace[host][pipe][start];
+          share = real'(total) * real'(weight_of(weights, host)) / real'(weight_sum);
+          if (share > 0.0 && real'(got) / share < worst) begin
+            worst = real'(got) / share;
+            worst_host = host;
+            worst_start = start;
+            worst_got = got;
+            worst_share = share;
+          end
+          if (real'(got) < 0.9 * share) short_window = 1'b1;
         end
-        if (real'(got) < 0.9 * share) short_window = 1'b1;
+        if (short_window) short_windows++;
       end
-      if (short_window) short_windows++;
+      $display("%0s, pipeline %0d: %0d windows of %0d cycles with at least %0d requests, worst host %0d with %0d requests of a weighted share of %0.1f (%0.1f%%) in the window starting %0d cycles into the run, %0d windows short",
+               what, pipe, samples - window, window, fewest_total, worst_host, worst_got,
+               worst_share, 100.0 * worst, worst_start, short_windows);
+      notes.push_back($sformatf("%0s, pipeline %0d: worst host %0d at %0.1f%% of its weighted share, window at sample %0d",
+                                what, pipe, worst_host, 100.0 * worst, worst_start));
+      if (short_windows > 0)
+        model.error($sformatf("%0s, pipeline %0d: in %0d of %0d windows a host got less than 90%% of its weighted share; worst host %0d with %0d requests of %0.1f",
+                              what, pipe, short_windows, samples - window, worst_host, worst_got,
+                              worst_share));
     end
-    $display("%0s: %0d windows of %0d cycles, worst host %0d with %0d grants of a weighted share of %0.1f (%0.1f%%) in the window starting %0d cycles into the run",
-             what, samples - window, window, worst_host, worst_got, worst_share, 100.0 * worst,
-             worst_start);
-    notes.push_back($sformatf("%0s: worst host %0d at %0.1f%% of its weighted share, window at sample %0d",
-                              what, worst_host, 100.0 * worst, worst_start));
-    if (short_windows > 0)
-      model.error($sformatf("%0s: in %0d of %0d windows a host got less than 90%% of its weighted share; worst host %0d with %0d grants of %0.1f",
-                            what, short_windows, samples - window, worst_host, worst_got,
-                            worst_share));
+  endfunction
+
+  // Pools of one pipeline less their reserves, from the Register reference
+  function int pool_entries();
+    return (num_hosts >= 8) ? 118 : 26;
+  endfunction
+
+  function int pool_slots();
+    return (num_hosts >= 8) ? 120 : 28;
+  endfunction
+
+  // Sort saturating hosts by whether their minimums lie within their weighted share of each pool
+  function void split_by_minimum(int hosts[$], int weights[MAX_HOSTS], int min_entries[MAX_HOSTS],
+                                 int min_slots[MAX_HOSTS], ref int fitting[$], ref int exceeding[$]);
+    int weight_sum;
+    fitting.delete();
+    exceeding.delete();
+    weight_sum = 0;
+    foreach (hosts[i]) weight_sum += weight_of(weights, hosts[i]);
+    foreach (hosts[i]) begin
+      int host;
+      real share_entries;
+      real share_slots;
+      host = hosts[i];
+      share_entries = real'(pool_entries()) * real'(weight_of(weights, host)) / real'(weight_sum);
+      share_slots = real'(pool_slots()) * real'(weight_of(weights, host)) / real'(weight_sum);
+      $display("host %0d: weight %0d of %0d, minimum %0d entries and %0d slots, weighted share %0.1f entries and %0.1f slots",
+               host, weights[host], weight_sum, min_entries[host], min_slots[host], share_entries,
+               share_slots);
+      if (real'(min_entries[host]) > share_entries || real'(min_slots[host]) > share_slots)
+        exceeding.push_back(host);
+      else fitting.push_back(host);
+    end
+  endfunction
+
+  function void report_accepted(int weights[MAX_HOSTS]);
+    for (int host = 0; host < num_hosts; host++)
+      $display("host %0d: weight %0d, %0d requests accepted over %0d cycles (%0d and %0d in pipelines 0 and 1), at most %0d tags outstanding",
+               host, weights[host], accepted_trace[host][$] - accepted_trace[host][0],
+               accepted_trace[host].size(), sent_trace[host][0][$] - sent_trace[host][0][0],
+               sent_trace[host][1][$] - sent_trace[host][1][0], most_outstanding[host]);
   endfunction
 
   // Every host saturates both pipelines with unequal weights
@@ -157,6 +232,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     set_load_thresholds(16, 64, 160);
     weights = '{1, 2, 3, 4, 1, 3, 2, 4};
     if (num_hosts == 2) weights = '{1, 3, 1, 1, 1, 1, 1, 1};
+    alternate_pipes();
     for (int host = 0; host < num_hosts; host++) begin
       set_qos(host, weights[host], 0, 16, 0, 0);
       host_ctl[host].quiet();
@@ -169,36 +245,26 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     start_sampling();
     repeat (measure) @(posedge vif.clk);
     stop_sampling();
-    for (int host = 0; host < num_hosts; host++)
-      $display("host %0d: weight %0d, %0d requests accepted over %0d cycles, at most %0d tags outstanding",
-               host, weights[host], accepted_trace[host][$] - accepted_trace[host][0],
-               accepted_trace[host].size(), most_outstanding[host]);
+    report_accepted(weights);
     check_shares(hosts, weights, window, "weighted share");
     stop_generators();
     wait_idle(50_000);
     check_logs();
   endtask
 
-  // Largest excess of credits received over the rate, over every interval of the samples
-  function void check_rate(int host, int rate, int burst, bit mixed, string what);
+  // Largest excess of a count over the rate, over every interval of the samples
+  function real worst_excess(int trace[$], int rate, output int from, output int to);
     real level;
     real lowest;
     int lowest_at;
     real excess;
-    int from;
-    int to;
-    real allowed;
-    int samples;
-    int total;
-    real expected;
-    samples = credit_trace[host].size();
     lowest = 0.0;
     lowest_at = 0;
     excess = -1.0e9;
     from = 0;
     to = 0;
-    for (int index = 0; index < samples; index++) begin
-      level = real'(credit_trace[host][index]) - real'(rate) / 256.0 * real'(index);
+    for (int index = 0; index < trace.size(); index++) begin
+      level = real'(trace[index]) - real'(rate) / 256.0 * real'(index);
       if (index == 0 || level < lowest) begin
         lowest = level;
         lowest_at = index;
@@ -209,11 +275,25 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
         to = index;
       end
     end
+    return excess;
+  endfunction
+
+  // Grants of a regulated host, seen as credits at its port and as bursts at the memory ports
+  function void check_rate(int host, int rate, int burst, bit mixed, string what);
+    real excess;
+    int from;
+    int to;
+    real allowed;
+    int samples;
+    int total;
+    real expected;
+    samples = credit_trace[host].size();
 
     // A REQ credit comes back soon after its grant, so an interval may hold the credits of up
     // to credit_delay earlier cycles of grants. An RWD credit comes back only after the line's
     // data has moved, so a host that writes may also see the credits of the RWD lines that
     // were in its port when the interval began.
+    excess = worst_excess(credit_trace[host], rate, from, to);
     allowed = real'(burst) + 1.0 + real'(rate) / 256.0 * real'(credit_delay);
     if (mixed) allowed += real'(RWD_CREDITS);
     total = credit_trace[host][samples-1] - credit_trace[host][0];
@@ -229,6 +309,20 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     if (real'(total) < 0.5 * expected)
       model.error($sformatf("%0s host %0d: %0d grants with traffic on for %0d cycles, under half of the %0.0f its rate gives, so the bucket was not what held it back",
                             what, host, total, on_cycles[host], expected));
+
+    // Every grant of a private line sends one burst to memory, after a delay that differs
+    // between requests. Allow the tokens of path_delay cycles, the idle added latency target,
+    // so that grants made just before an interval may reach memory inside it.
+    excess = worst_excess(burst_trace[host], rate, from, to);
+    allowed = real'(burst) + 1.0 + real'(rate) / 256.0 * real'(path_delay);
+    $display("%0s host %0d at the memory ports: %0d bursts in %0d cycles, worst interval cycles %0d to %0d holds %0d bursts and exceeds the rate by %0.2f, allowed %0.2f",
+             what, host, burst_trace[host][samples-1] - burst_trace[host][0], samples, from, to,
+             burst_trace[host][to] - burst_trace[host][from], excess, allowed);
+    model.bump("memory rate intervals checked");
+    if (excess > allowed)
+      model.error($sformatf("%0s host %0d: %0d bursts reach memory between samples %0d and %0d, the rate of %0d/256 allows %0.2f plus a burst of %0d, one token and %0d cycles of path delay",
+                            what, host, burst_trace[host][to] - burst_trace[host][from], from, to,
+                            rate, real'(rate) / 256.0 * real'(to - from), burst, path_delay));
   endfunction
 
   // Switch a regulated host's traffic on and off so that its bucket fills between bursts
@@ -285,9 +379,10 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     bit [MAX_HOSTS-1:0] mixed;
     int value;
     required = '{"read data checked", "write completions checked", "rate intervals checked",
-                 "load classes checked"};
+                 "memory rate intervals checked", "load classes checked"};
     min_transactions = 5_000;
     if ($value$plusargs("credit_delay=%d", value)) credit_delay = value;
+    if ($value$plusargs("path_delay=%d", value)) path_delay = value;
     setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 512);
     set_load_thresholds(16, 64, 160);
     // Mixed traffic first, so that a host set to reads only has written enough to stay at reads
@@ -357,6 +452,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     int min_entries[MAX_HOSTS];
     int min_slots[MAX_HOSTS];
     int hosts[$];
+    int fitting[$];
+    int exceeding[$];
     int stoppers;
     required = '{"read data checked", "write completions checked", "minimums checked",
                  "load classes checked"};
@@ -381,6 +478,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       set_qos(host, weights[host], 0, 16, min_entries[host], min_slots[host]);
       host_ctl[host].quiet();
     end
+    alternate_pipes();
 
     // Host 0 stops taking responses and fills its tags
     stop_responses(0);
@@ -389,18 +487,22 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     $display("cycle %0d: host 0 holds %0d requests with its responses stopped", cycle,
              host_ctl[0].outstanding.size());
 
-    // The others keep their weighted share, and reach their minimums
+    // The others reach their minimums. Those whose minimums lie within their weighted share
+    // keep 90% of that share, counted among their own weights.
     model.load.clear_peaks();
     for (int host = 1; host < num_hosts; host++) begin
       hosts.push_back(host);
       saturate(host);
     end
+    split_by_minimum(hosts, weights, min_entries, min_slots, fitting, exceeding);
+    foreach (exceeding[i]) $display("host %0d: minimum above its weighted share", exceeding[i]);
     repeat (2000) @(posedge vif.clk);
-    if (num_hosts > 2) start_sampling();
+    if (fitting.size() > 1) start_sampling();
     repeat (10_000) @(posedge vif.clk);
-    if (num_hosts > 2) begin
+    if (fitting.size() > 1) begin
       stop_sampling();
-      check_shares(hosts, weights, 8192, "share with host 0 stopped");
+      report_accepted(weights);
+      check_shares(fitting, weights, 8192, "share with host 0 stopped");
     end
     check_peaks(1, min_entries, min_slots, "host 0 stopped");
 
@@ -422,6 +524,205 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       host_ctl[host].ndr_ready_percent = -1;
       host_ctl[host].drs_ready_percent = -1;
     end
+    stop_generators();
+    wait_idle(100_000);
+    check_logs();
+  endtask
+
+  // Minimums within every host's weighted share of both pools, every host saturating
+  task test_qos_min_within_share();
+    int weights[MAX_HOSTS];
+    int min_entries[MAX_HOSTS];
+    int min_slots[MAX_HOSTS];
+    int hosts[$];
+    int fitting[$];
+    int exceeding[$];
+    required = '{"read data checked", "write completions checked", "share windows checked",
+                 "minimums checked", "load classes checked"};
+    min_transactions = (num_hosts >= 8) ? 10_000 : 4_000;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 512);
+    set_load_thresholds(16, 64, 160);
+
+    // A longer memory latency keeps both pools full, so the minimums take effect, and keeps a
+    // request in memory for most of the time it holds its entry
+    mem_ctl.latency = 200;
+    if (num_hosts >= 8) begin
+      weights = '{1, 2, 3, 4, 1, 3, 2, 4};
+      min_entries = '{4, 8, 12, 16, 4, 12, 8, 16};
+      min_slots = '{5, 10, 15, 20, 5, 15, 10, 20};
+    end else begin
+      weights = '{1, 3, 1, 1, 1, 1, 1, 1};
+      min_entries = '{5, 18, 0, 0, 0, 0, 0, 0};
+      min_slots = '{6, 20, 0, 0, 0, 0, 0, 0};
+    end
+    for (int host = 0; host < num_hosts; host++) begin
+      set_qos(host, weights[host], 0, 16, min_entries[host], min_slots[host]);
+      host_ctl[host].quiet();
+      gens[host].read_percent = 67;
+      hosts.push_back(host);
+    end
+    split_by_minimum(hosts, weights, min_entries, min_slots, fitting, exceeding);
+    if (exceeding.size() > 0) fail_now("a minimum of this test lies above its host's weighted share");
+    alternate_pipes();
+
+    // Every host saturates, and the shares are measured once the pools have filled
+    model.load.clear_peaks();
+    foreach (hosts[i]) saturate(hosts[i]);
+    repeat (3000) @(posedge vif.clk);
+    $display("cycle %0d: measuring shares over %0d cycles", cycle, 4 * 8192);
+    start_sampling();
+    repeat (4 * 8192) @(posedge vif.clk);
+    stop_sampling();
+    report_accepted(weights);
+    check_shares(hosts, weights, 8192, "share with minimums set");
+    check_peaks(0, min_entries, min_slots, "minimums within shares");
+    stop_generators();
+    wait_idle(100_000);
+    check_logs();
+  endtask
+
+  // An earlier request of the host to the same line that was still unanswered at the transfer
+  function bit behind_same_line(int host, slv_model_txn txn);
+    foreach (host_ctl[host].outstanding[tag]) begin
+      slv_model_txn other;
+      other = host_ctl[host].outstanding[tag];
+      if (other != txn && other.addr == txn.addr && other.issue_cycle < txn.issue_cycle) return 1'b1;
+    end
+    foreach (host_ctl[host].finished[i]) begin
+      slv_model_txn other;
+      other = host_ctl[host].finished[i];
+      if (other.addr == txn.addr && other.issue_cycle < txn.issue_cycle
+          && other.resp_cycle >= txn.issue_cycle)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A light host below its minimum beside saturating hosts that fill both pools. The host is
+  // eligible whenever it has a request waiting, so each of its requests must reach memory
+  // within one arbitration round of every host (a grant a cycle) and the 14 cycles of the
+  // idle added latency, which covers the path from the port to memory. A request that waits
+  // for an earlier one to its line is left out, because requests to a line take effect in
+  // allocation order.
+  task test_qos_min_light_host();
+    int weights[MAX_HOSTS];
+    int light;
+    int minimum;
+    int most_outstanding_light;
+    int weight_sum;
+    int bound;
+    int checked;
+    int late;
+    int worst;
+    int same_line;
+    longint delay_sum;
+    longint measure;
+    bit matched[int unsigned];
+    required = '{"read data checked", "write completions checked", "load classes checked",
+                 "light host requests checked"};
+    min_transactions = (num_hosts >= 8) ? 4_000 : 1_000;
+    watchdog_cycles = 60_000;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 512);
+    set_load_thresholds(16, 64, 160);
+    mem_ctl.latency = 500;
+    mem_ctl.quiet();
+    light = 0;
+    most_outstanding_light = 4;
+    if (num_hosts >= 8) begin
+      weights = '{1, 2, 3, 4, 1, 3, 2, 4};
+      minimum = 8;
+    end else begin
+      weights = '{1, 3, 1, 1, 1, 1, 1, 1};
+      minimum = 6;
+    end
+    weight_sum = 0;
+    for (int host = 0; host < num_hosts; host++) begin
+      weight_sum += weight_of(weights, host);
+      set_qos(host, weights[host], 0, 16, (host == light) ? minimum : 0,
+              (host == light) ? minimum : 0);
+      host_ctl[host].quiet();
+      gens[host].read_percent = 67;
+    end
+    bound = weight_sum + 14;
+
+    // The others fill both pools
+    for (int host = 0; host < num_hosts; host++) if (host != light) saturate(host);
+    repeat (3000) @(posedge vif.clk);
+
+    // The light host reads with fewer requests outstanding than its minimum, so it holds fewer
+    // entries and slots than its minimum in each pipeline
+    measure = 20_000;
+    $display("cycle %0d: host %0d reads with at most %0d requests outstanding and a minimum of %0d entries and slots, bound %0d cycles from transfer to memory",
+             cycle, light, most_outstanding_light, minimum, bound);
+    model.load.watched.delete();
+    model.load.watch_host = light;
+    gens[light].read_percent = 100;
+    host_ctl[light].max_outstanding = most_outstanding_light;
+    host_ctl[light].keep_finished = 1'b1;
+    saturate(light);
+    checked = 0;
+    same_line = 0;
+    late = 0;
+    worst = 0;
+    delay_sum = 0;
+    repeat (measure) begin
+      @(negedge vif.clk);
+      while (model.load.watched.size() > 0) begin
+        slv_model_load::burst_t sent;
+        slv_model_txn found;
+        sent = model.load.watched.pop_front();
+        found = null;
+        foreach (host_ctl[light].outstanding[tag]) begin
+          slv_model_txn txn;
+          txn = host_ctl[light].outstanding[tag];
+          if (txn.decoded && txn.port == sent.port && txn.mem_line == (sent.addr >> LINE_SHIFT)
+              && !matched.exists(txn.id) && (found == null || txn.issue_cycle < found.issue_cycle))
+            found = txn;
+        end
+        if (found == null) begin
+          model.error($sformatf("burst of host %0d to port %0d address 0x%0h at cycle %0d matches no outstanding request",
+                                light, sent.port, sent.addr, sent.cycle));
+          continue;
+        end
+        matched[found.id] = 1'b1;
+        if (behind_same_line(light, found)) begin
+          same_line++;
+          continue;
+        end
+        checked++;
+        model.bump("light host requests checked");
+        delay_sum += sent.cycle - found.issue_cycle;
+        if (sent.cycle - found.issue_cycle > worst) worst = int'(sent.cycle - found.issue_cycle);
+        if (sent.cycle - found.issue_cycle > bound) begin
+          late++;
+          if (late <= 4)
+            $display("host %0d tag %0d transferred at cycle %0d reached memory at cycle %0d, %0d cycles later",
+                     light, found.tag, found.issue_cycle, sent.cycle, sent.cycle - found.issue_cycle);
+        end
+      end
+    end
+    model.load.watch_host = -1;
+
+    // A request still waiting for memory counts as late once it is past the bound
+    foreach (host_ctl[light].outstanding[tag]) begin
+      slv_model_txn txn;
+      txn = host_ctl[light].outstanding[tag];
+      if (txn.decoded && !matched.exists(txn.id) && txn.issue_cycle >= cycle - measure
+          && cycle - txn.issue_cycle > bound && !behind_same_line(light, txn))
+        late++;
+    end
+    host_ctl[light].keep_finished = 1'b0;
+    $display("host %0d: %0d requests reached memory, %0.1f cycles after their transfer on average, at most %0d, %0d later than %0d cycles, %0d more left out behind an earlier request to their line",
+             light, checked, (checked > 0) ? real'(delay_sum) / real'(checked) : 0.0, worst, late,
+             bound, same_line);
+    notes.push_back($sformatf("light host: %0d requests, at most %0d cycles from transfer to memory, bound %0d",
+                              checked, worst, bound));
+    if (checked < 100)
+      model.error($sformatf("host %0d sent only %0d requests to memory in %0d cycles", light,
+                            checked, measure));
+    if (late > 0)
+      model.error($sformatf("%0d requests of host %0d, which held fewer entries than its minimum, took more than %0d cycles from transfer to memory; worst %0d",
+                            late, light, bound, worst));
     stop_generators();
     wait_idle(100_000);
     check_logs();
