@@ -21,6 +21,8 @@ WAIVERS = "dv/mutants/waivers.tsv"
 # Survivors still waiting for a test, each also in the known-issues list; they are reported, not waived
 KNOWN_SURVIVORS = "dv/mutants/known_survivors.tsv"
 RANDOM_SOURCE = "dv/mutants/random_source.bin"
+# Equivalence proofs of survivors, one settings file per row
+EQUIV_DIR = "formal/equiv"
 TEST_LIST = "dv/tests.list"
 COLUMNS = ["id", "unit", "file", "line", "operator", "control", "old", "new", "test"]
 MAX_WAIVERS = 2
@@ -150,9 +152,10 @@ def mutate(stripped):
     return None, None
 
 
-def draw(unit, count):
+def draw(unit, count, exclude=()):
     header, rows = read_table()
     files = sorted(glob.glob(f"rtl/{unit}/*.sv")) if unit != "top" else ["rtl/slv_top.sv"]
+    files = [path for path in files if path not in exclude]
     if not files:
         sys.exit(f"mutants: no rtl files for unit {unit}")
     if not os.path.isfile(RANDOM_SOURCE):
@@ -287,7 +290,8 @@ def run(args):
     # Run each named test on the unchanged sources, one build for each configuration
     scheduler = run_tests.Scheduler(args.jobs)
     runtime = run_tests.RuntimeStore(os.path.join(args.build_dir, "runtime"))
-    options = {"timeout": args.timeout, "build_jobs": args.build_jobs, "runtime": runtime}
+    options = {"timeout": args.timeout, "build_jobs": args.build_jobs, "runtime": runtime,
+               "discard": True}
     baseline = run_tests.Runner(".", os.path.join(args.build_dir, "baseline"),
                                 label="mutants: baseline ", **options)
     baseline.schedule(scheduler, [tests[name] for name in sorted({r["test"] for r in applied})])
@@ -349,21 +353,91 @@ def run(args):
     return 1 if failed else 0
 
 
+def equiv(args):
+    header, rows = read_table()
+    rows = {row["id"]: row for row in rows}
+    settings = sorted(glob.glob(os.path.join(EQUIV_DIR, "M*.tcl")))
+    ids = args.ids.split(",") if args.ids else [os.path.basename(path)[:-4] for path in settings]
+    if not ids:
+        print(f"mutants: no proofs in {EQUIV_DIR}, so nothing was proved")
+        return 1
+    for tool in ("yosys", "yosys-abc"):
+        if shutil.which(tool) is None:
+            print(f"mutants: {tool} not found, so nothing was proved")
+            return 1
+    failed = []
+    for mutant in ids:
+        row = rows.get(mutant)
+        out = os.path.join(args.build_dir, mutant)
+        if row is None or not os.path.isfile(os.path.join(EQUIV_DIR, mutant + ".tcl")):
+            print(f"mutants: {mutant}: no table row or no proof settings")
+            failed.append(mutant)
+            continue
+
+        # Make the faulty copy as make mutants does
+        if not apply_fault(row, os.path.join(out, "gate")):
+            print(f"mutants: {mutant}: line-gone, the old text is no longer on line {row['line']}")
+            failed.append(mutant)
+            continue
+        print(f"mutants: {mutant}: proving {row['file']}:{row['line']} {row['operator']}", flush=True)
+        started = time.monotonic()
+        if os.path.exists(os.path.join(out, "miter.aig")):
+            os.remove(os.path.join(out, "miter.aig"))
+        environment = dict(os.environ, EQUIV_ID=mutant, EQUIV_OUT=out,
+                           EQUIV_GATE=os.path.join(out, "gate"))
+        with open(os.path.join(out, "yosys.log"), "w") as log:
+            status = subprocess.run(["yosys", "-c", os.path.join(EQUIV_DIR, "equiv.tcl")],
+                                    env=environment, stdout=log, stderr=subprocess.STDOUT).returncode
+        text = open(os.path.join(out, "yosys.log")).read()
+        for line in text.splitlines():
+            if "equiv: " in line:
+                print("mutants: " + line[line.index("equiv: ") + len("equiv: "):])
+
+        # Prove the miter's output constant with ABC, and count only that verdict
+        verdict = ""
+        if status == 0 and os.path.isfile(os.path.join(out, "miter.aig")):
+            with open(os.path.join(out, "abc.log"), "w") as log:
+                subprocess.run(["yosys-abc", "-c", f"read_aiger {out}/miter.aig; print_stats; dprove"],
+                               stdout=log, stderr=subprocess.STDOUT)
+            abc_text = open(os.path.join(out, "abc.log")).read()
+            if "Networks are equivalent" in abc_text:
+                verdict = "proved equivalent"
+            elif "networks are not equivalent" in abc_text.lower():
+                verdict = "not equivalent, a counterexample was found"
+            else:
+                verdict = "undecided"
+        proved = verdict == "proved equivalent"
+        result = verdict or "not proved, the miter was not built"
+        print(f"mutants: {mutant}: {result} in {time.monotonic() - started:.0f} s "
+              f"(logs in {out})", flush=True)
+        if not proved:
+            failed.append(mutant)
+    print("mutants: equivalence " + ("failed for " + " ".join(failed) if failed else "proved"))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit")
     draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--exclude", default="",
+                             help="comma-separated RTL files to leave out of the draw")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--build-jobs", type=int, default=2)
     run_parser.add_argument("--build-dir", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=1200)
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("--ids", default="")
+    equiv_parser.add_argument("--build-dir", default="build/equiv")
     args = parser.parse_args()
     if args.command == "draw":
-        return draw(args.unit, args.count)
+        return draw(args.unit, args.count, [path for path in args.exclude.split(",") if path])
+    if args.command == "equiv":
+        return equiv(args)
     return run(args)
 
 
