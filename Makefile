@@ -10,11 +10,14 @@ JOBS ?= 2
 BUILD_JOBS ?= 2
 TEST_DIR ?= build/test
 TEST_TIMEOUT ?= 1200
-FORMAL_TIMEOUT ?= 1800
+COVERAGE_BUILD_TIMEOUT ?= 5400
+FORMAL_TIMEOUT ?= 3600
 MODEL_TIMEOUT ?= 300
+TEST_JOBS ?= $(JOBS)
+FORMAL_JOBS ?= 1
+FORMAL_TASKS ?=
+MODEL_THREADS ?= 2
 FLOP_LIMIT ?= 100000
-PNR_CELL_LIMIT ?= 40000
-PNR_UNITS ?= slv_hport slv_qos slv_decode slv_dcm slv_trk slv_sf slv_dbuf slv_mport slv_ras slv_csr
 NUM_CORES ?= 2
 
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(NUM_CORES)
@@ -22,15 +25,18 @@ SYNTH_HOME = $(CURDIR)/build/synth
 PNR_HOME = $(CURDIR)/build/pnr
 GATE_NETLIST ?= $(PNR_HOME)/results/asap7/slv_reduced/base/1_2_yosys.v
 ASAP7 = $(FLOW_HOME)/platforms/asap7
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
 WC_LIBS = $(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
-          $(foreach macro,fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64,$(ASAP7)/lib/NLDM/$(macro).lib)
+          $(foreach macro,$(MACROS),$(ASAP7)/lib/NLDM/$(macro).lib)
 BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 
-.PHONY: ci lint elab test coverage formal model mutants synth pnr pnr-whole pnr-units gate clean
+.PHONY: ci lint elab test coverage formal model mutants equiv synth pnr area gate clean
 
-# Run the static checks beside the tests, which take longest
+# Run the static checks and proofs beside the tests, which take longest
+# The models follow on their own cores, because their five-minute limit is for a quiet machine.
 ci:
-	$(MAKE) --no-print-directory --jobs=3 lint elab test
+	$(MAKE) --no-print-directory --jobs=4 lint elab test formal JOBS=$(TEST_JOBS)
+	$(MAKE) --no-print-directory model
 	$(MAKE) --no-print-directory mutants
 
 # Static checks
@@ -50,54 +56,29 @@ test:
 
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
-	@rm -rf build/coverage/data
+	@rm -rf build/coverage/data build/coverage/merged.dat build/coverage/merged.info
 	status=0; \
 	$(PYTHON) scripts/run_tests.py --coverage --build-dir build/coverage --tests "$(TESTS)" \
-	  --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) || status=1; \
-	verilator_coverage --write build/coverage/merged.dat build/coverage/data/*.dat && \
-	verilator_coverage --write-info build/coverage/merged.info build/coverage/merged.dat && \
-	$(PYTHON) scripts/coverage.py build/coverage/merged.info dv/coverage_waivers.txt || status=1; \
+	  --seed $(SEED) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --results build/coverage/results.json || status=1; \
+	$(PYTHON) scripts/coverage.py --data build/coverage/data --output build/coverage \
+	  --waivers dv/coverage_waivers.txt || status=1; \
 	exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT)
 
-# Proofs and models
+equiv:
+	$(PYTHON) scripts/mutants.py equiv
+
+# Proofs and models, each task or model on its own core
 formal:
-	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
-	@jobs=$$(ls formal/*.sby 2>/dev/null); \
-	[ -n "$$jobs" ] || { echo "formal: no formal/*.sby job found, so nothing was proved"; exit 1; }; \
-	mkdir -p build/formal; failed=0; \
-	for job in $$jobs; do \
-	  name=$$(basename $$job .sby); rm -rf build/formal/$$name build/formal/$${name}_*; \
-	  echo "formal: $$name running"; \
-	  timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix build/formal/$$name $$job > build/formal/$$name.log 2>&1; \
-	  code=$$?; statuses=$$(cat build/formal/$$name/status build/formal/$${name}_*/status 2>/dev/null); \
-	  if [ $$code -eq 0 ] && [ -n "$$statuses" ] && ! grep -qv '^PASS' <<< "$$statuses"; then \
-	    echo "formal: $$name PASS"; \
-	  else \
-	    [ $$code -eq 124 ] && echo "formal: $$name timed out after $(FORMAL_TIMEOUT) s"; \
-	    grep -E "DONE|summary" build/formal/$$name.log | tail -n 8; \
-	    echo "formal: $$name FAILED (exit $$code)"; failed=1; \
-	  fi; \
-	done; exit $$failed
+	$(PYTHON) scripts/run_formal.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  --build-dir build/formal --only "$(FORMAL_TASKS)"
 
 model:
-	@command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
-	@models=$$(ls model/*.m 2>/dev/null); \
-	[ -n "$$models" ] || { echo "model: no model/*.m found, so nothing was checked"; exit 1; }; \
-	mkdir -p build/model; failed=0; \
-	for source in $$models; do \
-	  name=$$(basename $$source .m); echo "model: $$name running"; \
-	  if rumur --threads 2 --output build/model/$$name.c $$source \
-	     && gcc -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
-	     && timeout $(MODEL_TIMEOUT) build/model/$$name > build/model/$$name.log 2>&1 \
-	     && grep -q "No error found" build/model/$$name.log; then \
-	    echo "model: $$name PASS, $$(grep -E '^\s+[0-9]+ states' build/model/$$name.log | tail -n 1 | xargs)"; \
-	  else \
-	    tail -n 12 build/model/$$name.log 2>/dev/null; echo "model: $$name FAILED"; failed=1; \
-	  fi; \
-	done; exit $$failed
+	$(PYTHON) scripts/run_models.py --threads $(MODEL_THREADS) --timeout $(MODEL_TIMEOUT) \
+	  --build-dir build/model
 
 # Synthesis and layout
 synth:
@@ -111,23 +92,52 @@ synth:
 pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth
-	@cells=$$(bash scripts/flops.sh --cells $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt) || exit 1; \
-	echo "pnr: reduced build has $$cells cells, limit for a whole run $(PNR_CELL_LIMIT)"; \
-	$(MAKE) --no-print-directory gate || exit 1; \
-	if [ $$cells -le $(PNR_CELL_LIMIT) ]; then $(MAKE) --no-print-directory pnr-whole; \
-	else $(MAKE) --no-print-directory pnr-units; fi
-
-pnr-whole:
+	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt
+	$(MAKE) --no-print-directory gate
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) finish
 	bash scripts/signoff.sh $(PNR_HOME) slv_reduced slv_top "$(WC_LIBS)" "$(BC_LIBS)"
 
-pnr-units:
-	for unit in $(PNR_UNITS); do \
-	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) \
-	    DESIGN_NAME=$$unit DESIGN_NICKNAME=slv_reduced_$$unit finish \
-	  && bash scripts/signoff.sh $(PNR_HOME) slv_reduced_$$unit $$unit "$(WC_LIBS)" "$(BC_LIBS)" \
-	  || exit 1; \
+# Light synthesis of each build for its flip-flops and unit table, without the layout flow
+# Modules keep their own hierarchy and are mapped one at a time with the ABC area script,
+# and the memory cap stops a run before it crowds out a layout on the same machine.
+AREA_BUILDS ?= full reduced
+AREA_MEMORY_KB ?= 8000000
+AREA_DIR = build/area
+AREA_STD_LIBS = $(foreach lib,SEQ_RVT_SS_nldm_220123 AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
+                  OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120,$(AREA_DIR)/lib/asap7sc7p5t_$(lib).lib)
+AREA_MACRO_LIBS = $(foreach macro,$(MACROS),$(ASAP7)/lib/NLDM/$(macro).lib)
+AREA_DONT_USE = -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+AREA_SCRIPT = read_slang -D SYNTHESIS -D SLV_ASAP7_MACROS --keep-hierarchy --compat=vcs \
+  --ignore-assertions --unroll-limit=100000 $(foreach macro,$(MACROS),--blackboxed-module $(macro)) \
+  --top slv_top -f rtl/$$build.f dv/stubs/asap7_macro_stubs.sv; \
+  hierarchy -check -top slv_top; \
+  synth -top slv_top -noabc; \
+  chformal -remove; delete t:\$$print; opt -purge; \
+  dfflibmap -liberty $(word 1,$(AREA_STD_LIBS)) $(AREA_DONT_USE); opt; setundef -zero; \
+  abc -script $(FLOW_HOME)/scripts/abc_area.script $(addprefix -liberty ,$(AREA_STD_LIBS)) \
+    $(AREA_DONT_USE) -constr $(AREA_DIR)/abc.constr -D 2200; \
+  opt_clean -purge; \
+  tee -q -o $(AREA_DIR)/$${build}_stat.txt stat $(addprefix -liberty ,$(AREA_STD_LIBS) $(AREA_MACRO_LIBS))
+
+area:
+	@[ -n "$(FLOW_HOME)" ] && [ -d "$(ASAP7)/lib/NLDM" ] || { echo "area: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(AREA_DIR)/lib
+	@for lib in $(AREA_STD_LIBS); do \
+	  source=$(ASAP7)/lib/NLDM/$$(basename $$lib); \
+	  [ -f $$source ] || source=$$source.gz; \
+	  zcat -f $$source > $$lib || exit 1; \
 	done
+	@printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > $(AREA_DIR)/abc.constr
+	@status=0; \
+	for build in $(AREA_BUILDS); do \
+	  echo "area: synthesizing the $$build build"; \
+	  rm -f $(AREA_DIR)/$${build}_stat.txt; \
+	  ( ulimit -v $(AREA_MEMORY_KB); /usr/bin/time -f "area: $$build took %e s, peak %M KB" \
+	    yosys -q -l $(AREA_DIR)/$$build.log -p "$(AREA_SCRIPT)" ) || { echo "area: $$build synthesis FAILED"; status=1; continue; }; \
+	  limit=; [ $$build = full ] && limit=$(FLOP_LIMIT); \
+	  bash scripts/flops.sh $(AREA_DIR)/$${build}_stat.txt $$limit || status=1; \
+	done; \
+	exit $$status
 
 # Gate-level reset check of the reduced netlist
 gate:

@@ -1,69 +1,230 @@
 #!/usr/bin/env python3
-# Line and branch coverage of rtl/
+# Coverage report of rtl/ and the cover points
 
+import argparse
+import glob
+import os
 import re
+import subprocess
 import sys
 
 LIMIT = 90.0
+UNITS = ("hport", "qos", "decode", "dcm", "trk", "sf", "dbuf", "mport", "ras", "csr", "common",
+         "top")
+INFO_KEYS = ("TN", "SF", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH")
+
+
+def fail(text):
+    print(f"coverage: {text}", flush=True)
+    return False
 
 
 def read_waivers(path):
-    waivers = []
+    """Code waivers as (file, first, last, reason) and cover bin waivers as {bin: reason}."""
+    code, bins = [], {}
+    if not os.path.isfile(path):
+        sys.exit(f"coverage: {path} not found")
     with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            if line.startswith("#") or not line.strip():
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if line.startswith("#") or not line:
                 continue
-            match = re.match(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$", line.strip())
+            match = re.match(r"cover\s+(\S+)\s+(\S.*)$", line)
+            if match:
+                bins[match.group(1)] = match.group(2)
+                continue
+            match = re.match(r"(rtl/\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$", line)
             if not match:
-                sys.exit(f"coverage: {path}:{number}: expected file, line or range, and a reason")
+                sys.exit(f"coverage: {path}:{number}: expected a file, a line or range and a "
+                         "reason, or 'cover', a bin and a reason")
             first = int(match.group(2))
-            last = int(match.group(3) or first)
-            waivers.append((match.group(1), first, last))
-    return waivers
+            code.append((match.group(1), first, int(match.group(3) or first), match.group(4)))
+    return code, bins
+
+
+def merge(data_dir, output):
+    # Merge the data of every test
+    files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
+    if not files:
+        sys.exit(f"coverage: no coverage data in {data_dir}, so nothing was measured")
+    print(f"coverage: merging {len(files)} data files", flush=True)
+    merged = os.path.join(output, "merged.dat")
+    info = os.path.join(output, "merged.info")
+    for command in (["verilator_coverage", "--write", merged] + files,
+                    ["verilator_coverage", "--write-info", info, merged]):
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            sys.exit(f"coverage: {' '.join(command[:3])} failed\n{result.stderr}")
+    return files, merged, info
+
+
+def unit_of(path):
+    parts = path.split("/")
+    if len(parts) == 2:
+        return "top"
+    return parts[1]
+
+
+def read_info(info):
+    """Line points of rtl/, one a source line, with the largest hit count."""
+    lines, unparsed = {}, []
+    source = None
+    with open(info) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line == "end_of_record":
+                continue
+            key, _, value = line.partition(":")
+            if key not in INFO_KEYS:
+                unparsed.append(f"{info}:{number}: {line[:80]}")
+                continue
+            if key == "SF":
+                source = value[value.rfind("rtl/"):] if "/rtl/" in "/" + value else None
+            elif source and key == "DA":
+                fields = value.split(",")
+                point = (source, int(fields[0]))
+                lines[point] = max(lines.get(point, 0), int(fields[1]))
+    return lines, unparsed
+
+
+def read_data(merged):
+    """Branch points of rtl/ and covergroup bins from the merged data.
+
+    A branch point is one arm (if, else, case item, either side of ?:) at a line and column.
+    Builds with other parameters repeat it under another hierarchy, and it counts as hit when
+    any of them hit it.
+    """
+    branches, bins, unparsed = {}, {}, []
+    with open(merged, encoding="latin-1") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage"):
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text)
+            if not match:
+                unparsed.append(f"{merged}:{number}: {text[:80]!r}")
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item)
+            hits = int(match.group(2))
+            if fields.get("t") == "covergroup":
+                bins[fields["h"]] = bins.get(fields["h"], 0) + hits
+            elif fields.get("page", "").startswith("v_branch/"):
+                source = fields.get("f", "")
+                if "/rtl/" not in "/" + source:
+                    continue
+                point = (source[source.rfind("rtl/"):], int(fields["l"]), fields.get("n", ""),
+                         fields.get("o", ""))
+                branches[point] = max(branches.get(point, 0), hits)
+    return branches, bins, unparsed
+
+
+def waived(point, waivers):
+    return any(point[0] == path and first <= point[1] <= last
+               for path, first, last, _ in waivers)
+
+
+def report_code(lines, branches, waivers, output):
+    ok = True
+    used = set()
+    holes = []
+    print(f"\ncoverage: {'unit':8} {'lines':>18} {'branches':>18} {'waived':>8}  result")
+    for unit in UNITS:
+        figures = []
+        waived_count = 0
+        for points in (lines, branches):
+            total = covered = 0
+            for point, hits in points.items():
+                if unit_of(point[0]) != unit:
+                    continue
+                if waived(point, waivers):
+                    waived_count += 1
+                    used.update(w for w in waivers
+                                if w[0] == point[0] and w[1] <= point[1] <= w[2])
+                    continue
+                total += 1
+                covered += hits > 0
+                if hits == 0:
+                    holes.append((point, "line" if points is lines else "branch"))
+            figures.append((covered, total))
+        if figures[0][1] == 0:
+            ok = fail(f"{unit:8} no line points found, so the unit was not measured")
+            continue
+
+        # A unit whose code holds no if, case or ?: has no branch points
+        cells = []
+        passed = True
+        for covered, total in figures:
+            if total == 0:
+                cells.append(f"{'no points':>18}")
+                continue
+            percent = 100.0 * covered / total
+            passed &= percent >= LIMIT
+            cells.append(f"{percent:5.1f}% {covered:5}/{total:<5}")
+        ok &= passed
+        print(f"coverage: {unit:8} {' '.join(cells)} {waived_count:8}  "
+              f"{'passed' if passed else 'FAILED'}")
+
+    # Unreached points by file, for test writing
+    with open(os.path.join(output, "holes.txt"), "w") as handle:
+        for (point, kind) in sorted(holes):
+            detail = " ".join(str(part) for part in point[2:])
+            handle.write(f"{point[0]}:{point[1]} {kind} {detail}\n")
+    unused = [w for w in waivers if w not in used]
+    for path, first, last, _ in unused:
+        ok = fail(f"waiver {path} {first}-{last} matches no point")
+    print(f"coverage: {len(holes)} unreached points listed in {output}/holes.txt")
+    return ok
+
+
+def report_bins(bins, waivers):
+    ok = True
+    if not bins:
+        return fail("no cover point data found (the cover points are built into the "
+                    "top-level tests only)")
+    print(f"\ncoverage: {'cover point bin':58} {'hits':>10}  result")
+    hit = missed = excused = 0
+    for name in sorted(bins):
+        count = bins[name]
+        if name in waivers:
+            if count:
+                ok = fail(f"{name} is waived as unreachable but was hit {count} times")
+            excused += 1
+            result = "cannot occur: " + waivers[name]
+        elif count:
+            hit += 1
+            result = "hit"
+        else:
+            missed += 1
+            result = "MISSED"
+        print(f"coverage: {name:58} {count:10}  {result}")
+    for name in sorted(set(waivers) - set(bins)):
+        ok = fail(f"waived bin {name} is not in the data")
+    print(f"coverage: cover points {hit} of {hit + missed} bins hit, {missed} missed, "
+          f"{excused} that cannot occur left out")
+    return ok
 
 
 def main():
-    info, waiver_path = sys.argv[1], sys.argv[2]
-    waivers = read_waivers(waiver_path)
-    totals = {}
-    source = None
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", default="build/coverage/data")
+    parser.add_argument("--output", default="build/coverage")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    args = parser.parse_args()
 
-    # Collect rtl/ points from the lcov data
-    with open(info) as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("SF:"):
-                source = line[3:]
-                source = source[source.find("rtl/"):] if "rtl/" in source else None
-            elif source and (line.startswith("DA:") or line.startswith("BRDA:")):
-                kind = "line" if line.startswith("DA:") else "branch"
-                fields = line.split(":", 1)[1].split(",")
-                number, hits = int(fields[0]), fields[-1]
-                if any(source == path and first <= number <= last for path, first, last in waivers):
-                    kind += " waived"
-                key = (source, kind)
-                points, covered = totals.get(key, (0, 0))
-                totals[key] = (points + 1, covered + (hits not in ("0", "-")))
+    code_waivers, bin_waivers = read_waivers(args.waivers)
+    _, merged, info = merge(args.data, args.output)
+    lines, unparsed = read_info(info)
+    branches, bins, unparsed_data = read_data(merged)
+    ok = True
+    for line in unparsed + unparsed_data:
+        ok = fail(f"unparsed line {line}")
 
-    # Report per file and in total
-    failed = False
-    for kind in ("line", "branch"):
-        points = sum(value[0] for (path, name), value in totals.items() if name == kind)
-        covered = sum(value[1] for (path, name), value in totals.items() if name == kind)
-        waived = sum(value[0] for (path, name), value in totals.items() if name == kind + " waived")
-        if points == 0:
-            print(f"coverage: no {kind} points found in rtl/")
-            failed = True
-            continue
-        for (path, name), (file_points, file_covered) in sorted(totals.items()):
-            if name == kind:
-                print(f"coverage: {kind:6} {100 * file_covered / file_points:6.1f}%  {path}")
-        percent = 100 * covered / points
-        print(f"coverage: {kind} total {percent:.1f}% of {points} points "
-              f"({waived} waived), limit {LIMIT:.0f}%")
-        failed |= percent < LIMIT
-    print("coverage: " + ("FAILED" if failed else "passed"))
-    return 1 if failed else 0
+    ok &= report_code(lines, branches, code_waivers, args.output)
+    ok &= report_bins(bins, bin_waivers)
+    print(f"coverage: limit {LIMIT:.0f}% of lines and of branches in every unit")
+    print("coverage: " + ("passed" if ok else "FAILED"))
+    return 0 if ok else 1
 
 
 if __name__ == "__main__":

@@ -19,6 +19,9 @@ import traceback
 VERILATE_FLAGS = ["--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
                   "--x-initial", "unique", "-Wno-fatal"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Cover points are bound into the top-level testbench only, because they watch slv_top
+COVER_POINT_LIST = "dv/cov/cov.f"
+COVER_POINT_TOPS = ("slv_tb",)
 # Most runs last seconds, so most models are compiled without optimisation. The top-level
 # models that serve the long random and directed tests get -O1 on the code the simulation
 # spends its time in. OBJCACHE is cleared so that no object compiled from other sources is
@@ -227,8 +230,11 @@ class Runner:
     """Build each filelist and top once, then run the tests that use it."""
 
     def __init__(self, root, build_dir, seed=1, timeout=1200, build_timeout=1800,
-                 build_jobs=2, coverage=False, label="", runtime=None):
+                 build_jobs=2, coverage=False, label="", runtime=None, discard=False):
         self.root = root
+        # Discarding keeps only the executable and build.log of a model once it is linked, and
+        # deletes the executable once its last test has run, so that many models fit the disk
+        self.discard = discard
         self.build_dir = os.path.abspath(build_dir)
         self.log_dir = os.path.join(self.build_dir, "logs")
         self.seed = seed
@@ -246,15 +252,18 @@ class Runner:
     def say(self, text):
         print(f"{self.label}{text}", flush=True)
 
-    def flags(self):
-        return VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
+    def flags(self, top=None):
+        return VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else []) + self.cover_points(top)
+
+    def cover_points(self, top):
+        return ["-f", COVER_POINT_LIST] if self.coverage and top in COVER_POINT_TOPS else []
 
     def make_flags(self, key):
         return MAKE_FLAGS["long" if os.path.normpath(key[0]) in LONG_RUN_LISTS else "short"]
 
     def build_path(self, key):
         filelist, top = key
-        digest = hashlib.sha1(" ".join([filelist, top] + self.flags() + self.make_flags(key))
+        digest = hashlib.sha1(" ".join([filelist, top] + self.flags(top) + self.make_flags(key))
                               .encode()).hexdigest()[:10]
         return os.path.join(self.build_dir, f"{top}_{digest}")
 
@@ -279,9 +288,10 @@ class Runner:
         build = self.builds[key]
         os.makedirs(build["dir"], exist_ok=True)
         log_path = os.path.join(build["dir"], "build.log")
-        command = (["verilator"] + self.flags()
-                   + ["--top-module", top, "-f", filelist, "-Mdir", build["dir"],
-                      "-o", "V" + top])
+        # The cover points follow the file list, which compiles the packages they import
+        command = (["verilator"] + VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
+                   + ["--top-module", top, "-f", filelist] + self.cover_points(top)
+                   + ["-Mdir", build["dir"], "-o", "V" + top])
         self.say(f"verilate {top} from {filelist}")
         code, build["verilate"] = run_logged(command, log_path, self.build_timeout, self.root)
         if code != 0:
@@ -319,10 +329,22 @@ class Runner:
         else:
             if not shared:
                 self.runtime.store(signature, runtime, build["dir"])
+            if self.discard:
+                self.discard_files(build["dir"], keep=("build.log", f"V{top}"))
             self.finish_build(key, "built")
             for index, test in enumerate(build["tests"]):
                 scheduler.submit((2, -build["bytes"], rank, index), 1,
                                  lambda test=test: self.run_one(test))
+
+    @staticmethod
+    def discard_files(directory, keep):
+        for name in os.listdir(directory):
+            if name not in keep:
+                path = os.path.join(directory, name)
+                if os.path.isdir(path) and not os.path.islink(path):
+                    shutil.rmtree(path, ignore_errors=True)
+                else:
+                    os.remove(path)
 
     def finish_build(self, key, status):
         filelist, top = key
@@ -370,6 +392,11 @@ class Runner:
             status, reason = "pass", ""
         self.record(test, {"status": status, "reason": reason, "seconds": round(seconds, 1),
                            "log": log_path})
+        if self.discard:
+            with self.lock:
+                last = all(other["name"] in self.results for other in build["tests"])
+            if last:
+                self.discard_files(build["dir"], keep=("build.log",))
 
     def print_builds(self):
         print(f"\n{'build':26} {'file list':34} {'verilate':>8} {'compile':>8} "

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Sign-off checks of a routed block
+# Sign-off figures of a routed block
 set -uo pipefail
 
 home=$1
@@ -7,19 +7,37 @@ name=$2
 top=$3
 wc_libs=$4
 bc_libs=$5
-results=$home/results/asap7/$name/base
+logs=$home/logs/asap7/$name/base
 reports=$home/reports/asap7/$name/base
+results=$home/results/asap7/$name/base
 failed=0
 
+# Print one metric of the flow's JSON files, or nothing
+metric() {
+  python3 - "$1" "$2" <<'PYTHON' 2>/dev/null
+import json, sys
+with open(sys.argv[1]) as file:
+    value = json.load(file).get(sys.argv[2])
+if value is None:
+    sys.exit(1)
+print(value)
+PYTHON
+}
+
+# Fail on a figure that is missing
+need() {
+  if [ -z "$2" ]; then
+    echo "signoff: $name: FAILED, no $1 found"
+    failed=1
+    return 1
+  fi
+}
+
 # Check router DRC
-drc=$reports/5_route_drc.rpt
-if [ ! -f "$drc" ]; then
-  echo "signoff: $name: $drc not found"
-  failed=1
-else
-  violations=$(grep -ci "violation" "$drc" || true)
-  echo "signoff: $name: $violations router DRC violations"
-  [ "$violations" -eq 0 ] || failed=1
+drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
+if need "router DRC count in $logs/5_2_route.json" "$drc"; then
+  echo "signoff: $name: $drc router DRC violations"
+  [ "$drc" -eq 0 ] || failed=1
 fi
 
 # Check that every net is routed
@@ -34,6 +52,18 @@ print(f"signoff: $name: {len(open_nets)} nets without routing", " ".join(open_ne
 sys.exit(1 if open_nets else 0)
 PYTHON
 
+# Report size and utilization
+cells=$(metric "$logs/6_report.json" finish__design__instance__count)
+area=$(metric "$logs/6_report.json" finish__design__instance__area)
+utilization=$(metric "$logs/6_report.json" finish__design__instance__utilization)
+flops=""
+[ -f "$results/6_final.v" ] && flops=$(grep -cE '^\s*(DFF|SDF)[A-Za-z0-9]*_ASAP7_[A-Za-z0-9_]+\s' "$results/6_final.v")
+need "instance count in $logs/6_report.json" "$cells" &&
+  need "instance area in $logs/6_report.json" "$area" &&
+  need "utilization in $logs/6_report.json" "$utilization" &&
+  need "flip-flop count in $results/6_final.v" "$flops" &&
+  echo "signoff: $name: $cells instances, $area um2, $(awk -v share="$utilization" 'BEGIN { printf "%.1f", 100 * share }')% utilization, $flops flip-flops"
+
 # Time both corners with reset timed
 for corner in WC BC; do
   spef=$results/6_final_$corner.spef
@@ -43,7 +73,8 @@ for corner in WC BC; do
   NETLIST=$results/6_final.v TOP=$top LIBS="$libs" SDC=syn/constraint.sdc SPEF=$spef \
     CHECK_SLACK=1 SLV_TIME_RESET=1 sta -no_init -no_splash -exit syn/timing.tcl \
     > "$reports/signoff_$corner.txt" 2>&1 || failed=1
-  echo "signoff: $name $corner: $(grep '^timing:' "$reports/signoff_$corner.txt" | tail -n 1)"
+  slack=$(grep -h '^timing: worst setup slack' "$reports/signoff_$corner.txt")
+  need "slack line in $reports/signoff_$corner.txt" "$slack" && echo "signoff: $name $corner: ${slack#timing: }"
 done
 
 [ $failed -eq 0 ] && echo "signoff: $name passed" || echo "signoff: $name FAILED"
