@@ -98,9 +98,9 @@ A read and a write of the same address in one cycle are not allowed on ``slv_ram
 Implementation
 ~~~~~~~~~~~~~~
 
-An array of at most 4,096 bits is built from flops in every build. A larger array is built from ASAP7 macros when ``SLV_ASAP7_MACROS`` is defined, as it must be for synthesis, because the flow refuses a memory of more than 4,096 bits. Without the define, a larger array is a plain behavioral array for simulation.
+An array of more than 4,096 bits is built from ASAP7 macros when ``SLV_ASAP7_MACROS`` is defined, as it must be for synthesis, because the flow refuses a memory of more than 4,096 bits. ``slv_ram_1r1w`` also places an array of 1,024 to 4,096 bits in macros when each regfile tile holds at least 512 of its bits. A 64 x 64 regfile takes 229 um², and 512 bits of flops with their write enables and read mux take about 350 um². Moving the host port's 2 Kbit RWD buffer into four regfiles removed 1,411 um² of standard cells a port and added 917 um² of macros (``make area``, reduced build). Smaller arrays are flops in every build. Without the define, every array is a plain behavioral array for simulation.
 
-The wrapper picks the macro from ``WORDS`` and ``WIDTH`` alone. It takes the macro that needs the fewest tiles and, between equal counts, the smaller macro. A shape is refused with an elaboration error when it needs more than 16 tiles or when the tiles would be less than half full. The check runs in both builds, so an unsupported shape fails in simulation and lint as well as in synthesis. Tiles are arranged in rows of words and columns of bits. Address bits above the macro's own address select the row, and the row number of a read is registered to steer the output mux in the next cycle. When ``WIDTH`` is not a multiple of the macro width, the last column is padded with zeros and its spare outputs are ignored. Regfile write masks are tied high.
+The wrapper picks the macro from ``WORDS`` and ``WIDTH`` alone. It takes the macro that needs the fewest tiles and, between equal counts, the smaller macro. A shape of more than 4,096 bits is refused with an elaboration error when it needs more than 16 tiles or when the tiles would be less than half full. A smaller shape that needs more tiles than that stays in flops. The check runs in both builds, so an unsupported shape fails in simulation and lint as well as in synthesis. Tiles are arranged in rows of words and columns of bits. Address bits above the macro's own address select the row, and the row number of a read is registered to steer the output mux in the next cycle. When ``WIDTH`` is not a multiple of the macro width, the last column is padded with zeros and its spare outputs are ignored. Regfile write masks are tied high.
 
 .. list-table:: Macros the wrappers can place
    :header-rows: 1
@@ -136,13 +136,17 @@ The wrapper picks the macro from ``WORDS`` and ``WIDTH`` alone. It takes the mac
      - ``fakeregfile_64x64``
      - 4 (four columns)
    * - Tracker payload
-     - ``slv_ram_1r1w`` 128 x 64
+     - ``slv_ram_1r1w`` 128 x 67
      - ``fakeregfile_128x64``
-     - 1
+     - 2 (two columns)
    * - Tracker payload, reduced build
-     - ``slv_ram_1r1w`` 32 x 64
-     - flops (2,048 bits)
-     - none
+     - ``slv_ram_1r1w`` 32 x 67
+     - ``fakeregfile_64x64``
+     - 2 (two columns)
+   * - Host port RWD buffer
+     - ``slv_ram_1r1w`` 8 x 256
+     - ``fakeregfile_64x64``
+     - 4 (four columns)
 
 The macro path assumes that a macro's read output holds its value from one read to the next, including through writes on the one-port macros. The ASAP7 fake macros have timing views and no functional model, so this is an assumption about the macro and not a property of the wrapper. If a macro does not hold its output, the wrapper needs a ``WIDTH``-bit hold register per instance.
 
@@ -419,7 +423,7 @@ The unit tests are listed in ``dv/unit/common/tests.list`` and run with assertio
    * - ``common_ram``
      - ``slv_ram_1p`` at 1 x 8, 24 x 12, 64 x 256 and 2048 x 39, ``slv_ram_1r1w`` at 5 x 3, 32 x 64, 64 x 256 and 128 x 64, behavioral path
    * - ``common_ram_macros``
-     - The same wrappers on the macro path for every array of the tiling table, plus padded and partial-row shapes (512 x 200, 640 x 40, 200 x 100), with a count of the tiles placed
+     - The same wrappers on the macro path for every array of the tiling table, plus padded and partial-row shapes (512 x 200, 640 x 40, 200 x 100), a small 16 x 60 array and a 4 x 512 array whose tiles would hold less than 512 bits each (both kept in flops), with a count of the tiles placed
    * - ``common_fifo``
      - ``slv_fifo`` at depths 1, 2, 3, 4, 5 and 8, one case with the held-offer rule checked
    * - ``common_arb``

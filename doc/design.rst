@@ -63,9 +63,7 @@ The block has one clock, ``clk``, constrained to 2,200 ps (450 MHz) on ASAP7
 as described in the Build flow. Every flop that holds control state is reset
 by the active-low asynchronous reset ``rst_n``. Registers that only carry data
 qualified by a reset valid bit (grant and decode payloads, tracker entry
-fields, RWD line data) have no reset, and RAM contents are never reset. The
-host ports' registers of the link credit strobes also have no reset, as
-described in Host port.
+fields, RWD line headers) have no reset, and RAM contents are never reset.
 
 ``rst_n`` reaches the flops through the reset synchronizer ``slv_reset_sync``.
 The flops enter reset as soon as ``rst_n`` falls and leave it on the second
@@ -113,13 +111,16 @@ for its back-invalidates.
    * - ``dec_trk_valid``, ``dec_trk_req``
      - decode, tracker
      - Checked request with status, channel, channel line and line hash
-   * - ``dbuf_trk_slot``, ``trk_dbuf_alloc``, ``trk_dbuf_release_*``
+   * - ``dbuf_qos_slot``
+     - data buffer, grant, all host ports
+     - Lowest free slot of each pool. A grant takes it, and it travels in the
+       grant to the tracker
+   * - ``qos_dbuf_alloc``
+     - grant, data buffer
+     - Allocation record of each registered grant (slot, host, tag, read)
+   * - ``trk_dbuf_release_*``
      - tracker, data buffer
-     - Lowest free slot of the pool, allocation record, release of a refused
-       request's slot
-   * - ``trk_hport_move``
-     - tracker, all host ports
-     - Copy an RWD line into its slot, or discard it
+     - Release of a refused request's slot
    * - ``trk_mport_valid``, ``trk_mport_req``, ``mport_trk_ready``
      - tracker, memory port
      - One memory request per pipeline per cycle, ready when the port's input
@@ -246,13 +247,14 @@ Units
      - Full size
      - Reduced build
    * - ``slv_hport``
-     - Tag vector, shared REQ header store, RWD line buffer with a header per
-       line, REQ and RWD index queues per pipeline, credit counters, NDR and
-       BISNP hold registers per pipeline with output and skid registers, DRS
-       line queue of 2, beat read register, 2 spare beats and output register,
-       pending back-invalidate bits. Flops
-     - 8 ports. Per port 128 tags, 8 REQ headers of 56 bits, 6 lines of 512
-       bits with a 56-bit header, index queues of 8 (REQ) and 6 (RWD)
+     - RWD line data in an 8 x 256 regfile RAM. Tag vector, shared REQ header
+       store, a header per RWD line, REQ and RWD index queues per pipeline,
+       credit counters, NDR and BISNP hold registers per pipeline with output
+       and skid registers, DRS line queue of 2, beat read register, 2 spare
+       beats and output register, pending back-invalidate bits. Flops
+     - 8 ports. Per port 128 tags, 8 REQ headers of 56 bits, 4 lines of 512
+       bits (four 64 x 64 regfiles) with a 56-bit header, index queues of 8
+       (REQ) and 4 (RWD)
      - 2 ports, same per port
    * - ``slv_qos``
      - Charged entries and slots per host and pipeline, token buckets,
@@ -264,12 +266,13 @@ Units
      - 2 instances
      - 2 instances
    * - ``slv_trk``
-     - Entry table (about 51 bits per entry) in flops, channel line of each
-       entry in the payload RAM
-     - 2 halves of 128 entries, payload 128 x 64 in a regfile macro
-     - 2 halves of 32 entries, payload 32 x 64 in flops
+     - Entry table (state, host, tag, generation, line key, successor
+       pointer and links) and the eviction records' per-entry bits in flops,
+       channel line of each entry in the payload RAM
+     - 2 halves of 128 entries, payload 128 x 67 in two regfile macros
+     - 2 halves of 32 entries, payload 32 x 67 in two 64 x 64 regfile macros
    * - ``slv_dbuf``
-     - Line data in banks, slot state (17 bits per slot) and DRS offer
+     - Line data in banks, slot state (18 bits per slot) and DRS offer
        registers in flops
      - 256 slots, 8 banks of 64 x 256
      - 64 slots, 2 banks of 64 x 256
@@ -299,6 +302,194 @@ Units
      - 8 hosts
      - 2 hosts
 
+Flip-flops and area
+~~~~~~~~~~~~~~~~~~~
+
+The full build must hold at most 100,000 flip-flops, and ``make area``
+counts 72,246. The tables below give each unit's flip-flops, standard cells
+and macros as measured by ``make area`` on this RTL. That target maps every
+module on its own with the ABC area script, so no logic is optimized across module boundaries, and its counts run higher
+than those of a flattened synthesis. On the reduced build before the RWD
+buffer moved into regfiles, it counted 28,646 flip-flops and 262,622 cells,
+where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
+27,592 flip-flops and 206,496 cells.
+
+.. list-table:: Full build (``make area AREA_BUILDS=full``)
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops
+     - Std cells
+     - Std cell area (um²)
+     - Macros
+     - Macro area (um²)
+   * - ``slv_hport``
+     - 18,352
+     - 121,450
+     - 16,645.9
+     - 32
+     - 7,338.4
+   * - ``slv_qos``
+     - 1,210
+     - 26,161
+     - 2,964.3
+     - 0
+     - 0
+   * - ``slv_decode``
+     - 330
+     - 15,985
+     - 1,626.4
+     - 0
+     - 0
+   * - ``slv_trk``
+     - 19,808
+     - 399,696
+     - 45,695.4
+     - 4
+     - 1,100.8
+   * - ``slv_dbuf``
+     - 5,381
+     - 268,007
+     - 26,795.6
+     - 32
+     - 7,338.4
+   * - ``slv_sf``
+     - 9,704
+     - 107,999
+     - 12,883.2
+     - 8
+     - 22,000.0
+   * - ``slv_mport``
+     - 11,088
+     - 64,096
+     - 9,111.6
+     - 0
+     - 0
+   * - ``slv_dcm``
+     - 208
+     - 1,583
+     - 211.7
+     - 2
+     - 6,700.0
+   * - ``slv_ras``
+     - 1,309
+     - 20,810
+     - 2,436.3
+     - 0
+     - 0
+   * - ``slv_csr``
+     - 4,854
+     - 43,421
+     - 5,509.5
+     - 0
+     - 0
+   * - ``slv_reset_sync``
+     - 2
+     - 4
+     - 0.9
+     - 0
+     - 0
+   * - ``slv_top``
+     - 0
+     - 46
+     - 4.9
+     - 0
+     - 0
+   * - Total
+     - 72,246
+     - 1,069,258
+     - 123,976.7
+     - 78
+     - 44,510.0
+
+.. list-table:: Reduced build (``make area AREA_BUILDS=reduced``)
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops
+     - Std cells
+     - Std cell area (um²)
+     - Macros
+     - Macro area (um²)
+   * - ``slv_hport``
+     - 4,588
+     - 30,419
+     - 4,192.6
+     - 8
+     - 1,834.6
+   * - ``slv_qos``
+     - 427
+     - 6,608
+     - 776.0
+     - 0
+     - 0
+   * - ``slv_decode``
+     - 330
+     - 7,294
+     - 780.3
+     - 0
+     - 0
+   * - ``slv_trk``
+     - 5,396
+     - 77,720
+     - 9,065.2
+     - 4
+     - 917.3
+   * - ``slv_dbuf``
+     - 1,347
+     - 23,270
+     - 2,644.5
+     - 8
+     - 1,834.6
+   * - ``slv_sf``
+     - 3,724
+     - 34,337
+     - 4,256.9
+     - 2
+     - 3,040.0
+   * - ``slv_mport``
+     - 5,544
+     - 32,038
+     - 4,554.9
+     - 0
+     - 0
+   * - ``slv_dcm``
+     - 126
+     - 939
+     - 121.7
+     - 2
+     - 6,700.0
+   * - ``slv_ras``
+     - 1,128
+     - 14,452
+     - 1,701.4
+     - 0
+     - 0
+   * - ``slv_csr``
+     - 1,938
+     - 17,001
+     - 2,198.3
+     - 0
+     - 0
+   * - ``slv_reset_sync``
+     - 2
+     - 4
+     - 0.9
+     - 0
+     - 0
+   * - ``slv_top``
+     - 0
+     - 16
+     - 1.7
+     - 0
+     - 0
+   * - Total
+     - 24,550
+     - 244,098
+     - 30,291.6
+     - 24
+     - 14,326.5
+
 Host port
 ~~~~~~~~~
 
@@ -316,14 +507,16 @@ header store and each REQ queue hold as many messages as the channel has
 credits. An overrun message needs no extra entry, because it transfers only
 against a credit that a popped entry returned.
 
-The RWD buffer has six lines against four RWD credits. A line is busy for ten
-cycles and the credit loop adds two, so one beat a cycle needs six lines. The port keeps an account of spare lines (free
-and not promised to the host) and owed credits. In the cycle after an
-allocation, the port returns a credit at once if a spare line exists, and
-otherwise owes one. A freed line pays an owed credit, or else becomes spare.
-Every credit the host holds is therefore backed by a free line, and each RWD
-queue holds six line indices. A dropped duplicate returns its credit
-directly.
+The RWD buffer has four lines, one per RWD credit. A line is busy from its
+first beat to the second cycle after its grant, five cycles when the grant
+comes at once, and the credit loop adds two, so four lines keep one beat a
+cycle flowing. The port keeps an account of spare lines (free and not promised
+to the host) and owed credits, which also serves a buffer with more lines than
+credits (``RWD_LINES``). In the cycle after an allocation, the port returns a
+credit at once if a spare line exists, and otherwise owes one. A freed line
+pays an owed credit, or else becomes spare. Every credit the host holds is
+therefore backed by a free line, and each RWD queue holds four line indices. A
+dropped duplicate returns its credit directly.
 
 Ready is registered. It is predicted from the port's count of credits held by
 the host and is low only while the port is closed (initialising or in
@@ -332,17 +525,31 @@ ready is an overrun and is reported once per stalled message. The message
 waits with ready low until the port returns a credit, and then transfers and
 spends that credit, as any message spends a credit on its first transfer.
 
-The tracker sends all host ports a move for each RWD request, one cycle after
-allocation. A discard frees the line at once. Otherwise the line's mover copies
-beat 0 and then beat 1 into the slot, one beat per cycle as its bank grants
-the write, and then frees the line, which pays an owed RWD credit. Pending moves
-are served lowest line first.
+A grant takes the data buffer slot that its pipeline's pool offers in the same
+cycle (``dbuf_qos_slot``), so the port knows a write's slot when its header is
+popped. The pop notes the slot beside the line and marks the line for copy.
+The mover takes a line marked in the same cycle at once, so it copies beat 0
+into the slot in the cycle after the grant and beat 1 in the next, one beat
+per cycle as its bank grants the write. It then frees the line, which pays an
+owed RWD credit. Lines waiting for the mover are served lowest line first. The
+tracker sends no move, and a write that decode or the filter refuses is still
+copied, because the data buffer holds its slot's release until both beats are
+in (see `Data buffer`_).
+
+The beats of the RWD buffer are kept in an 8 x 256 ``slv_ram_1r1w`` (word
+``{line, beat}``), and the headers and poison bits stay in flops. Each beat is
+written as it arrives. The mover reads a beat in the cycle before it offers
+it, beat 0 as it takes the line and beat 1 as beat 0 is written, and the RAM
+output holds while the bank is not ready, so the copy keeps the timing above.
+A granted line has both beats stored and is not allocated again before its
+copy ends, so a read never meets a write of its own word.
 
 Each pipeline's NDR offer is taken into its own hold register whenever that
 register is empty or being emptied, and the tracker frees the entry at the
-take. The older of the two held NDRs moves on first, and the pipelines
-alternate between NDRs taken in one cycle, so NDRs leave in the order in which
-the port took them. A move spends an NDR credit and needs a free skid register.
+take. The older of the two held NDRs moves on first, so NDRs leave in the
+order in which the port took them. When both pipelines' NDRs are taken in one
+cycle, the pipeline that goes first alternates from one such cycle to the
+next. A move spends an NDR credit and needs a free skid register.
 The NDR enters the output register, or the skid register behind it while the
 output register waits for the link's ready, so the link's ready never reaches
 a take. The load class is stamped as the NDR enters the output register, and
@@ -375,13 +582,14 @@ line. Held BISNPs whose counts are zero are picked round-robin between the
 pipelines and move, against a BISNP credit, through an output register with a
 skid register as for NDR.
 
-The NDR, DRS and BISNP credit strobes of the link block are registered before
-they reach their counters, so a link credit counts in the cycle after its
-strobe. These three registers have no reset. The link block may grant a credit
-in the first cycle after ``rst_n`` rises, while the reset synchronizer still
-holds the port's flops in reset, and a register held in reset would lose that
-credit for good. Each register loads on every edge, and its counter leaves reset
-only after the register has sampled the link block at least once.
+The NDR, DRS and BISNP credit strobes of the link block are registered in one
+place in front of the NDR, DRS and BISNP counters, so a link credit counts in
+the cycle after its strobe. These registers are reset like the other control
+flops. A strobe that arrived while the reset synchronizer still held the port
+in reset, or while a port reset cleared the counters, would be lost. The
+Interface specification therefore lets the link block grant these credits
+only from the cycle after the port's first REQ credit strobe that follows a
+reset, and the port returns that strobe only once it is open.
 
 A BIRSP must be a BIAck for a pending tag. It clears the pending bit and is
 passed, registered, to the filters of both pipelines. Any other BIRSP is
@@ -411,7 +619,7 @@ consecutive cycles give one pulse each and none is lost.
      - RWD line account and credit return for the previous cycle's allocation
    * - Move
      - ``_m``
-     - Mover copies a line into its slot, one beat a cycle
+     - Mover copies a granted line into its slot, one beat a cycle
    * - Hold
      - ``_h``
      - NDR and BISNP hold registers, one per pipeline
@@ -439,8 +647,8 @@ message, because its REQ queues are sized to its credits and every RWD credit
 is backed by a free line. Outbound, it waits for
 link credits and ready, which the host rules require the host to keep
 supplying. An RWD line is freed by its
-move once its header is granted, and the RWD reserve keeps RWD headers
-grantable when reads fill the pools. A move then depends only on data buffer
+copy once its header is granted, and the RWD reserve keeps RWD headers
+grantable when reads fill the pools. A copy then depends only on data buffer
 write grants, which are round-robin.
 
 Grant stage
@@ -455,11 +663,63 @@ are candidates. The grant pops the head, charges one entry and one slot of the
 pipeline to the host, spends the tokens and is registered into decode. No grant
 is made in a cycle in which ``dcm_qos_hold`` is high.
 
-The weighted round-robin gives each host ``weight`` grants per round (a weight
-of 0 counts as 1). Hosts with grants left in the round are served round-robin,
-and a new round starts when no requesting host has any left. A new round adds
-each host's weight to the grants it has left, up to twice its weight, so a
-host whose queue was briefly empty at the end of a round keeps its share.
+Each pipeline has its own weighted round-robin with a signed credit per host.
+A new round adds each host's weight to its credit (a weight of 0 counts as 1),
+up to two weights, and a grant takes one away. Eligible hosts with credit are
+served round-robin. When none has credit, every eligible host is served
+round-robin on debt, down to one weight below zero, and a grant at that floor
+is not charged.
+
+A new round starts only when no waiting host has credit left. A host is
+waiting in a pipeline when it has a queue head there, whether or not the pools
+accept it, unless its token bucket is empty. A host whose heads the pools
+refuse therefore holds the round open and keeps its turns, while the eligible
+hosts run into debt and repay it in the next round. The credit compares are
+made on the registered credits, and the charge after the arbiter selects
+between the credit and the credit less one.
+
+The earlier arbiter started a new round as soon as no eligible host had credit
+and capped each refill at two weights. A host that was waiting but not
+eligible therefore lost a weight of turns at each refill once its credit had
+reached the cap. A trace of every grant and refill in the grant-stage unit
+tests shows where the turns went, up to the point where each test stopped on
+its errors. It was taken with ``make test TESTS=qos_full_supply_pool,``
+``qos_full_supply_light_min,qos_full_supply_loop`` on a copy of the earlier
+RTL that prints each grant and each refill that reaches the cap.
+
+In ``qos_full_supply_pool`` host 3 (weight 4) got 89.7% of its weighted share
+in its worst window. In that window it lost 926 turns at 353
+refills, 463 of them while the full pools refused its head and 463 while its
+queue was empty, and each pipeline refilled a round every 20 to 22 cycles
+with 2.3 eligible hosts on average. In ``qos_full_supply_light_min`` the
+pools refused most heads other than those of host 0, which holds less than
+its minimum of 24. A round started every 6.7 cycles with 1.1 eligible hosts,
+and host 7 (weight 4) lost 8,867 turns in its worst window, 6,124 of them with
+a refused head, and got 43.4% of its share.
+
+Holding the round open removes this loss for a saturating host. Such a host
+has a head waiting in every cycle, so it has no credit left when a round
+starts, its refill never reaches the cap, and it loses no turn. Over ``R``
+rounds it is charged at least ``R - 2`` of its weights, and every other host
+is charged at most ``R + 3`` of its own. What can still take a saturating
+host below its weighted share is a stretch in which the pools refuse its heads
+while other hosts are granted uncharged at the floor, and that depends on the
+pools, not on the arbiter.
+
+At the top level the change shows in the tests with full pools
+(``make test`` with the tests named here, full build). ``qos_min_reserve``
+rose from 72.3% to 96.0% of the weighted share for its worst host, and
+``qos_min_within_share`` from 87.1% to 98.7%. The light host of
+``qos_min_light_host`` now reaches memory within 12 cycles of its transfer,
+against 115 before. ``qos_weighted_share`` passed on seeds 1 to 8 with
+either arbiter, with its worst host at 98.0% before and 99.3% after.
+
+A host whose queue is empty does not hold a round open, and it keeps at most
+two weights of credit over the rounds it misses. In ``qos_full_supply_loop``
+the link credits of the hosts of weight 4 are in flight for long stretches.
+Host 7 lost 1,213 turns in its worst window, all with an empty queue, and got
+89.9% of its weighted share, with the earlier and the current arbiter alike.
+Caps of three and four weights lowered that figure to 88.7% and 88.6%.
 
 Each host has one token bucket for both pipelines. The level is a fixed-point
 number with 8 fraction bits. It rises by ``rate`` each cycle up to ``burst``
@@ -529,16 +789,16 @@ fields that are compared or updated in parallel are flops. Only the channel
 line, which is needed at issue and for a write error record, is kept in the
 payload RAM.
 
-In the allocate cycle the tracker takes the lowest free entry and the slot that
-the data buffer offers, sends the allocation record to the data buffer and
-writes the payload. A refused request goes straight to NDR with its error
-status, releases its slot in the next cycle and, if it came on RWD, sends a
-discard move. An accepted RWD request sends a copy move. An accepted request
+In the allocate cycle the tracker takes the lowest free entry, keeps the slot
+that the request took at grant and writes the payload. A refused request goes
+straight to NDR with its error status and releases its slot in the next cycle.
+The host port copies an RWD request's data into its slot from the grant on, so
+the tracker sends no move for it. An accepted request
 that is not blocked by an older request to its line (see `Same-line ordering`_)
 loads the issue register at once, provided the register is free and no waiting
 entry is ready for the same memory port.
 
-Waiting entries whose blocker count has reached zero are picked round-robin,
+Waiting entries that no longer wait for an older request are picked round-robin,
 one per cycle, when their memory port can take a request. The pick reads the
 payload RAM, and the entry loads the issue register in the next cycle. The
 issue register drives one memory port at a time, and a pipeline does not load
@@ -568,10 +828,11 @@ frees without host credit, and the oldest request of a line has no blocker.
      - ``_a``
      - Request from decode, entry and slot taken, line compare, payload
        written, bypass to the issue or lookup register
-   * - Count
+   * - Link
      - ``_c``
-     - Blocker count of the previous allocation or eviction entry written,
-       WrBack and eviction holds
+     - Tail and open WrBacks of the previous allocation found and linked, a
+       WrBack put in front of the oldest unissued entry, eviction holds
+       cancel a pick
    * - Eviction allocate
      - ``_v``
      - Eviction entry taken in the cycle after an ``SF_EVICT`` outcome
@@ -594,9 +855,9 @@ frees without host credit, and the oldest request of a line has no blocker.
    * - Event
      - ``_e``
      - Completions, outcomes, takes and retirements update the entries
-   * - Broadcast
+   * - Wake
      - ``_b``
-     - Keys of woken entries lower the waiting entries' counts
+     - Woken entries wake their successors
 
 Data buffer
 ~~~~~~~~~~~
@@ -608,9 +869,22 @@ slot's two beats and neighbouring slots thus use different banks. In the reduced
 build the bank is the beat and the row is the slot.
 
 Per slot, flops hold the allocated, read, written (one bit per beat), poison,
-taken and error-pending bits with the host and tag. Each pipeline's pool offers
-its lowest free slot to its tracker. Allocation records the host, tag and read
-bit and clears the rest.
+taken, error-pending and release-wait bits with the host and tag. Each
+pipeline's pool offers its lowest free slot to the grant stage and to the host
+ports, and a grant takes it. The grant is registered, and the allocation
+record (host, tag, and read for every REQ) arrives with it in the next cycle,
+so the pool leaves the slot being recorded out of that cycle's offer. A REQ
+with an unknown opcode is recorded as a read too. It carries no data, so as a
+write slot its release would wait for beats that never arrive.
+Allocation records the host, tag and read bit and clears the rest, keeping a
+beat written in the same cycle, because the host port copies a write line from
+the cycle after its grant.
+
+A tracker release of a write slot whose beats are not all written sets
+release-wait instead of freeing the slot, and the beat that completes the line
+frees it. This covers a write refused before the host port's copy has landed.
+The free is counted for the grant stage in the cycle of that beat, through a
+free source of the writing host port.
 
 In each cycle a bank grants one write and one read, round-robin over the host
 ports and memory ports. A read is eligible only when its beat has been written,
@@ -632,8 +906,9 @@ so the buffer cannot deadlock.
 Bank requests, grants and writes end in ``_b0`` and returned read data in
 ``_b1``. The DRS candidate register and its pick end in ``_c``, and the host's
 offer register and the poison record register in ``_o``. Slot frees pass
-``_f0`` (released), ``_f1`` (registered with the owner) and ``_f2`` (counted
-and registered for the grant stage).
+``_f0`` (released, or freed by the last beat of a held release), ``_f1``
+(registered with the owner) and ``_f2`` (counted and registered for the grant
+stage).
 
 Memory port
 ~~~~~~~~~~~
@@ -792,7 +1067,8 @@ The grant stage keeps, for each pipeline, host and pool, the number charged
 and not yet returned. A grant charges one entry and one slot to its host.
 Frees come back as per-host counts: the tracker counts an entry at a private
 read's completion, when a coherent read's DRS line is taken or when an NDR is
-taken, and the data buffer counts a slot when it is released. Both counts are registered in their source and again in the grant
+taken, and the data buffer counts a slot when it is released, or when the
+last beat of a write slot whose release it held is written. Both counts are registered in their source and again in the grant
 stage.
 
 A host is charged the larger of its use and its minimum. The unused part of a
@@ -826,29 +1102,41 @@ hash, the XOR of the three 12-bit slices of the device line address. Two lines
 with the same key are ordered as if they were one line, which costs only
 latency.
 
+The requests of a key form a chain. Each entry has a successor pointer, a link
+bit that is set while its predecessor has not woken, and a count of the WrBacks
+that hold it. An entry issues, or looks up at the filter, only when its link
+bit and its count are clear and no eviction holds it.
+
 In the allocate cycle the new request compares its key with each entry that is
-valid, not woken and not completing in that cycle. An accepted request other
-than a WrBack is blocked when any entry matches, and its blocker count is set
-to 1. In the next cycle the count is replaced by the number of matches. The
-128-input count is built there because it does not fit the allocate cycle. A
-refused request is not blocked and is marked woken at once.
+valid, not woken and not waking in that cycle. An accepted request other than
+a WrBack is blocked when any entry matches or a live eviction has its key, and
+its link bit is set at once. In the next cycle the matches are narrowed to the
+tail of the chain, the unwoken request of the key other than a WrBack that
+has no successor, and the tail's pointer is set to the new entry. The link bit stays set only if a tail was
+found. A refused request is not linked and is marked woken at once.
 
 Each entry sets its woken bit at its memory completion (read data in its slot,
-or write response) and broadcasts its key once, in the next cycle. A coherent
-read wakes its successors only when its DRS line is taken (see `Coherent
-requests in the tracker`_). Each
-waiting entry lowers its count by the number of broadcasts of its key in that
-cycle, up to one per completion lane (two per memory port). Because woken
-entries are left out of later compares, a write that has had its write response
-but not yet its NDR no longer blocks a new request, and no request waits for a
-second broadcast. Entries completing in the allocate cycle are left out
-of the compare for the same reason, and their broadcast arrives only after the
-new count is written.
+or write response). A coherent read wakes when its DRS line is taken (see
+`Coherent requests in the tracker`_). In the next cycle the pointer of each
+woken entry is read, and its successor's link bit is cleared, or its count is
+lowered when the woken entry is a WrBack. Because woken entries are left out of
+later compares, a write that has had its write response but not yet its NDR is
+never a tail, and no request waits for a second wake. The pointer is read a
+cycle after the wake, so a link written in the cycle after the allocate cycle
+still receives it.
 
-A WrBack waits for nothing. In the cycle after its allocation, each waiting
-entry of its key that has not issued (other than another WrBack) has its count
-raised by one and also waits for the WrBack's broadcast. Entries that have
-already issued are not held.
+A WrBack waits for nothing and is never a tail. In the cycle after its
+allocation it finds the oldest unissued entry of its key, raises that entry's
+count and points at it. Later entries of the chain wait for that entry, so the
+whole unissued part of the chain waits for the WrBack. When the key has no
+unissued entry, the WrBack stays open, and the next request of the key raises
+its own count once for each open WrBack, which then points at it. Entries that
+have already issued are not held.
+
+Evictions are not chained. Each eviction record keeps the victim's key, a set
+of entries that the eviction waits for and a set that it holds (see `Coherent
+requests in the tracker`_). A later request of the key is held by the record
+from its allocation. The held entries are released when the eviction retires.
 
 A waiting read of a line issues its AR 8 cycles after the last R beat of the
 read before it, and 7 cycles after the write response of a write before it.
@@ -874,7 +1162,8 @@ the last R beat.
      - Tag check, pipeline parity, push into the pipeline's REQ queue
    * - 1
      - grant
-     - Head seen, eligibility and arbitration, pop, grant registered
+     - Head seen, eligibility and arbitration, pop, slot taken, grant
+       registered
    * - 2
      - decode
      - D1: range match, block table read, generation stamp
@@ -883,8 +1172,7 @@ the last R beat.
      - D2: access checks, channel mapping, line hash, result registered
    * - 4
      - tracker
-     - Entry and slot allocated, compare, payload written, issue register
-       loaded
+     - Entry allocated, compare, payload written, issue register loaded
    * - 5
      - tracker
      - Request pushed into the memory port's input queue
@@ -903,8 +1191,8 @@ the last R beat.
    * - ``r + 2``
      - data buffer, tracker
      - Slot is a DRS candidate, picked and registered as the host's offer.
-       The tracker frees a private read's entry and broadcasts in the next
-       cycle
+       The tracker frees a private read's entry and wakes its successor in
+       the next cycle
    * - ``r + 3``
      - host port
      - Offer taken into the line queue, beat 0 read registered. A coherent
@@ -950,40 +1238,30 @@ and cycle ``b`` is the B transfer.
      - host port
      - Beat 1 stored, line poison formed
    * - 2
-     - grant
-     - Header offered and granted
-   * - 3, 4
-     - decode
-     - D1 and D2
+     - grant, host port
+     - Header offered and granted, slot taken. The mover takes the line and
+       reads beat 0
+   * - 3
+     - decode, host port, data buffer
+     - D1. Beat 0 copied into the slot and beat 1 read, allocation recorded in
+       the data buffer
+   * - 4
+     - decode, host port
+     - D2. Beat 1 copied, the RWD line is freed, which returns a credit if one
+       is owed
    * - 5
-     - tracker
-     - Entry and slot allocated, issue register loaded
+     - tracker, data buffer
+     - Entry allocated, issue register loaded. Slot ready
    * - 6
-     - tracker, memory port
-     - Copy move sent to the host port, request pushed into the input queue
+     - tracker
+     - Request pushed into the memory port's input queue
    * - 7
-     - host port, memory port
-     - Mover picks the line. Write arbiter moves the request to the write
-       queue
-   * - 8, 9
-     - host port, data buffer
-     - Beats 0 and 1 copied into the slot. The RWD line is freed, which
-       returns a credit if one is owed
-   * - 10
      - memory port
-     - Slot ready, AW register loaded, line queued for W
-   * - 11
-     - memory port
-     - AW valid, beat 0 read from the slot
-   * - 12
-     - memory port
-     - Beat 0 enters the W buffer, beat 1 read with release
-   * - 13, 14
-     - memory port
-     - W beats 0 and 1 valid
+     - Write arbiter moves the request to the write pool, whose slot is
+       already ready. The port goes on as described in `Memory port`_
    * - ``b + 1``
      - tracker
-     - Write completion, entry to NDR, broadcast in the next cycle
+     - Write completion, entry to NDR, successor woken in the next cycle
    * - ``b + 3``
      - tracker, host port
      - NDR offered and taken into the port's hold register, entry freed
@@ -1156,8 +1434,8 @@ cycle and an ``EVT_PORT_RESET`` event records the cause. While it is high:
   output registers and the DRS spare beats and output register are cleared,
 * queued requests that have not been granted are dropped, and the RWD lines
   of dropped writes are freed,
-* moves of granted RWD requests still copy their data, and their writes reach
-  memory,
+* granted RWD requests still copy their data into their slots, and their
+  writes reach memory,
 * the port takes each NDR offered for it and drops it, which frees the
   entries,
 * the port takes each DRS candidate of the host and reads both beats with
@@ -1523,10 +1801,10 @@ is refilled in the cycle its lookup transfers, and a lookup's payload read is
 served ahead of issue and error-record reads at the payload RAM, so a half can
 present a lookup every other cycle, which is the filter's own rate.
 
-A read with ``SF_PROCEED`` issues its memory read when its blocker count is
-zero. With ``SF_WAIT_BI`` it also waits for its ``sf_trk_bi_done``, and a
-WrBack allocated meanwhile raises its count as for any unissued entry. A legal
-WrBack issues its memory write at once. A refused WrBack is answered with
+A read with ``SF_PROCEED`` issues its memory read when it no longer waits for
+an older request. With ``SF_WAIT_BI`` it also waits for its
+``sf_trk_bi_done``, and a WrBack allocated meanwhile holds it as any unissued
+entry. A legal WrBack issues its memory write at once. A refused WrBack is answered with
 ``STATUS_ACCESS_ERR`` and writes nothing.
 
 For ``SF_EVICT`` the tracker allocates an entry from the eviction reserve with
@@ -1535,10 +1813,12 @@ and reports it to the filter. The eviction waits only for older entries of
 the victim's hash that have passed the filter, never for its requester. An
 entry has passed the filter once it got ``SF_PROCEED`` or ``SF_WAIT_BI``, or
 once an earlier eviction woke it, because that eviction already wrote its
-record into the filter. It
-raises the count of every entry of the victim's hash that has not passed the
-filter, except its requester and any WrBack, and those entries wait for its
-broadcast. The eviction retires at its ``sf_trk_bi_done``. The requester waits
+record into the filter. The eviction also waits for the WrBacks of the
+victim's hash allocated before its lookup. It holds every entry of the
+victim's hash that has not passed the filter, except its requester and any
+WrBack, and every later request of that hash other than a WrBack. The
+eviction's record keeps both sets, and the held entries go on when the
+eviction retires. The eviction retires at its ``sf_trk_bi_done``. The requester waits
 for its wake and then issues its memory read without a second lookup.
 
 A coherent read wakes its successors and frees its entry when the host port

@@ -113,10 +113,12 @@ Findings
    * - R10
      - The reduced build is larger than a whole-block layout run can take.
      - medium
-     - The bank count is a parameter (2 in the reduced build). ``make pnr``
-       runs unit by unit when the reduced build exceeds 40,000 cells.
-     - ``make pnr`` cell count: the reduced build has 258,719 cells, so it
-       runs unit by unit
+     - The bank count is a parameter (2 in the reduced build). The reduced
+       build is mapped for area, the host ports' RWD beats sit in regfiles and
+       the tracker orders same-line requests by successor pointers.
+     - ``make pnr`` lays out the reduced build whole. Its synthesis counts
+       206,496 cells, above what a layout fits on the build machine, which is
+       listed in the Known issues
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can
        allocate and the proofs say nothing.
@@ -189,9 +191,10 @@ Second reading
      - The per-host minimum applies to each pipeline's slot pool as well,
        charged at grant and returned when the slot is freed.
      - Grant-stage unit tests ``qos_full_pool`` and ``qos_proof_pool``
-       (per-host minimums of entries and slots), top-level tests
-       ``qos_min_reserve`` and ``qos_min_reserve_reduced`` (one host stops
-       taking responses while the others keep their minimums)
+       (per-host minimums of entries and slots), top-level test
+       ``qos_min_reserve_reduced`` (one host stops taking responses while the
+       others keep their minimums) and its full-size form
+       ``qos_min_reserve``.
    * - S6
      - The link block could not see a port reset requested by software, so
        the port came back without device-to-host credits, and the link block

@@ -25,17 +25,18 @@ Target        In CI   What it checks
 ``elab``      yes     Yosys (``read_slang``) elaborates both builds and fails on any latch, combinational loop, undriven net or multiply driven net.
 ``test``      yes     Builds and runs every test of ``dv/tests.list``.
 ``mutants``   yes     Runs each row of the mutant table against its test.
-``coverage``  no      Line and branch coverage of ``rtl/`` over all tests, at least 90%.
-``formal``    no      Every SymbiYosys job in ``formal/``.
-``model``     no      Every Murphi model in ``model/`` with rumur.
+``coverage``  no      Line and branch coverage of each unit over all tests, at least 90%, and the cover points.
+``formal``    yes     Every task of every SymbiYosys job in ``formal/``, ``FORMAL_JOBS`` tasks at a time.
+``model``     yes     Every Murphi model in ``model/`` with rumur.
 ``synth``     no      Full build on ASAP7: flip-flop count and worst setup paths.
 ``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level check.
+``area``      no      Both builds through a light Yosys synthesis: unit table and the flip-flop limit of the full build.
 ``gate``      no      The reduced netlist (``GATE_NETLIST``) in Icarus from unknown values: reset check and one port test.
 ============  ======  ==============================================================
 
-``make ci`` runs lint, elab and test side by side, then mutants if all three passed. ``make clean`` removes ``build/``.
+``make ci`` runs lint, elab, test and formal side by side, then model, then mutants, each stage only if the one before it passed. The models run alone because their limit of five minutes is meant for a quiet machine, and one of them ran past it on one thread beside the tests. ``make clean`` removes ``build/``.
 
-``.ci/run`` calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer, and ``BUILD_JOBS`` to half of ``JOBS``. It prints the total time at the end.
+``.ci/run`` installs the Debian packages that CI needs and that are missing (rumur among them), fails if an EDA tool or solver that comes with the machine is not on the path (Verilator, slang, Yosys, SymbiYosys, yosys-abc, Yices, Bitwuzla), and calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer, and ``BUILD_JOBS`` to half of ``JOBS``. While the tests run, two slots go to the proofs (``FORMAL_JOBS=2``) and the tests get the rest (``TEST_JOBS``). The models then run with two threads (``MODEL_THREADS=2``), and the mutants with all ``JOBS``. The script prints the total time at the end.
 
 Lint waivers
 ------------
@@ -80,7 +81,9 @@ Mutants
 
    python3 scripts/mutants.py draw <unit> <count>
 
-The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Fill in the test column by hand.
+The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Add ``--exclude`` with a comma-separated list of RTL files to leave files out of the draw, for example while they are being rewritten. Fill in the test column by hand.
+
+A row whose old text is no longer on its line (line-gone) is removed from the table, and its replacement is drawn as a new row with the next free id.
 
 ``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each.
 
@@ -96,19 +99,47 @@ line-gone     The old text is no longer on that line. The row leaves the table.
 
 ``dv/mutants/waivers.tsv`` names waived rows, each with a reason, and holds at most two. With an empty table the target passes and says so.
 
+A surviving row that no test can kill is listed in ``dv/mutants/known_survivors.tsv`` and, where possible, proved equivalent to the unchanged sources. ``make equiv`` runs ``scripts/mutants.py equiv`` for each ``formal/equiv/M*.tcl`` (one row each, or ``--ids`` to choose). It makes the row's faulty copy as ``make mutants`` does and runs ``formal/equiv/equiv.tcl`` in Yosys into ``build/equiv/<id>/``. Both units are elaborated and flattened the same way, every register is made an output, and ``miter -equiv`` joins them on shared inputs. Every output and register pair must be equal, except the registers named in the row's ``blacklist``. Pairs named in ``conditions`` are compared only while the named gold signal is set, and ``probes`` adds wires to compare where a register differs in encoding but not in effect. The comparisons become one AIG output, with every register starting at zero in both copies and ``rst_n`` free in every cycle, and ABC's ``dprove`` (register correspondence, then induction) must show that the output never rises. A row passes only when ABC reports the networks equivalent. A counterexample, an undecided run or a missing row fails it.
+
+The table holds 82 rows, and every row applies on the current sources. M042, M070 and M071 (host port egress) and M078, M079 and M080 (``slv_qos.sv``) became line-gone when those files changed and were replaced by M133 and M136 to M138. M134 and M135 went the same way when the host port's RWD beats moved into a RAM, and M139 and M140 replaced them. Those new rows were run on their own, and their tests kill all of them: ``hport_order`` kills M133, ``hport_smoke_single_sync`` M139, ``hport_smoke`` M140 and ``qos_full_random`` M136 to M138. The figures below come from separate runs and are not from one run of the whole table.
+
+The last full run of ``make mutants JOBS=2 BUILD_JOBS=1`` applied 33 rows, of which 29 were killed and 4 survived (M048, M054, M067 and M071). It took 1,524 s of wall-clock time. M071 has since left the table, as said above. The other 49 rows of that run were line-gone, and they were replaced by M083 to M131. Lines of ``slv_hport_ingress.sv``, ``slv_qos.sv`` and ``slv_qos_wrr.sv`` were left out of that draw while those files are rewritten, so the 14 rows that the host port and QoS lost there were drawn from the common modules, the memory ports, RAS, the snoop filter and the DCM.
+
+Only the new rows were run, with ``python3 scripts/mutants.py run --ids M083,...,M131 --jobs 2 --build-jobs 1``. Of the 49, 40 were killed and 9 survived. The run took 1,986 s of wall-clock time at a load average near 14, and its 60 builds (11 for the baseline and one for each copy) took most of it. The survivors were handled as follows:
+
+=================  =================================================================
+Rows               Outcome
+=================  =================================================================
+M088, M103, M131   Killed by ``trk_full_coherent``, ``dbuf_full_reset`` and ``mport_full_ras_busy``, which their rows now name (473 s for the rerun of these rows with M105)
+M099               Killed by ``csr_smoke``, which now reads the range staging registers after reset (55 s)
+M096, M116         Proved equivalent by ``make equiv`` (75 s and 43 s)
+M105, M115, M121   Survive and are listed in the Known issues
+=================  =================================================================
+
+A run of the five listed survivors took 193 s and passed with each reported as a known issue. M112, which was killed in the run, became line-gone when the NDR tie change moved the egress lines, and M132 was drawn in its place. ``hport_order`` kills M132 (34 s).
+
+Of the 49 new rows, 44 are therefore killed, M096 and M116 are proved equivalent, and M105, M115 and M121 are listed in ``dv/mutants/known_survivors.tsv`` with their reasons, beside M048, M054 and M067.
+
 Coverage
 --------
 
-``make coverage`` rebuilds the tests with ``--coverage-line --coverage-user`` into ``build/coverage``, merges the data with ``verilator_coverage`` and reports line and branch coverage of each file of ``rtl/``. Each line of ``dv/coverage_waivers.txt`` excludes a file's line or line range and gives the reason::
+``make coverage`` is not part of ``make ci``. It builds every test of ``dv/tests.list`` again with ``--coverage-line --coverage-user`` into ``build/coverage``, with the same ``JOBS``, ``BUILD_JOBS`` and ``TEST_TIMEOUT`` as ``make test``, and writes one data file a test to ``build/coverage/data``. The top-level builds also compile the cover points of ``dv/cov/cov.f``, which are bound into the units the way the checkers of ``dv/chk`` are. ``scripts/coverage.py`` then merges the data with ``verilator_coverage`` and prints line and branch coverage of each unit (each folder of ``rtl/``, with ``slv_top.sv`` and ``slv_pkg.sv`` counted as ``top``) and the hit count of every cover point bin. The unreached lines and branches are listed in ``build/coverage/holes.txt``.
+
+The target fails when a test fails, when a unit has less than 90% of its lines or of its branches covered, when a unit or the cover point data is missing from the merged data, when a line of the merged report cannot be parsed, and when a waiver matches nothing or a bin waived as unreachable is hit. A missed cover point bin is reported but does not fail the target. The figures are read from the data files, because ``get_coverage()`` returns 0 in Verilator.
+
+Each line of ``dv/coverage_waivers.txt`` excludes a line or line range of a file, or a cover point bin that cannot occur, and gives the reason::
 
    rtl/csr/slv_csr.sv  210-214  default arm of a fully decoded case
+   cover cg_sf_result.op_x_outcome.wrback_x_retry  a WrBack is either legal or refused
+
+To measure some tests only, name them in ``TESTS``. The report then covers only what those tests reach. The coverage builds of the top-level models are larger than those of ``make test``, and with one compiler process on a loaded machine ``dv/tb/tb_full_small.f`` took longer than 1,800 s to build, so ``make coverage`` allows each build ``COVERAGE_BUILD_TIMEOUT`` seconds (default 5,400).
 
 Proofs and models
 -----------------
 
-``make formal`` runs ``sby -f`` on each ``formal/*.sby`` into ``build/formal``. Paths in a job's ``[files]`` section are relative to the repository root. A job passes only when every task reports PASS within ``FORMAL_TIMEOUT``. FAIL, ERROR, UNKNOWN or a time-out fails the target, and so does a folder with no jobs.
+``make formal`` runs every task of each ``formal/*.sby`` as its own ``sby -f`` process into ``build/formal/<job>_<task>/``, ``FORMAL_JOBS`` tasks at a time (default 1) and the longest first. Paths in a job's ``[files]`` section are relative to the repository root. A task passes only when sby exits with status 0 and its status file reads PASS within ``FORMAL_TIMEOUT`` (3600 s). FAIL, ERROR, UNKNOWN, a time-out, a missing tool or a folder with no jobs fails the target. ``FORMAL_TASKS=slv_owner/move,slv_dbuf_slots`` runs only the named jobs or tasks.
 
-``make model`` translates each ``model/*.m`` with rumur (two threads), compiles it with ``gcc -O2 -mcx16`` and runs it for at most 300 s. A model passes only when the checker prints that no error was found.
+``make model`` translates each ``model/*.m`` with rumur (``MODEL_THREADS`` threads, default 2), compiles it with ``gcc -O2 -mcx16`` and runs it for at most ``MODEL_TIMEOUT`` (300 s). A model passes only when the checker exits with status 0, prints that no error was found and reports a hit for every cover point. Each model is cut down to finish within that limit, and what it leaves out is listed in Coherence models, under What the models leave out.
 
 Synthesis and layout
 --------------------
@@ -120,10 +151,58 @@ Constraint                        Value
 ================================  ============================================
 Clock ``clk``                     2200 ps (450 MHz), 50 ps uncertainty
 Input and output delay, maximum   440 ps
-Input and output delay, minimum   50 ps
+Input delay, minimum              300 ps (250 ps clock insertion delay of the driving registers plus 50 ps)
+Output delay, minimum             50 ps
 ``rst_n``                         untimed in synthesis and the flow's repair steps, timed in the sign-off check
 ================================  ============================================
 
-``make synth`` synthesizes the full build into ``build/synth``, reports the worst setup paths at the slow corner with OpenSTA (``build/synth/timing.txt``) and fails if the netlist holds more than 100,000 flip-flops.
+``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. The target reports the worst setup paths and the worst path into each unit at the slow corner with OpenSTA (``build/synth/timing.txt``), prints the unit table described below, and fails if the netlist holds more than 100,000 flip-flops.
 
-``make pnr`` synthesizes the reduced build into ``build/pnr``. If it has at most 40,000 cells, the whole block goes to the end of the flow. Otherwise each module named in ``PNR_UNITS`` goes through layout on its own from the same configuration and constraints. Each routed block must have no router DRC violation, no unrouted net, and no negative setup or hold slack at the WC and BC corners with the routed parasitics. Before either, the synthesized netlist of the reduced build is also simulated in Icarus Verilog with the ASAP7 cell models from unknown initial values, and it must leave reset with every control output known. Run one layout at a time, because a layout takes most of the machine.
+``make area`` gives the unit table of both builds (``AREA_BUILDS``) without the OpenROAD flow and without its memory. Yosys reads each build with the macro path and keeps every module, maps the flip-flops with ``dfflibmap`` and the logic with the ABC area script at the slow corner, and writes ``build/area/<build>_stat.txt``, which ``scripts/flops.sh`` reads. The full build fails above 100,000 flip-flops. Each run is capped at ``AREA_MEMORY_KB`` of virtual memory (8 GB by default) and takes one core. The flip-flops are mapped one to one, so their count is exact for this netlist. Because no logic is optimized across module boundaries, both counts run higher than those of a flattened synthesis (Design description, Flip-flops and area).
+
+``make pnr`` lays out the reduced build as one block from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``. It synthesizes the flattened build into ``build/pnr``, prints its flip-flop, cell and area figures, and runs ``make gate`` on that netlist, which must leave reset with every control output known. The flow then takes the whole block to its finish stage, and ``scripts/signoff.sh`` reads the results:
+
+============================  ===========================================  ================================
+Figure                        Read from                                    Must be
+============================  ===========================================  ================================
+Router DRC violations         ``logs/.../5_2_route.json``                  0
+Nets without routing          ``results/.../6_final.odb``                  0
+Setup and hold slack          OpenSTA on ``6_final.v`` with the routed     0 ps or more at WC and at BC
+                              parasitics, ``rst_n`` timed
+Instances, area, utilization  ``logs/.../6_report.json``                   reported
+Flip-flops                    ``results/.../6_final.v``                    reported
+============================  ===========================================  ================================
+
+A figure that is missing or cannot be read fails the target, like a violation does. The timing reports of the two corners are in ``reports/asap7/slv_reduced/base/signoff_WC.txt`` and ``signoff_BC.txt``. A layout of about 60,000 cells takes about 18 GB, so run one layout at a time.
+
+Unit table
+~~~~~~~~~~
+
+``scripts/flops.sh`` reads the Yosys statistics and sums each unit's modules. A module is named by its instance path, and the first ``u_`` instance on that path names the unit (``g_pipe[0].u_trk.u_issue`` belongs to ``slv_trk``), as in the timing report. The table gives flip-flops, standard cells and their area, and macros and their area. The unit rows must add up to the whole design's figures, or the target fails.
+
+``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``::
+
+   TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 SYNTH_HIERARCHICAL=1 \
+     DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_units synth
+   bash scripts/flops.sh build/pnr_units/reports/asap7/slv_reduced/base/synth_stat.txt
+
+The reduced build was measured that way on the current RTL, with the ABC speed script that both configurations use. The full build has not been measured on it.
+
+==============  ==========  ===========  ==========  ======  ==========
+Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2
+==============  ==========  ===========  ==========  ======  ==========
+``slv_trk``     9,518       107,964      12,956.2    0       0
+``slv_hport``   11,050      62,394       8,621.8     0       0
+``slv_mport``   5,544       33,656       4,512.9     0       0
+``slv_sf``      3,638       28,898       3,873.0     2       3,040.0
+``slv_dbuf``    1,269       22,389       2,422.3     8       1,834.6
+``slv_csr``     1,938       16,213       2,076.8     0       0
+``slv_ras``     1,040       9,648        1,344.6     0       0
+``slv_decode``  310         5,750        683.5       0       0
+``slv_qos``     383         5,387        678.2       0       0
+``slv_dcm``     126         855          114.1       2       6,700.0
+``slv_top``     176         884          132.3       0       0
+Total           34,992      294,038      37,431.1    12      11,570.0
+==============  ==========  ===========  ==========  ======  ==========
+
+Flattened, the same RTL maps to 247,929 standard cells and 33,899 flip-flops with the ABC area script. Mapped module by module, the area script gave 321,066 cells against the speed script's 294,038, so neither configuration sets ``ABC_AREA``.

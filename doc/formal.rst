@@ -21,11 +21,20 @@ ports, so that a request can meet two other holders of its line.
 Running the proofs
 ------------------
 
-``make formal`` runs every job in ``formal/`` from the repository root into
-``build/formal/<job>_<task>/``. A job passes only when every task reports
-PASS. To run one task by hand::
+``make formal`` runs every task of every job in ``formal/`` as its own
+``sby -f`` process, from the repository root into
+``build/formal/<job>_<task>/``. ``FORMAL_JOBS`` tasks run at a time (default
+1), the longest first, each on one core. A task passes only when sby exits
+with status 0 and its status file reads PASS within ``FORMAL_TIMEOUT``
+(3,600 s). An undecided proof, a time-out or a missing tool fails the target.
+``make ci`` runs the target with ``FORMAL_JOBS=2`` beside the tests. To run
+one task by hand::
 
    sby -f --prefix build/formal/slv_trk_order formal/slv_trk_order.sby prove
+
+or through the target, with the same checks::
+
+   make formal FORMAL_TASKS=slv_trk_order/prove
 
 A failing task leaves its counterexample in
 ``build/formal/<job>_<task>/engine_0/trace.vcd``.
@@ -58,7 +67,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 16
      - PASS
-     - 136 s
+     - 472 s
    * - A request is forwarded to the grant stage at most once per accepted
        tag
      - ``slv_hport``
@@ -78,7 +87,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 12
      - PASS
-     - 1,009 s on the shared machine
+     - 1,470 s
    * - A coherent read or WrBack is issued to memory only after the filter
        let it go (its ``SF_PROCEED``, its ``sf_trk_bi_done`` after
        ``SF_WAIT_BI`` or the wake of its eviction), a refused WrBack and an
@@ -124,7 +133,7 @@ of the build machine, as reported by ``make formal``.
      - unbounded
      - none
      - PASS
-     - 5 s
+     - 13 s
    * - A REQ grant never takes an entry or slot of the RWD reserve, and an
        RWD grant never exceeds the pool
      - ``slv_qos``
@@ -133,7 +142,17 @@ of the build machine, as reported by ``make formal``.
      - unbounded
      - none
      - PASS
-     - 12 s
+     - run with the row below
+   * - Each arbiter credit stays between one weight of debt and two weights
+       of turns, proved in the ``reserve`` task
+     - ``slv_qos``
+     - as above, weights 0 to 3
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - 853 s for the whole ``reserve`` task, in a separate run at a load
+       average of about 15
    * - An RWD head of an unregulated host is granted within 16 cycles while
        the pool has room for it, with the shared pool full of reads or not
      - ``slv_qos``
@@ -142,7 +161,8 @@ of the build machine, as reported by ``make formal``.
      - unbounded
      - none
      - PASS
-     - 199 s
+     - 340 s, in a run of the grant-stage tasks alone at a load average of
+       about 15
    * - A read is granted (its ``SF_PROCEED``, its ``sf_trk_bi_done`` or the
        wake of its eviction) only while no other host may hold its line in
        conflict with it: no owner for RdNC and RdS, no holder for RdE
@@ -153,7 +173,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 20
      - PASS
-     - 520 s on a loaded machine
+     - 170 s
    * - While no back-invalidate of a line is waiting, a host that owns the
        line is its only holder
      - ``slv_sf``
@@ -195,7 +215,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 31
      - PASS
-     - 480 s
+     - 1,046 s
    * - A host write reaches memory only from an owner of the block's current
        tenure, and no host write reaches a block between the start of its
        sanitize and its command result
@@ -206,92 +226,199 @@ of the build machine, as reported by ``make formal``.
      - 31
      - PASS
      - same task
+   * - The four ``slv_sf`` properties above, in the ``narrow`` task
+     - ``slv_sf``
+     - as above, with eager hosts and tracker, RdS and RdE only, at most
+       two live requests
+     - abc bmc3
+     - bounded
+     - 24
+     - PASS
+     - 86 s
+   * - The two owner-set properties above, in the ``move`` task
+     - as above
+     - as above, with one ADD and one MOVE and every input but host 1's
+       read times fixed
+     - abc bmc3
+     - bounded
+     - 60
+     - PASS
+     - 217 s
 
-Run times per task from one run of ``make formal``, which took 11 minutes
-26 seconds in all. The ``slv_sf_inclusion`` times are from a later run of
-that job alone, with the command and time limit that ``make formal`` uses, on
-a machine shared with other jobs and about three times slower than when idle:
+Run times are from one run of ``make formal FORMAL_JOBS=2`` on the 8-core
+build machine while other builds ran beside it, at a load average of 14 to
+16. Each time is the wall-clock time of one task on one core, set-up
+included, as ``make formal`` prints it.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Tasks
+     - Task
      - Run time
    * - ``slv_hport_tags``
-     - prove, cover
-     - prove 388 s, cover 7 s
+     - prove
+     - 472 s
+   * - ``slv_hport_tags``
+     - cover
+     - 13 s
    * - ``slv_trk_order``
-     - prove, cover
-     - prove 1,009 s, cover 37 s, with the filter stand-in, from one run of
-       this job alone (not through ``make formal``) on the shared machine
+     - prove
+     - 1,470 s
+   * - ``slv_trk_order``
+     - cover
+     - 29 s
    * - ``slv_dbuf_slots``
-     - prove, cover
-     - prove 5 s, cover 3 s
+     - prove
+     - 13 s
+   * - ``slv_dbuf_slots``
+     - cover
+     - 6 s
    * - ``slv_qos_progress``
-     - reserve, progress, cover
-     - reserve 12 s, progress 199 s, cover 2 s; with the round-robin
-       carry-over, progress 1,753 s on the shared machine
+     - reserve
+     - 118 s
+   * - ``slv_qos_progress``
+     - progress
+     - 183 s
+   * - ``slv_qos_progress``
+     - cover
+     - 4 s
    * - ``slv_sf_inclusion``
-     - prove, cover
-     - prove 520 s, cover 726 s, run side by side in 728 s
+     - prove
+     - 170 s
+   * - ``slv_sf_inclusion``
+     - narrow
+     - 86 s (46 s with one set)
+   * - ``slv_sf_inclusion``
+     - cover
+     - 101 s
+   * - ``slv_sf_inclusion``
+     - narrow_cover
+     - 72 s (40 s with one set)
    * - ``slv_owner``
-     - prove, cover
-     - prove 480 s, cover 483 s
+     - prove
+     - 1,046 s
+   * - ``slv_owner``
+     - move
+     - 217 s
+   * - ``slv_owner``
+     - move_cover
+     - 196 s
+   * - ``slv_owner``
+     - cover
+     - 627 s
 
-The ``slv_owner`` times are from its two tasks run side by side, each with
-the command that ``make formal`` uses followed by the task name, while the
-machine was shared with other jobs (a load average of about 20 on 8 cores).
-Their sum, 16 minutes, is inside the limit of 30 minutes that ``make formal``
-gives a job, but the job has not yet been run through ``make formal``. An
-earlier run of the ``prove`` task at depth 32 had not finished after 21
-minutes and was stopped, so 31 is the depth that keeps the job inside that
-limit.
+Every task passed, and ``make formal`` took 2,544 s (42 minutes) of wall
+clock, against a sum of task times of 4,751 s. No task came within half of
+``FORMAL_TIMEOUT``. The script starts the tasks in the order of these times,
+longest first. After that run the ``narrow`` and ``narrow_cover`` tasks were
+given the filter's 4 sets and a depth of 24 in place of one set and 21. Their
+times in brackets are from the full run, and the others from
+``make formal FORMAL_TASKS=slv_sf_inclusion/narrow,slv_sf_inclusion/narrow_cover``.
+``make ci`` gives the proofs two slots and the models one
+while the tests run with the rest. Whether the proofs then end before the
+tests, and the whole of ``.ci/run`` inside 120 minutes, has not been
+measured, because ``.ci/run`` was not run.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof, when its filter still answered every lookup with
-``SF_PROCEED``, was stopped after about 8 minutes without a result, and the
-host port proof has been run as BMC only. The host port depth keeps its job
-well inside 10 minutes on a shared machine. The tracker proof with the
-filter stand-in uses ``abc bmc3``, whose run time grows about threefold with
-every step (steps 9 to 11 ended after 136 s, 379 s and 1,031 s of the run),
-so 12 is the depth that ends in about 20 minutes on the shared machine.
-With ``smtbmc yices`` step 8 alone took 10 minutes. The cover statements
-below show that these depths reach a full tracker, an entry issued after an
-older entry of its line has woken, an eviction's lookup, a read granted by
-``sf_trk_bi_done``, a refused WrBack and a tag answered and accepted again.
+``SF_PROCEED``, was stopped after about 8 minutes without a result. The host
+port depth keeps its task well inside 10 minutes on a shared machine. The
+tracker proof with the filter stand-in uses ``abc bmc3``, whose run time grows
+about threefold with every step (steps 9 to 11 ended after 61 s, 319 s and
+1,461 s of the run above), so 12 is the depth that ends in about 25 minutes
+on the shared machine. With ``smtbmc yices`` step 8 alone took 10 minutes. The
+cover statements below show that these depths reach a full tracker, an entry
+issued after an older entry of its line has woken, an eviction's lookup, a
+read granted by ``sf_trk_bi_done``, a refused WrBack and a tag answered and
+accepted again.
 
-The snoop filter proof is bounded too, at 20 steps. The filter clears its 4
-sets in the first 5 of them, so the proof covers the first 15 cycles in which
-lookups can happen. That is enough for every cover point (see Reachability)
-except a read completed by ``sf_trk_bi_done``, which is first reached at step
+The snoop filter's ``prove`` task is bounded at 20 steps. The filter clears
+its 4 sets in the first 5 of them, so the task covers the first 15 cycles in
+which lookups can happen. That is enough for every cover point except a read
+completed by ``sf_trk_bi_done``, which the cover task first reaches at step
 23. It needs a first read of the line to be granted and to retire before the
-second read can look up, and then the BIInv, its BIAck and the table's report.
-The run time of ``abc bmc3`` grows two and a half to three times with every
-step from step 16 on (steps 16 to 19 ended after 24 s, 71 s, 194 s and 470 s
-of the run), so a depth of 24 is out of reach. An ``abc pdr`` run of the
-same properties had proved 10 of its 20 assertion outputs when it was stopped
-after 22 minutes, and a second one with ``scorr`` and ``dc2`` applied first
-had proved 6 after 11 minutes. ``smtbmc yices`` in BMC mode was no faster than
-``abc bmc3``.
+second read can look up, and then the BIInv, its BIAck and the table's
+report. The run time of ``abc bmc3`` grows two and a half to three times
+with every step from step 16 on, so a depth of 24 is out of reach. An
+``abc pdr`` run of the same properties had proved 10 of its 20 assertion
+outputs when it was stopped after 22 minutes, and a second one with ``scorr``
+and ``dc2`` applied first had proved 6 after 11 minutes. ``smtbmc yices`` in
+BMC mode was no faster than ``abc bmc3``.
 
-The owner-set proof is bounded at 31 steps. The block table is
-cleared in the first 6 of them, and the first ADD completes at step 17 at the
-earliest, so the proof covers reads and writes in the first tenure of a block,
-refusals of other hosts, and a MOVE that starts while the losing host's read
-line is still being handed over. A read by the gaining host has to wait for
-the rest of that MOVE (the revocation, the quiet cycles of the old generation,
-the sanitize and the final table write), and in the cover trace it then took
-13 cycles from the pop of its request to its first data beat. The cover task
-reaches it at step 73, so the gaining host's reads after a MOVE are reachable
-but not proved. The run time of ``abc bmc3`` grows about threefold with every
-step from step 28 on (steps 27 to 30 ended after 27 s, 60 s, 154 s and 428 s
-of a run to depth 60 on the shared machine), so a depth of 50 or more is out
-of reach. An ``abc pdr`` run of the same assertions timed out on every output
-in each of its passes and had proved none when it was stopped after 19
-minutes. Earlier runs with ``smtbmc yices`` slowed in the same way. In
-simulation, ``slv_owner_chk.sv`` follows such MOVEs (see `Assertions in
-simulation`_).
+The ``narrow`` task brings that read inside its depth of 24, with the same 4
+sets as the ``prove`` task. Its cover task (``narrow_cover``) reaches the read
+completed by ``sf_trk_bi_done`` at step 23, the step at which the full cover
+task reaches it. The hosts are limited to RdS and RdE and to two live
+requests, which lowers the growth of ``abc bmc3`` to about one and a half to
+two times per step (steps 20 to 23 ended after 9 s, 14 s, 25 s and 42 s).
+Fewer sets alone are not enough. With ``SETS`` 1 and the full environment,
+step 15 of ``abc bmc3`` ended after 99 s of an earlier run, and the growth per
+step was the same as with 4 sets. The eager harness of the cover task with all
+operations allowed reached step 14 after 36 s with the same growth, and
+``smtbmc yices`` was slower.
+
+The owner-set ``prove`` task is bounded at 31 steps. The block table is cleared
+in the first 6 of them, and the first ADD completes at step 17 at the earliest,
+so the task covers reads and writes in the first tenure of a block, refusals of
+other hosts, and a MOVE that starts while the losing host's read line is still
+being handed over. A read by the gaining host has to wait for the rest of that
+MOVE (the revocation, the quiet cycles of the old generation, the sanitize and
+the final table write), and the ``move_cover`` task reaches it at step 59. The
+table has the 4 blocks that the property is stated for, and its clear after
+reset takes 6 cycles. The run time of ``abc bmc3`` grows two to three times
+with every step from step 28 on (steps 27 to 30 ended after 175 s, 283 s,
+504 s and 1,009 s of the run above), and an ``abc pdr`` run of the same
+assertions timed out on every output in each of its passes and had proved none
+when it was stopped after 19 minutes. Earlier runs with ``smtbmc yices`` slowed
+in the same way. A copy of the harness that answers memory in the cycle after
+each request, lowest record first, and ends every sanitize and flush at once,
+with the hosts and commands still free, was no faster. Run with ``sby`` to
+depth 60, its steps 25 to 28 ended after 71 s, 130 s, 253 s and 556 s, and it
+was stopped during step 29 after 14 minutes. That copy is not kept.
+
+The ``move`` task proves the same assertions to 60 steps, past the gaining
+host's read, in a narrower environment. It scripts the ADD and the MOVE and
+fixes every input except the cycles in which host 1 sends its reads, which it
+may do at any time once the MOVE is taken. The task therefore proves the case
+for every timing of the gaining host's reads, but for one timing of host 0,
+memory and the commands. Wider environments were too slow. With only the
+commands scripted, ``abc bmc3`` reached step 53 after 850 s and had not
+finished step 54 four minutes later. With host 0's read times free as well,
+it reached step 39 after 165 s and spent about 25 s more on each further step
+in an earlier run at a load average of about 40, a rate that passes the task
+limit of an hour before step 60. The block size
+is not what makes the case long, because the harness already ends every
+sanitize at once, and the harness's memory already answers in the cycle after
+a request. In simulation, ``slv_owner_chk.sv`` follows such MOVEs at full size
+(see `Assertions in simulation`_).
+
+Induction
+---------
+
+The data buffer and grant-stage proofs use ``abc pdr`` and are unbounded,
+without helper invariants. All three of their ``pdr`` tasks passed in the run
+above. Plain k-induction does not close the data buffer proof: with
+``smtbmc yices`` in ``mode prove`` at depth 10, the base case passes and the
+induction step fails on the free count reported to the grant stage. The slot
+proof therefore stays on ``abc pdr``, which needs no helper invariant for it.
+
+The host port proof stays bounded at 16 steps, because induction did not
+close in the time tried. An ``abc pdr`` run of its assertions (``mode prove``)
+proved 1 of its 11 assertion outputs in its first seconds and no other in
+30 minutes, when it was stopped, with the other outputs timing out in each
+pass at frames up to 36. With ``smtbmc yices`` at depth 8 the induction
+step fails on the assertion that the port's tag flag equals the harness's
+record, from a state in which the harness's count of RWD beats differs from
+the port's own. With that equality and three more harness invariants added
+(a tag is forwarded or its response started only while outstanding, and the
+copies owed equal the lines that wait for the mover plus the line it moves),
+the step fails next on the owed copies, from a state in which the mover copies
+a line that still waits and a line that is not busy waits to be copied.
+Induction would need a set of invariants that tie the harness's record of the
+watched tag and the credit counts to the contents of the ingress queues, the
+RWD line headers, the egress FIFOs and registers and the credit counters.
+They were not written, and the harness is unchanged.
 
 Reachability
 ------------
@@ -308,13 +435,13 @@ statement is reached.
      - Reached at step
    * - ``slv_hport_tags``
      - An NDR for the watched tag goes to the link
-     - 7
+     - 8
    * - ``slv_hport_tags``
      - The last DRS beat for the watched tag goes to the link
-     - 9
+     - 10
    * - ``slv_hport_tags``
      - The watched tag is accepted again in the cycle after its response
-     - 8
+     - 9
    * - ``slv_trk_order``
      - A request is allocated into the last entry outside the eviction
        reserve
@@ -358,6 +485,13 @@ statement is reached.
        shared pool
      - 4
    * - ``slv_qos_progress``
+     - An RWD is granted at the debt floor of the arbiter
+     - 6
+   * - ``slv_qos_progress``
+     - An RWD is granted in debt while the other host, refused, holds the
+       round open with credit left
+     - 4
+   * - ``slv_qos_progress``
      - An RWD waits 15 cycles with room in the pool (weights up to 3)
      - 18
    * - ``slv_sf_inclusion``
@@ -391,38 +525,71 @@ statement is reached.
    * - ``slv_sf_inclusion``
      - An RdE is granted by ``sf_trk_bi_done``
      - 23
-   * - ``slv_owner``
+   * - ``slv_sf_inclusion`` (``narrow_cover``)
+     - The filter has cleared its sets
+     - 5
+   * - ``slv_sf_inclusion`` (``narrow_cover``)
+     - A read gets ``SF_WAIT_BI``
+     - 15
+   * - ``slv_sf_inclusion`` (``narrow_cover``)
+     - An RdS by the recorded owner proceeds
+     - 16
+   * - ``slv_sf_inclusion`` (``narrow_cover``)
+     - A BIInv goes to a host that may hold the line
+     - 18
+   * - ``slv_sf_inclusion`` (``narrow_cover``)
+     - An RdE is granted by ``sf_trk_bi_done``
+     - 23
+   * - ``slv_owner`` (``cover``)
      - An ADD completes and gives its block an owner
      - 17
-   * - ``slv_owner``
+   * - ``slv_owner`` (``cover``)
      - The losing host's read line is handed over while a MOVE of its block
        is running
-     - 30
-   * - ``slv_owner``
+     - 29
+   * - ``slv_owner`` (``cover``)
      - A host write reaches memory
-     - 38
-   * - ``slv_owner``
+     - 37
+   * - ``slv_owner`` (``cover``)
      - The gaining host reads data of the tenure that a MOVE gave it
-     - 73
-   * - ``slv_owner``
+     - 72
+   * - ``slv_owner`` (``cover``)
      - The gaining host reads such data after a MOVE during which the losing
        host's read line was handed over
-     - 73
+     - 72
+   * - ``slv_owner`` (``move_cover``)
+     - An ADD completes and gives its block an owner
+     - 17
+   * - ``slv_owner`` (``move_cover``)
+     - The losing host's read line is handed over while a MOVE of its block
+       is running
+     - 31
+   * - ``slv_owner`` (``move_cover``)
+     - The gaining host reads data of the tenure that a MOVE gave it
+     - 59
+   * - ``slv_owner`` (``move_cover``)
+     - The gaining host reads such data after a MOVE during which the losing
+       host's read line was handed over
+     - 59
 
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
 allow, reads retire at once and the first allowed entry looks up. Those traces
 are also allowed by the prove task, and the search is much shorter. Only the
-last case lies beyond the 20 steps of the proof.
+last case (step 23) lies beyond the 20 steps of the ``prove`` task. The
+``narrow_cover`` task uses the environment of the ``narrow`` task and reaches
+that case at the same step, within the 24 steps of the ``narrow`` task.
 
 The ``slv_owner`` cover task fixes every input to the one schedule described
-under Assumptions, whose trace the prove task also allows, so its steps are
-those of that trace rather than the earliest possible ones. The task also
-checks the assertions along each trace it finds, and none failed. The ADD, the
-losing host's read and the host write lie within the 31 steps of the proof,
-and the gaining host's read lies beyond them. In this trace the MOVE waits
-until step 48 for a write that host 0 sent after the MOVE was taken but
-before the revocation, so the gaining host's read comes later than it could.
+under Assumptions, whose trace the ``prove`` and ``move`` tasks also allow, so
+its steps are those of that trace rather than the earliest possible ones. The
+task also checks the assertions along each trace it finds, and none failed.
+The ADD and the losing host's read lie within the 31 steps of the ``prove``
+task. The host write of this schedule (step 37) and the gaining host's reads
+lie beyond them, and the reads lie in the ``move_cover`` schedule within the
+60 steps of the ``move`` task. In the
+``cover`` schedule the MOVE waits for a write that host 0 sent after the MOVE
+was taken but before the revocation, so the gaining host's read comes later.
 
 Assumptions and what is not covered
 -----------------------------------
@@ -503,6 +670,9 @@ Grant stage (``formal/slv_qos_formal.sv``):
   proved only for weights 0 and 1. With weight 3, waits of 20 cycles are
   reachable within 25 cycles of reset, and the bound for weights above 1 is
   not proved.
+* Weights do not change after reset, so the credit bounds are proved for
+  fixed weights only. After a weight is written, a credit can lie outside the
+  new bounds until it is spent or refilled.
 
 Snoop filter (``formal/slv_sf_formal.sv``):
 
@@ -546,6 +716,16 @@ WrBack.
 * Progress is not proved. A lookup that never gets its outcome, or a
   back-invalidate that never completes, does not fail the proof.
 
+The ``narrow`` task runs the same assertions in a smaller environment, so
+that it reaches a read completed by ``sf_trk_bi_done`` within its depth. The
+filter keeps its 4 sets, and the harness is eager as in the cover task (host
+ports take each BIInv at once, hosts answer as soon as the host rules allow,
+reads retire at once and the lowest allowed entry looks up). Hosts send only
+RdS and RdE, and a request is allocated only while fewer than two entries,
+evictions included, are valid. WrBacks and RdNC therefore do not occur in that task, and its cover
+task (``narrow_cover``) has only the five cover points that need no WrBack,
+eviction or third request.
+
 Owner sets (``formal/slv_owner_formal.sv``):
 
 The harness instantiates ``slv_qos``, ``slv_decode``, ``slv_dcm``, ``slv_trk``,
@@ -588,16 +768,28 @@ depth that the engines reach. The harness plays the parts that are left out.
 * Port resets, back-invalidates, patrol scrub, interleave over several
   memory ports, a second pipeline and regulated hosts are not covered.
 
-The cover task fixes every input to one schedule. A private ADD of block 0
-to host 0 is offered from reset, a private MOVE of block 0 to host 1 is
-offered as soon as the ADD is taken, and no command follows the MOVE. Host 0
-sends an RdNC and a WrNC of one line, each whenever its tag is free, and host
-1 sends the same RdNC whenever its tag is free once the MOVE is taken. Each
-host has one enabled range, which maps host blocks 0 to 3 to blocks 0 to 3.
-Memory takes every AW, W and AR at once and answers reads and writes at once
-with OKAY, lowest record first. Hosts take every NDR and DRS line at once,
-read the lowest taken slot and write RWD data as soon as it is moved.
-Sanitizes and flushes end at once.
+The ``move``, ``move_cover`` and ``cover`` tasks narrow this environment to
+one pair of commands. A private ADD of block 0 to host 0 is offered from
+reset, a private MOVE of block 0 to host 1 is offered as soon as the ADD is
+taken, and no command follows the MOVE. Sanitizes and flushes end at once.
+Each host has one enabled range, which maps host blocks 0 to 3 to blocks 0 to
+3, and uses one line, tag 0 for RdNC and tag 1 for WrNC. Host 1 sends nothing
+until the MOVE is taken. Memory takes every AW, W and AR at once and answers
+reads and writes at once with OKAY, lowest record first. Hosts take every NDR
+and DRS line at once, read the lowest taken slot and write RWD data as soon
+as it is moved. Host 0 sends its RdNC whenever its tag is free.
+
+* In the ``move`` and ``move_cover`` tasks host 0 offers its WrNC only from
+  the ADD's result until the MOVE is taken. A cover run of this schedule
+  found no host write that reaches memory within 80 steps (the cause was not
+  traced), so these tasks have no cover point for a host write.
+* In the ``move`` task host 1 sends its RdNC at any time once the MOVE is
+  taken. In both cover tasks it sends it whenever its tag is free once the
+  MOVE has its result.
+* In the ``cover`` task host 0 sends its WrNC whenever its tag is free. A
+  WrNC sent after the MOVE is taken but before the revocation delays the
+  MOVE until that write has completed, so the gaining host's read comes later
+  than in ``move_cover``.
 
 Assertions in simulation
 ------------------------
@@ -630,6 +822,9 @@ files listed are in ``dv/chk/chk.f``.
    * - Reserve and progress
      - ``dv/chk/slv_qos_proof_chk.sv``
      - ``req_outside_reserve``, ``rwd_inside_pool``, ``rwd_progress``
+   * - Arbiter credits
+     - ``dv/chk/slv_qos_wrr_chk.sv``
+     - ``credit_stays_bounded``
    * - Snoop filter inclusion
      - ``dv/chk/slv_sf_inclusion_chk.sv``
      - ``result_for_lookup``, ``wake_for_requester``, ``bi_done_for_waiter``,
@@ -640,6 +835,52 @@ files listed are in ``dv/chk/chk.f``.
      - ``dv/chk/slv_owner_chk.sv``
      - ``drs_to_owner``, ``write_by_owner``, ``write_outside_sanitize``,
        ``read_outside_sanitize``
+
+A few harness assertions have no concurrent counterpart yet. They were
+found by reading each harness assertion against the checkers listed above,
+``dv/chk/slv_dbuf_chk.sv``, ``dv/chk/slv_sf_chk.sv`` and
+``dv/chk/slv_hport_chk.sv``. For the tracker and the grant stage the match
+was made by the name, message and signals of each assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Harness
+     - Property without a concurrent assertion
+     - Why
+   * - ``slv_dbuf_formal.sv``
+     - A slot is released at most once in a cycle (tracker and a reader
+       together)
+     - not written yet
+   * - ``slv_dbuf_formal.sv``
+     - The buffer's allocated flags equal the harness's own record of
+       allocations and releases
+     - the checkers read the buffer's flags and keep no record of their own
+   * - ``slv_dbuf_formal.sv``
+     - An offered slot lies in the offering pipeline's pool
+     - only an allocated or released slot is checked for its pool
+   * - ``slv_sf_formal.sv``
+     - A WrBack that obeys the host rules is never refused
+     - a testbench may send an illegal WrBack, so the checker allows
+       ``SF_REFUSE``
+   * - ``slv_sf_formal.sv``
+     - ``SF_RETRY`` comes only while an eviction is live, and ``SF_EVICT``
+       finds its victim in the set
+     - not written yet
+   * - ``slv_sf_formal.sv``
+     - The walkers stay idle (``sf_hport_busy`` low)
+     - holds only in the harness, which requests no port reset or flush
+   * - ``slv_sf_inclusion_chk.sv``
+     - ``owner_alone`` and the three grant checks
+     - written as immediate assertions in the checker's clocked block, not
+       as concurrent ones
+   * - ``slv_owner_formal.sv``
+     - The memory port never has more than 4 reads or 4 writes outstanding
+     - a limit of the harness's memory model, which has 4 records
+   * - ``slv_owner_formal.sv``
+     - The data of a DRS line is followed from memory through the slot
+     - ``slv_owner_chk.sv`` trusts the slot named in the AXI id
 
 ``rwd_progress`` applies its 40-cycle bound only under the settings it was
 written for (two hosts, one pipeline, unregulated hosts, weights up to 3, no
@@ -736,4 +977,5 @@ can fail. The RTL in ``rtl/`` was not changed.
        the block to host 1 only
 
 The snoop filter fault sits at the unit's ports rather than in a copy of the
-RTL.
+RTL. The filter's ``narrow`` task and the owner-set ``move`` task have not
+been run against a fault.

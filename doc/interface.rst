@@ -273,8 +273,12 @@ every port reset, one per cycle, starting the cycle after the reset ends.
 The link block grants the device its NDR, DRS and BISNP credits the same way.
 After a global reset, and after every port reset, the device holds no
 device-to-host credits until the link block grants them again. The link block
-must grant them only after ``slv_lnk_port_reset_active`` of that port has
-fallen.
+may grant the first of them in the cycle after the port's first REQ credit
+strobe (``slv_lnk_req_credit``) that follows the reset, and in no earlier
+cycle. After a global reset that strobe comes once the ports have opened
+(``INIT_DONE``), and after a port reset it comes after
+``slv_lnk_port_reset_active`` has fallen. The device may lose a credit that
+is granted earlier.
 
 The device's ready on a host-to-device channel is low only while the port is
 in reset or initialising, or while a message arrives that the host had no
@@ -532,6 +536,55 @@ before the command's result event either completes normally or is answered
 with ``STATUS_ACCESS_ERR``. Requests that reach the device after the result
 event are checked against the new state. After a MOVE, the gaining host reads
 zeros until it writes.
+
+Quality of service
+------------------
+
+The hosts share two pipelines, each of which grants at most one request a
+cycle, and each pipeline's pools of tracker entries and data buffer slots.
+You set four values per host in the Register reference (Per-host QoS): a
+weight, a token rate, a burst and a minimum of entries and slots.
+
+Weighted share
+~~~~~~~~~~~~~~
+
+A host is saturating in a pipeline when it has a request for that pipeline
+waiting at its port in every cycle of a window. A host's weighted share of a
+pipeline's grants in a window is its weight divided by the sum of the weights
+of the hosts saturating that pipeline, times the grants that the pipeline
+makes to those hosts in the window (a weight of 0 counts as 1). In every
+window of 8,192 cycles in which a set of unregulated hosts saturates a
+pipeline, each of them is granted at least 90% of its weighted share of that
+pipeline.
+
+Regulated rate
+~~~~~~~~~~~~~~
+
+A host with a non-zero ``QOS_RATE`` is regulated. One token pays for one
+grant in either pipeline. Over any interval of ``T`` cycles, the grants of a
+regulated host in both pipelines together are at most ``rate x T + burst + 1``,
+where ``rate`` is in tokens per cycle and the 1 allows for the rounding of one
+token. A regulated host is granted at its rate when it has requests waiting
+and nothing else holds it back.
+
+Minimums
+~~~~~~~~
+
+A minimum is a floor of entries and slots that a host can always obtain in
+each pipeline. A host that holds fewer entries (slots) of a pipeline than its
+minimum is eligible in that pool whenever it has a request waiting, however
+full the pool is. The register limits on the minimums keep their sum within
+each pool less its reserves.
+
+A host's weighted share of a pool is its weight divided by the sum of the
+weights of the saturating hosts, times the pool less its RWD and eviction
+reserves. When every host's minimum is at most its weighted share of each
+pool, the weighted-share figure above holds with the minimums set. When a
+host's minimum exceeds its weighted share of a pool, that host keeps its
+minimum and may be granted more than its weighted share. Each of the other
+hosts is then granted at least 90% of its weighted share of the grants made
+to the hosts whose minimums are within their shares, counted among those
+hosts' weights alone.
 
 Resets
 ------

@@ -15,26 +15,56 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - Tests that kill some mutants
+   * - Mutants that no test can kill
      - These deliberate test bugs survive the unit tests named in their rows
-       of the mutant table: M048, M054, M062 and M063. They are listed with
-       their reasons in ``dv/mutants/known_survivors.tsv``, and
-       ``make mutants`` reports them without failing. M062 changes a reset
-       value that is overwritten before any reader can see it (as M045 did
-       before its line moved), M063 changes a reset value that is loaded
-       again before it is read, M048 changes a payload only while its valid
-       is low, and M054 sizes an arbiter for a fourth requester that never
-       requests.
+       of the mutant table: M048, M054, M067, M096 and M116. ``make equiv``
+       proves each of them equivalent to the unchanged sources, as described
+       in the Build flow under Mutants, so no test can kill them. They are
+       listed with their proofs in ``dv/mutants/known_survivors.tsv``, and
+       ``make mutants`` reports them without failing. M067 changes reset
+       values that are replaced while the port is closed, M048 changes a
+       payload only while its valid is low, M054 sizes an arbiter for a
+       fourth requester that never requests, M096 changes a reset value that
+       is read only after it has been loaded, and M116 widens an input whose
+       extra bit is always zero.
+   * - Mutant M121 survives every memory port test
+     - The fault changes the reset value of the flag that carries a fault on
+       the first R beat of a line to the second. Every beat loads the flag and
+       only a beat with ``last`` set reads it, so it shows only if the first
+       beat after reset has ``last`` set. The Interface description (Memory
+       port) makes every burst two beats returned one after the other, so no
+       memory model that follows it can kill M121. It was not proved
+       equivalent, because ``make equiv`` leaves the memory inputs free.
+   * - Mutant M105 survives the data buffer tests
+     - The fault stops the round-robin pointer of a bank's write arbiter, so
+       the bank grants writes by fixed priority. The Design description (Data
+       buffer) says that a requester that loses its bank is granted before the
+       bank has served each other requester once. ``dbuf_full_random`` and
+       ``dbuf_full_saturated`` pass with the fault, because neither the
+       testbench nor the bound checkers count the grants that a waiting
+       requester sees. That check has not been written.
+   * - Mutant M115 survives the host port tests
+     - The fault holds the BIRSP ready high while the host holds no BIRSP
+       credit, so a BIRSP sent without a credit transfers at once and no
+       ``EVT_CREDIT_OVERRUN`` is logged. The Interface description (Errors)
+       asks for ready low and one overrun event. No host port test sends a
+       BIRSP without a credit, so the test that would kill M115 has not been
+       written.
    * - Gaining host's read in the owner-set proof
-     - The owner-set proof (``formal/slv_owner.sby``) is bounded at depth 31.
-       Its cover task reaches a read by the gaining host after a MOVE at
-       step 73 of a scripted trace, so such reads are reachable, but they lie
-       beyond the proof's depth and are not proved. A deeper run is out of
-       reach, because the run time of ``abc bmc3`` triples with each step from
-       step 28, and an ``abc pdr`` run proved none of the assertions in 19
-       minutes. The host ports, the snoop filter, the RAS unit and the
-       registers are stand-ins in its harness. The same property runs at full
-       size in every top-level test through ``dv/chk/slv_owner_chk.sv``.
+     - The owner-set proof (``formal/slv_owner.sby``) covers the gaining
+       host's reads after a MOVE only in its ``move`` task, to depth 60, which
+       fixes the timing of the losing host, memory and the commands to one
+       schedule. With those inputs free, as in the ``prove`` task, the proof is
+       bounded at depth 31, and the gaining host's read (step 59 of the
+       ``move_cover`` trace) lies beyond it. That depth took 1,046 s in
+       ``make formal``, the run time of ``abc bmc3`` grows two to three times
+       with each step from step 28, and an ``abc pdr`` run proved none of the
+       assertions in 19 minutes. Answering memory in the next cycle and ending
+       every sanitize at once, with hosts and commands free, did not help:
+       that variant reached step 28 after 556 s. The host ports, the snoop filter, the
+       RAS unit and the registers are stand-ins in its harness. The same
+       property runs at full size in every top-level test through
+       ``dv/chk/slv_owner_chk.sv``.
 
 Failing tests
 -------------
@@ -57,46 +87,53 @@ Failing tests
        ``port_rate_ndr_reduced``
      - The reduced build's 64 tracker entries and 64 slots cannot cover the
        memory model's 80-cycle latency at one line every two cycles, so the
-       port measures 0.971, 0.960 and 0.582 a cycle. With ``+latency=40`` all
+       port measures 0.975, 0.980 and 0.636 a cycle. With ``+latency=40`` all
        three reach 1.000. The full build measures 1.000 on each channel.
-   * - ``qos_min_reserve``
-     - With host 0 stopped, the pools full at a memory latency of 500 cycles
-       and per-host minimums set, host 6 (weight 4) gets 69.9% of its
-       weighted share against 90%. A minimum reserves pool room, not grant
-       bandwidth, so a host below its minimum is granted while heavier hosts
-       wait. The specification does not say whether minimums may shift
-       shares.
-   * - ``qos_full_supply_pool``, ``qos_full_supply_loop``
-     - Grant-stage unit tests. With the pools full, or with a credit loop of
-       16 cycles for REQ and 28 for RWD, a host of weight 4 falls to 88.2% and
-       87.0% of its weighted share. A new round carries at most one round of
-       unused grants over, and a cap of four rounds reached about 90% in a
-       model of the arbiter. The top-level test ``qos_weighted_share`` passes
-       (worst host 92.3%).
-   * - ``qos_weighted_share_s4``
-     - With seed 4, host 7 (weight 4) gets 89.4% of its weighted share in its
-       worst 8,192-cycle window, against 90%, and 397 of 32,769 windows fall
-       short. Seeds 1 to 3 pass (worst hosts 92.3%, 91.1% and 92.9%). The
-       shortfall is taken to be the grant stage's, as in
-       ``qos_full_supply_loop``, which has not been shown.
+   * - ``qos_rate_limit``
+     - At full size the bursts that hosts 3 and 5, which read and write, send
+       to memory exceed their rate by 5.28 (rate 24/256, burst 2) and 7.44
+       (rate 28/256, burst 3) in their worst intervals, against 4.31 and 5.53
+       allowed. Host 2, which only reads at a rate of 4/256 with a burst of 1,
+       sends 5 bursts in 169 cycles, 2.38 over its rate against 2.22. The credits
+       they receive at the port exceed the rate by 2.19, 3.00 and 0.98, within
+       that check's allowance, and the grant-stage checker's bound of
+       ``rate x T + burst + 1`` grants did not fire, so the excess arises
+       between grant and memory (see ``slv_mport`` under Weaknesses found by
+       reading).
+   * - ``qos_full_supply_loop``
+     - Grant-stage unit test. Over a credit loop of 16 cycles for REQ and 28
+       for RWD, host 7 (weight 4) gets 89.9% of its weighted share. Its queue
+       is empty while its link credits are in flight, so it is not saturating
+       and holds no round open, and it lost 1,213 turns at refills in its
+       worst window. With the hosts of weight 4 served ahead of all others in
+       a copy of the arbiter, host 2 (weight 3) is the worst at 90.8%, so the
+       credit loop leaves little room for any order of service. The test
+       stops after 20 errors, so the figure is the worst up to that point.
    * - ``load_class_random_reduced_s22``
      - At a memory latency of 250 cycles the test's twelve rounds, which have
        a fixed length in cycles, carry 4,573 to 5,826 transactions, under the
-       test's own floor of 8,000. Every load class check passes.
+       test's own floor of 8,000 (5,766 in the last run). Every load class check passes.
+   * - ``coherent_hit_rate``
+     - Pipeline 0 counts 4,996 RdS hits in 10,000 cycles against the 4,999
+       that the test needs for one every two cycles, and pipeline 1 counts
+       5,000. The test counts a read as its host sends it, and the count moves
+       with the backlog ahead of the filter at the window's edges (see
+       Top-level checks below). The full-size ``coherent_hit_rate_4way``
+       passes with 5,001 and 5,000.
    * - ``coherent_hit_rate_4way_reduced``
      - With the shared block on both memory ports, RdS hits are accepted at
-       0.241 a cycle per pipeline against 0.5, for the entry-pool reason given
+       0.243 and 0.242 a cycle against 0.5, for the entry-pool reason given
        for ``coherent_hit_rate_reduced``.
    * - ``coherent_private_mix``
-     - Beside RdS hits at 0.668 a cycle, the private delivery of four hosts
-       falls to 0.655 from 0.719 lines a cycle alone (91%, and the test asks
+     - Beside RdS hits at 0.665 a cycle, the private delivery of four hosts
+       falls to 0.647 from 0.728 lines a cycle alone (89%, and the test asks
        for 97%, a figure of its own that no document states). The hit reads
        fill the entry pools of both pipelines, so every REQ head of pipeline 0
        is refused in 43% of cycles, and they keep the data buses of memory
        ports 0 and 1 busy 97% of the time. The private hosts whose blocks lie
        on those two ports lose 16%, the others keep 97 to 98%.
    * - ``coherent_hit_rate_reduced``
-     - RdS hits are accepted at 0.239 a cycle per pipeline against 0.5. The
+     - RdS hits are accepted at 0.241 a cycle per pipeline against 0.5. The
        grant stage refuses every REQ head in 76% of cycles, because the 26
        entries left for REQ in each reduced pipeline (32 less the eviction
        and RWD reserves) are each held about 105 cycles, of which 90 are in
@@ -119,7 +156,67 @@ Missed targets
      - Best figure 876 seconds, after the builds were shared between tests
        and short runs compiled without optimisation. The top-level testbench
        takes 5 to 12 minutes to compile with Verilator, and the suite has
-       grown since. Missed after two attempts.
+       grown since. Missed after two attempts. With the proofs, models and
+       mutants added to ``make ci``, the last ``.ci/run`` on a clean checkout
+       took 2,940 s on eight cores: 1,392 s of tests beside 2,167 s of
+       proofs, then 152 s of models and 620 s of mutants.
+   * - 90% of lines and of branches in every unit and every cover point hit
+       (``make coverage``)
+     - Missed after two attempts, because no run has reached the end of the
+       test list. The last run measured the RTL of f25386f
+       (``rtl/`` last changed in 0781b34) with the testbench of 3e8e3f5, apart
+       from an earlier version of ``edge_birsp_overrun`` that failed.
+       ``make coverage`` built
+       every model, and its remaining tests were then run on those models
+       with the runner's own ``run_one`` in two queues, edge tests first, until
+       the run was stopped. 292 of the 339 tests left coverage data. 279
+       passed, 10 known issues failed as listed, and three failed that are
+       not listed: both ``edge_birsp_overrun`` tests in that earlier version,
+       and ``edge_error_rows_reduced``, which stops on its watchdog with
+       requests of both hosts outstanding and memory idle at cycle 26,453,
+       and failed the same way without coverage on f25386f. That was a slot
+       that a REQ of unknown opcode held for good, and it has since been fixed. The 47 tests not
+       measured are ``sanitize_full_block`` (left out), the two
+       ``edge_sf_marked_way`` tests, ``ras_sanitize_full_block`` and
+       ``ras_sanitize_full_block_1way`` (stopped), and 42 full-size top-level
+       tests: every ``qos_``, ``ras_``, ``load_class_`` and ``port_rate_``
+       test of ``dv/tb/tb_full_small.f``, ``port_reset_register_traffic``,
+       ``port_error_counts``, ``capacity_random_coherent_s3``,
+       ``coherent_hit_rate``, ``coherent_hit_rate_4way``,
+       ``coherent_private_mix`` and ``coherent_private_split``. On the tests
+       measured, every unit reached 90% of its lines and branches (lowest:
+       data buffer branches, 38 of 42), and the cover points hit 216 of 222
+       bins. The missed bins are ``cg_error_case.cp_row.birsp_overrun``,
+       ``cg_sf_lookup.cp_way.hit_marked`` with its three crosses, and
+       ``cg_sf_result.op_x_outcome.rdnc_x_retry``. The present
+       ``edge_birsp_overrun`` and ``edge_sf_marked_way`` are aimed at the
+       first five and pass in ``make test``. Measured on their own
+       afterwards with the same flow, ``edge_birsp_overrun_reduced`` hits
+       the first, and ``edge_sf_marked_way_reduced`` hits none of the four
+       marked-way bins. ``rdnc_x_retry`` was hit in the earlier partial run and
+       has no test aimed at it.
+   * - The reduced build laid out whole, routed and DRC-clean, with setup met
+       at 450 MHz at the slow corner and hold at the fast corner
+       (``make pnr``)
+     - Missed after two attempts. Best figure: the flattened synthesis of
+       ``make pnr`` with ``ABC_AREA=1`` maps the reduced build to 206,496
+       standard cells (26,783.8 µm²), 27,592 flip-flops and 16 macros
+       (12,490.0 µm²), on the RTL before the host ports' RWD beats moved into
+       regfiles, against about 60,000 cells that one layout fits in the
+       build machine's memory. ``make gate`` passed on that netlist. The
+       layout of that netlist went through floorplan, macro placement,
+       global and detailed placement and clock tree synthesis. After the
+       clock tree, setup was met after repair (worst slack +0.7 ps), and
+       the hold check found 11,634
+       failing endpoints (worst -533.3 ps). The hold repair inserted 35,414
+       buffers, left a worst hold slack of -438.6 ps at a host port's NDR
+       credit register, and the detailed placement after it could not place
+       14 of those buffers (DPL-0036), so the run stopped before routing. The
+       cause of the large hold violations has not been analysed. The largest
+       unit is ``slv_trk`` (77,720 of 244,098 cells in ``make area``, which maps each module on
+       its own). The parameters that the reduced build may choose do not
+       close the gap: 32 data buffer slots in place of 64 would save about 4%
+       of the cells, and 6 back-invalidate entries in place of 8 less than 1%.
 
 Not run
 -------
@@ -130,38 +227,17 @@ Not run
 
    * - Check
      - State
-   * - ``make pnr``
-     - Not finished. The reduced build synthesizes to 258,719 cells, above
-       the 40,000 of a whole-block run, so ``make pnr`` takes it unit by unit.
-       The latest run of ``slv_hport``, on a revision before this list's
-       host port changes, placed it, built the clock tree, repaired hold with
-       996 buffers and routed it globally with no setup or hold violation at
-       the slow corner (clock slack 432.8 ps). It was stopped in the first
-       pass of detailed routing, with 2,819 violations at 70% of that pass. No unit has reached a
-       routed, DRC-clean result, so the layout target is missed after two
-       attempts. The gate-level check (``make gate``) passed on the
-       synthesized netlist of a revision before this list's host port
-       changes, as described in Verification, Gate-level check.
    * - ``make synth``
-     - Not run on the landed RTL, so neither the flip-flop limit nor the
-       450 MHz clock is shown for it. The last run was on the revision with
-       this list's data buffer and memory port changes, before the host
-       ports' shared header stores and link credit registers. It counted
-       101,580 flip-flops, over the limit of 100,000, met setup at 450 MHz
-       before placement with 23.9 ps to spare (worst path into a host port's
-       RWD credit account through the data buffer's write arbiters), and had
-       a worst hold slack of -1.6 ps at a register-file write port with an
-       ideal clock. The header stores take a synthesis of ``slv_hport`` alone
-       from 6,247 to 5,522 flip-flops per port, which would put the design
-       near 95,800. Earlier runs measured -535.6 ps, +59.2 ps (before the
-       six-line RWD buffer) and -79.9 ps (with it, before the data buffer
-       change).
-   * - ``make coverage``
-     - Not run, and it does not yet read the test plan's cover points.
-   * - ``make formal`` and ``make model`` in CI
-     - Both pass when run by hand (Formal proofs, Coherence models) but are
-       not part of ``make ci``. ``make model`` needs rumur, which ``.ci/run``
-       does not install.
+     - Not run on the current RTL, so the 450 MHz clock is not shown for it
+       and the worst path of each unit is not known. The flip-flop limit is
+       checked by ``make area`` instead (72,246 at full size), which maps each
+       module on its own and times nothing. The last ``make synth`` run was on
+       a revision before the host ports' shared header stores, link credit
+       registers and RWD beat regfiles. It counted 101,580 flip-flops, met
+       setup at 450 MHz before placement with 23.9 ps to spare (worst path
+       into a host port's RWD credit account through the data buffer's write
+       arbiters) and had a worst hold slack of -1.6 ps at a register-file
+       write port with an ideal clock. That leaves no margin for wires.
 
 Weaknesses found by reading
 ---------------------------
@@ -177,9 +253,18 @@ Weaknesses found by reading
        duplicate tag or overrun from the same source before the first is
        sent replaces it. The protocol error counters count every one.
    * - ``slv_hport``
-     - The RWD rate of one beat a cycle rests on a 12-cycle turnaround of the
-       port's six-line buffer. One more cycle between grant and move would
-       take it below one beat a cycle.
+     - The RWD rate of one beat a cycle rests on the turnaround of the port's
+       four-line buffer, one line per credit. A line is busy from its first
+       beat to the end of its copy, five cycles when the grant comes in the
+       cycle after the second beat, and the credit loop adds two, against
+       eight cycles for four lines. A grant that waits more than about one
+       cycle for the arbiter, or a copy beat that loses its bank, takes the
+       port below one beat a cycle while it lasts.
+   * - ``slv_hport``
+     - The RWD beat copied into the data buffer now comes straight from a
+       regfile output, 218 ps after the clock in its timing view, where
+       it came from a flop through an 8-way select. The path from that output
+       through the data buffer's write mux into its bank has not been timed.
    * - ``slv_sf``
      - At the test block size of 64 KB and 1,024 sets the set index covers
        the whole block offset, so half of each pipeline's sets are never
@@ -197,29 +282,65 @@ Weaknesses found by reading
      - The order proof's filter stand-in gives every outcome the filter
        allows, but the proof does not check that an eviction holds the older
        entries of its victim's hash that had not passed the filter, and it
-       proves no progress, so an entry left waiting after ``SF_RETRY`` would
-       not fail it. EVICT_RESERVE is 1 in the proof, so two live evictions
-       are not explored there.
+       proves no progress, so an entry left waiting after ``SF_RETRY``, or
+       one whose predecessor's wake went to another entry, would not fail
+       it. Only the testbench watchdogs catch a request that is never
+       released. EVICT_RESERVE is 1 in the proof, so two live evictions are
+       not explored there.
    * - ``slv_trk``
      - The filter's ready reaches the payload RAM's read arbiter and address
        through the lookup register's refill in the same cycle. This path has
        not been timed.
+   * - ``slv_trk``
+     - Tracker unit test ``trk_proof_wrback_pair`` fails. Its first case
+       needs two reads and two WrBacks of one line live together, and the
+       proof-size tracker keeps one of its 4 entries for evictions, so the
+       testbench never sends the second WrBack and reports that it waits
+       behind older requests. The same test passes at full size
+       (``trk_full_wrback_pair``).
+   * - ``slv_trk``
+     - In the link stage a WrBack selects the successor of the issued entry
+       of its line through a 128-way select and decodes it into the count of
+       the entry it holds. In the wake stage each completion lane reads its
+       entry's successor pointer through a 128-way select and decodes it.
+       Neither path has been timed.
+   * - ``slv_trk``
+     - The pipeline model behind ``make model`` has one table entry and one
+       eviction entry. A read that has not passed the filter therefore never
+       holds a table entry while an eviction is live, so neither the
+       eviction's hold of the entries of its victim's hash nor the marked-way
+       rule is ever what keeps a read back, and the model finds no error with
+       either rule removed (Coherence models, Counterexamples). Two live
+       evictions, and a held entry whose lookup is already loaded, are not
+       explored. The model also runs the tracker's link stage and the wake
+       delay inside the allocating and completing clocks, which was argued
+       from the RTL and is not checked.
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.
    * - ``slv_dbuf``
      - A second write to a beat that is already written is not refused in the
        RTL. Only the bound checker catches it.
+   * - ``slv_dbuf``
+     - The bound checker fails a write slot that is not completely written
+       256 cycles after its allocation. The figure is the checker's own. It
+       rests on the host port copying a granted line at once and holding at
+       most four lines, and no document states it.
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
    * - Formal proofs
      - The tracker proof is bounded at depth 12, the host port proof at depth
        16, the filter inclusion proof at depth 20 and the owner-set proof at
-       depth 31. The filter proof reaches nine of its ten covers within its
-       depth, and a read completed by ``sf_trk_bi_done`` first occurs at step
-       23. The write-back progress proof holds for arbiter weights 0 and 1
-       only, with every host unregulated.
+       depth 31. Deeper cases are proved only in narrower tasks: a read
+       completed by ``sf_trk_bi_done`` (step 23) in the filter's ``narrow``
+       task at depth 24, with RdS and RdE only and two live requests,
+       and the gaining host's read after a MOVE (step 59) in the owner-set
+       ``move`` task at depth 60. An ``abc pdr`` run did not close the host
+       port proof in 8 minutes. The write-back progress proof holds for arbiter
+       weights 0 and 1 only, with every host unregulated. Some harness
+       assertions have no concurrent counterpart in a checker (Formal proofs,
+       Assertions in simulation).
    * - Top-level checks
      - The capacity random tests exempt writes that may belong to a block's
        new tenure (including those of a host in both the old and new owner
@@ -231,7 +352,38 @@ Weaknesses found by reading
      - ``coherent_hit_rate`` reaches 0.500 a cycle per pipeline because its
        seed gives the shared block two interleave ways. With one way it
        measures 0.25, the limit of one memory port's data bus, so the test
-       measures the filter only when the memory side is wide enough.
+       measures the filter only when the memory side is wide enough. The test
+       counts a read in the cycle the host sends it, not when the filter
+       takes it. Each filter runs at exactly one lookup every two cycles, so
+       the count moves with the backlog of reads queued ahead of the filter
+       at the window's two edges. With seed 1 pipeline 0 counts 4,996 against
+       the 4,999 needed (``make test TESTS=coherent_hit_rate``), although
+       counters added to a copy of the filter show each pipeline taking 5,000
+       lookups in a 10,000-cycle stretch of the loop, with no idle cycle.
+   * - Top-level checks
+     - The QoS share checks count a host's requests per pipeline as they are
+       transferred at its port, not as they are granted. In any window the two
+       counts differ by the change in the host's queue for that pipeline, up
+       to 12 requests, which is 3 to 6% of the weighted share of a host of
+       weight 1 at full size. The share tests alternate each host's lines
+       between the pipelines, but whether a saturating host's queue for one
+       pipeline ever ran empty cannot be seen at the ports.
+   * - Top-level checks
+     - ``qos_rate_limit`` counts a regulated host's grants as its bursts at
+       the memory ports and allows the tokens of 14 cycles for the path from
+       grant to memory. An excess of grants smaller than that (3.5 grants at
+       a rate of 64/256) would go unseen. Without the allowance,
+       ``qos_rate_limit_reduced`` measured 17.5 bursts over the rate against
+       17 (burst 16 plus one token) for a host that reads and writes, so
+       requests reach memory after delays that differ by at least two cycles.
+       The ports do not show whether some of that excess is in the grants.
+   * - Top-level checks
+     - ``qos_min_light_host`` bounds the delay from transfer to memory by one
+       arbitration round of every host at one grant a cycle plus the 14-cycle
+       idle added latency target, which the specification does not state as
+       a latency. With the minimum set to 0 in a copy of the test, the
+       reduced run had 39 of 146 requests later than the bound (worst 464
+       cycles), so in this setting the check tells a minimum from none.
    * - Top-level checks
      - The load class check allows the class of any cycle in the last four
        before a response (``+load_lag``), and its upper bound is loose, so it

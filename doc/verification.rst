@@ -539,8 +539,18 @@ QoS and load class
 ~~~~~~~~~~~~~~~~~~
 
 The reference model checks the load class of every response in these tests.
-Shares are counted from the requests each host has transferred, and rates
-from the credits each host has received.
+A share is counted per pipeline from the requests (REQ and RWD) that each host
+transfers, each in the pipeline of its line. In any window this count differs
+from the pipeline's grants to the host only by the change in the host's queue
+for that pipeline, which holds at most 12 requests (8 REQ and 4 RWD credits).
+A host's grants in a pipeline can be no more than its requests for that
+pipeline, so in the share tests every saturating host has a request ready in
+every cycle and alternates its lines between the two pipelines on each
+channel. The ports do not show whether a host's queue for one pipeline ran
+empty while its other queue held its credits. Rates are counted twice: from
+the credits each host receives, and from the bursts (AR and AW) of each
+host's private blocks at the memory ports, which the reference model assigns
+to hosts by block owner.
 
 .. list-table::
    :header-rows: 1
@@ -549,30 +559,65 @@ from the credits each host has received.
      - Covers
      - Checks
      - Status
-   * - ``qos_weighted_share``, ``_s2``, ``_s4``, ``_reduced``,
-       ``qos_weighted_share_reduced_s2``
+   * - ``qos_weighted_share``, ``_s2`` to ``_s8``,
+       ``qos_weighted_share_reduced``, ``_reduced_s2`` to ``_reduced_s4``
      - Every host saturating both pipelines at weights 1 to 4 (1 and 3 in the
        reduced build), 2:1 reads to writes
-     - Each host gets at least 90% of its weighted share in every 8,192-cycle
-       window over 40,960 cycles
-     - fails at full size with seed 4 (known issue 6), passes otherwise
+     - In each pipeline, each host gets at least 90% of its weighted share in
+       every 8,192-cycle window over 40,960 cycles
+     - passes at full size on seeds 1 to 8 (worst host 99.3%) and reduced on
+       seeds 1 to 4 (worst host 99.4%)
    * - ``qos_rate_limit``, ``_reduced``
      - Regulated hosts at several rates and bursts, reads only or mixed, whose
        traffic is switched on and off, among saturating unregulated hosts, in
        two settings
-     - Over every interval, the credits a regulated host receives exceed its
-       rate by no more than its burst plus one token, the tokens of the 16
-       cycles a REQ credit takes to return (``+credit_delay=N``) and, for a
-       host that writes, the 4 RWD credits of its port. Each host reaches at
-       least half of its rate.
-     - passes
+     - Over every interval of ``T`` cycles, the bursts of a regulated host at
+       the memory ports are at most ``rate x T + burst + 1`` plus the tokens
+       of 14 cycles (``+path_delay=N``), because a grant made just before an
+       interval can reach memory inside it. The 14 cycles are the idle added
+       latency target, which bounds the path from port to memory on an idle
+       device. Beside this, the credits the host receives may exceed its rate
+       by no more than its burst plus one token, the tokens of the 16 cycles
+       a REQ credit takes to return (``+credit_delay=N``) and, for a host
+       that writes, the 4 RWD credits of its port. Each host reaches at least
+       half of its rate.
+     - passes reduced (worst excess at the memory ports 16.75 against 20.50),
+       fails at full size (known issue 6). With the expected rate halved in
+       a copy of the test, the reduced run failed on every regulated host.
    * - ``qos_min_reserve``, ``_reduced``
      - Host 0, and later half of the hosts, stop taking responses and hold
        their tags, while the others saturate with QOS_MIN minimums at a
        500-cycle memory latency
-     - The others keep 90% of their weighted share (full size), and each
-       reaches its minimum of bursts in memory in every pipeline
-     - fails at full size (known issue 2), passes reduced
+     - Each host reaches its minimum of bursts in memory in every pipeline. At
+       full size host 4's minimum of 8 entries exceeds its weighted share of
+       7.9 entries (weight 1 of 15, 118 entries), so the hosts whose minimums
+       lie within their shares (1, 2, 3, 5, 6 and 7) must each get 90% of
+       their weighted share among their own weights, in each pipeline and
+       every 8,192-cycle window of 10,000 cycles. The reduced build has one
+       such host, so it checks minimums only.
+     - passes at full size (worst host 96.0%) and reduced
+   * - ``qos_min_within_share``, ``_reduced``
+     - Every host saturating at weights 1 to 4 (1 and 3 reduced) with
+       minimums of 4 to 16 entries and 5 to 20 slots (5 and 18 entries, 6 and
+       20 slots reduced), each within its weighted share of both pools, at a
+       200-cycle memory latency that keeps the pools full
+     - In each pipeline, each host gets at least 90% of its weighted share in
+       every 8,192-cycle window over 32,768 cycles, and each reaches its
+       minimum of bursts in memory in every pipeline
+     - passes at full size (worst host 98.7%) and reduced (worst host 99.0%)
+   * - ``qos_min_light_host``, ``_reduced``
+     - Host 0 at weight 1 with a minimum of 8 entries and slots (6 reduced)
+       reads with at most 4 requests outstanding, so it always holds fewer
+       entries and slots than its minimum, while the other hosts saturate
+       both pools at a 500-cycle memory latency
+     - Every request of host 0 reaches its memory port within one arbitration
+       round of every host, one grant a cycle, plus the 14-cycle idle added
+       latency target after its transfer (34 cycles at full size, 18
+       reduced). A request that waits for an earlier request of the host to
+       the same line is left out, because requests to a line take effect in
+       allocation order.
+     - passes at full size (at most 12 cycles against 34) and reduced (at
+       most 12 cycles against 18)
    * - ``qos_min_refused``, ``_reduced``
      - QOS_MIN writes that fill both pools exactly, pass them by an entry, a
        slot or both, and lower and raise single hosts
@@ -585,7 +630,7 @@ from the credits each host has received.
        outstanding limits and ready, and idle gaps between them
      - Load class of every response, each of the four classes seen
      - fails in ``_reduced_s22`` at a 250-cycle memory latency (known issue
-       9), passes otherwise
+       7), passes otherwise
    * - ``load_class_held``, ``_reduced``
      - A response held by its link from an idle device until the device is
        busy, and from a busy device until it is idle, then idle reads
@@ -757,7 +802,7 @@ Host port rates and error counts
        (NDR)
      - At least one beat or message a cycle over 4,000 cycles after 2,000
        cycles of warm-up
-     - passes at full size, fails reduced (known issue 3)
+     - passes at full size, fails reduced (known issue 2)
    * - ``port_error_counts``, ``_reduced``
      - Duplicate tags, bad BIRSPs and REQ and RWD overruns on hosts 0 and 1,
        300 REQ duplicates on host 0, single counters cleared, a link port
@@ -784,13 +829,13 @@ is a filter hit without a back-invalidate.
      - RdS hits from every host, half of the lines in each pipeline
      - Each pipeline accepts at least one RdS hit every two cycles over
        10,000 cycles, with no BIInv and no line found not held
-     - passes at full size, fails reduced (known issue 4)
+     - passes at full size, fails reduced (known issue 3)
    * - ``coherent_private_mix``, ``_reduced``
      - Half of the hosts send private traffic below the memory ports' rate,
        first alone and then beside RdS hits of the other half
      - Private delivery beside the hits is at least 97% of that alone, each
        pipeline takes at least one coherent read every 16 cycles, no BIInv
-     - fails at full size (known issue 5), passes reduced
+     - fails at full size (known issue 4), passes reduced
    * - ``coherent_hit_rate_4way``, ``_reduced``
      - As ``coherent_hit_rate``, with the shared block interleaved over every
        memory port at a 256 B granule, so that no single memory port limits
@@ -798,7 +843,7 @@ is a filter hit without a back-invalidate.
      - Each pipeline accepts at least one RdS hit every two cycles over
        10,000 cycles (Design description, Snoop filter), with no BIInv and
        no line found not held
-     - passes at full size, fails reduced (known issue 4)
+     - passes at full size, fails reduced (known issue 3)
    * - ``coherent_private_split``, ``_reduced``
      - Half of the hosts send private traffic to lines of pipeline 0 only, at
        an issue rate of 8%, first alone and then beside RdS hits of the other
@@ -859,6 +904,16 @@ error records by host and tag.
        with withheld grants and memory backpressure
      - Every request answered, every credit back with its host, idle reads in
        load class 0 at thresholds 3, 6 and 9
+     - passes
+   * - ``edge_credit_first_cycle``, ``_reduced``
+     - Each link grants one NDR, one DRS and one BISNP credit, each in the
+       cycle after the port's first REQ credit following the global reset,
+       and then ``coherent_random`` (300 requests per host) runs on those
+       single credits
+     - The first grant of every channel falls in exactly that cycle, the
+       checks of ``coherent_random``, and every credit back with its host. A
+       credit that the port lost would leave its channel without a credit and
+       stop the test.
      - passes
    * - ``edge_credit_coherent``, ``_reduced``
      - ``coherent_random`` while each link grants two NDR and DRS credits and
@@ -932,6 +987,58 @@ error records by host and tag.
        first, REQ credits one a cycle, exactly 8 REQ, 4 RWD and 4 BIRSP
        credits, the early read answered with ``STATUS_DECODE_ERR``
      - passes
+   * - ``edge_event_log_full_reduced``
+     - Twenty BIAcks with tags that name no back-invalidate, with the event
+       log and the error record queue left undrained
+     - EVENT_COUNT and ERROR_COUNT read 16, EVENT_OVERFLOW and
+       ERROR_OVERFLOW read 4, PORT_ERR_COUNT1 counts 20 bad BIRSPs, and the
+       log and the queue hold the first 16 in order (BAD_BIRSP events,
+       PROTOCOL records with their tags)
+     - passes
+   * - ``edge_cmd_queue_refusals``, ``_reduced``
+     - Five ADDs, the first sanitizing while four wait, then a write of
+       SET_INTERLEAVE, RELEASE, MOVE, ADD and the unknown opcodes 4 and 7 to
+       the full queue
+     - CMD_COUNT reads 4 after each refused write, one QUEUE_FULL event with
+       the block of each, the five ADDs end in order, the refused RELEASE,
+       MOVE and ADD change no block, and the group takes a SET_INTERLEAVE
+       afterwards
+     - passes
+   * - ``edge_port_reset_sources``, ``_reduced``
+     - A link reset request before INIT_DONE, both sources rising in one
+       cycle (the link 1 to 5 cycles into the PORT_RESET write), a second
+       source joining a reset held by the first, and a link request in the
+       cycle after the first beat of a WrNC, each with host 0's requests
+       outstanding among the other hosts' traffic
+     - Reset active the cycle after the request, the port kept in reset while
+       either source is high, no REQ credit for the reset port at INIT_DONE
+       while the others have 8, full credits and correct data afterwards, no
+       entry or slot left behind
+     - passes
+   * - ``edge_reset_bisnp_waiting``, ``_reduced``
+     - 24 RdEs of lines that host 0 owns while host 0 drains no BISNP and its
+       link grants 16 BISNP credits, then a reset of host 0's port, then
+       coherent traffic on the same lines
+     - No RdE answered before the reset, every RdE answered with the owner's
+       data while the port is in reset, full credits afterwards
+     - passes
+   * - ``edge_birsp_overrun``, ``_reduced``
+     - Four BIAcks with tags that name no back-invalidate, queued while the
+       port is in reset, so that the first is offered before the port's BIRSP
+       credits come back, then eight more back to back with credits
+     - Exactly one EVT_CREDIT_OVERRUN for the host, a BAD_BIRSP event for
+       each BIAck, one PROTOCOL record for each and one for the overrun,
+       PORT_ERR_COUNT1 counts 1 overrun and 12 bad BIRSPs, no overflow, every
+       credit back
+     - passes
+   * - ``edge_sf_marked_way``, ``_reduced``
+     - Host 0 owns eight lines of one filter set, and a ninth line's RdS by a
+       third host starts an eviction whose BIInv host 0 leaves at its port.
+       A second host then reads all eight lines with RdNC, RdS or RdE (one
+       opcode a round)
+     - No read answered while host 0 holds its BIInvs, every read returns
+       host 0's data once it answers, the lines read back afterwards
+     - passes
 
 These behaviours of the Interface specification still have no top-level test:
 outputs held at their reset values while ``rst_n`` is low, ready held low
@@ -954,7 +1061,7 @@ Each figure below is printed by the test named beside it every time
      - Measured by
    * - Aggregate delivery
      - at least 1.8 lines a cycle
-     - 1.864 lines a cycle
+     - 1.867 lines a cycle
      - ``make test TESTS=private_accept``
    * - Idle added latency
      - at most 14 cycles
@@ -962,35 +1069,37 @@ Each figure below is printed by the test named beside it every time
      - ``make test TESTS=private_accept``
    * - DRS channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.971 (known issue 3)
+     - 1.000 beats a cycle, reduced build 0.975 (known issue 2)
      - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
    * - RWD channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.960 (known issue 3)
+     - 1.000 beats a cycle, reduced build 0.980 (known issue 2)
      - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
    * - NDR channel of one host port
      - one message a cycle
-     - 1.000 messages a cycle, reduced build 0.582 (known issue 3)
+     - 1.000 messages a cycle, reduced build 0.636 (known issue 2)
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
-     - at most one burst
-     - worst excess below one burst
-     - ``make test TESTS=qos_rate_limit``
+     - at most its burst plus one token
+     - at the memory ports 6.88 over the rate for a burst of 3 (known issue
+       6), reduced build 16.75 for a burst of 16 (20.50 allowed with the
+       path delay)
+     - ``make test TESTS=qos_rate_limit,qos_rate_limit_reduced``
    * - Coherent RdS hits accepted per pipeline
      - 0.5 lookups a cycle
-     - 0.500 a cycle in each pipeline, reduced build 0.239 (known issue 4)
+     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 3)
      - ``make test TESTS=coherent_hit_rate``
    * - Private delivery of four hosts beside coherent RdS hits of the other
        four
      - none in the specification (the test requires 97% of the delivery
        alone)
      - 0.655 lines a cycle beside hits at 0.668 a cycle, 0.719 alone
-       (known issue 5)
+       (known issue 4)
      - ``make test TESTS=coherent_private_mix``
    * - Coherent RdS hits accepted per pipeline, shared block on every memory
        port
      - 0.5 lookups a cycle
-     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 4)
+     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 3)
      - ``make test TESTS=coherent_hit_rate_4way``
    * - Private delivery in pipeline 0 beside coherent RdS hits in pipeline 1
      - none in the specification (the test requires 97% of the delivery
@@ -999,6 +1108,195 @@ Each figure below is printed by the test named beside it every time
        alone, standard error 0.65%), reduced build 99.45% (standard error
        0.39%)
      - ``make test TESTS=coherent_private_split``
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of every unit over the
+whole test list and samples the cover points below (Build flow, Coverage).
+The target is 90% of the lines and 90% of the branches of each unit. Every
+exclusion is a line of ``dv/coverage_waivers.txt`` with its reason.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups with plain crosses in ``dv/cov/``, bound
+into the units by ``dv/cov/slv_cov_binds.sv``. They watch unit ports only
+(and, for the snoop filter, the ports of its decision stage), and they are
+compiled into the top-level builds of ``make coverage`` only. Each bin's hit
+count is read from the merged coverage data, because ``get_coverage()``
+returns 0 in Verilator. Bins of a cross that the specification rules out are
+listed in the waiver file with the rule and are left out of the count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bound to
+     - Bins
+   * - ``cg_hport_read``, ``cg_hport_write``, ``cg_hport_unknown``
+     - ``slv_hport``
+     - Every REQ opcode against its answer (data, poisoned data,
+       ``STATUS_DECODE_ERR``, ``STATUS_ACCESS_ERR``), every RWD opcode against
+       its NDR status (``STATUS_OK``, ``STATUS_DECODE_ERR``,
+       ``STATUS_ACCESS_ERR``, ``STATUS_WRITE_ERR``), and an unknown opcode on
+       each channel against ``STATUS_OPCODE_ERR``. Requests and responses are
+       paired by tag at the link.
+   * - ``cg_hport_reset_start``
+     - ``slv_hport``
+     - The source of a port reset (link, register, both in one cycle) and
+       the port's state as it arrives: idle, initialising, requests waiting
+       for a grant, requests granted and unanswered, NDR, DRS or BISNP
+       offered, a DRS or RWD line between its beats, a back-invalidate
+       waiting for the port.
+   * - ``cg_hport_reset_steps``
+     - ``slv_hport``
+     - What a reset went through before it ended: tracker, data buffer and
+       filter drains, a back-invalidate answered on the host's behalf, the
+       request held after the drain, and both sources at once.
+   * - ``cg_hport_credits``
+     - ``slv_hport``
+     - Each of the six credit counters at zero and at its maximum, counted
+       from the credit strobes and transfers at the link: REQ 8, RWD 4 and
+       BIRSP 4 held by the host, NDR, DRS and BISNP 16 held by the device.
+   * - ``cg_decode_access``
+     - ``slv_decode``
+     - Each reason for ``STATUS_ACCESS_ERR`` (block FREE, REVOKING,
+       SANITIZING, host not an owner, WrNC to a shared-coherent block).
+   * - ``cg_decode_interleave``
+     - ``slv_decode``
+     - Ways (1, 2, 4) against granule (256 B to 4 KB) of the block of every
+       accepted request, and the block mode.
+   * - ``cg_qos_pool``
+     - ``slv_qos``
+     - Each pipeline's entry and slot pools empty, reserve-only (only the RWD
+       reserve, or for entries the RWD and eviction reserves, left) and full,
+       counted from grants and the per-host free counts.
+   * - ``cg_sf_result``
+     - ``slv_sf``
+     - Every lookup operation (RdNC, RdS, RdE, WrBack, eviction) against
+       every outcome, and a lookup served after a retry.
+   * - ``cg_sf_lookup``, ``cg_sf_walk``, ``cg_sf_flush``
+     - ``slv_sf_lookup``, ``slv_sf``
+     - What each read found in its set: a hit, a hit on a marked way (the
+       lookup is abandoned and retried), a miss with a free way, a miss in a
+       full set with and without a free eviction record. A port-reset walk,
+       a flush walk and a finished flush.
+   * - ``cg_error_case``
+     - ``slv_top``
+     - The rows of the error table in the Interface specification that show
+       at the device's ports: decode and opcode errors, duplicate tags and
+       overruns on each channel, a BIRSP with a bad tag, SLVERR and DECERR on
+       either R beat, a poisoned write, SLVERR and DECERR on B, a scrub
+       error, the error queue full and the event log full.
+   * - ``cg_fm_command``
+     - ``slv_top``
+     - Every fabric manager command against every result. Results of
+       commands the manager ran are paired with the commands in order, and
+       a QUEUE_FULL refusal is paired with the refused APB write when
+       software reads its event.
+
+Coverage result
+~~~~~~~~~~~~~~~
+
+The figures below were measured with the ``make coverage`` flow on the RTL of
+revision f25386f (``rtl/`` last changed in 0781b34), with the testbench of
+3e8e3f5 apart from an earlier version of ``edge_birsp_overrun``. The run did
+not finish. ``make coverage`` built every model, and the remaining tests were
+then run on those models with the runner's own ``run_one`` in two queues until
+the run was stopped, after which ``scripts/coverage.py`` made the report. 292 of
+the 339 tests of ``dv/tests.list`` left coverage data. Known issues, under
+``make coverage``, lists the tests that failed and the 47 that were not
+measured, so these figures are a lower bound for the whole list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded points
+   * - hport
+     - 99.5% (437)
+     - 100.0% (156)
+     - 5
+   * - qos
+     - 99.5% (185)
+     - 97.6% (42)
+     - 0
+   * - decode
+     - 100.0% (64)
+     - 100.0% (10)
+     - 0
+   * - dcm
+     - 99.2% (252)
+     - 97.7% (88)
+     - 0
+   * - trk
+     - 99.5% (621)
+     - 99.5% (184)
+     - 0
+   * - sf
+     - 99.3% (540)
+     - 100.0% (140)
+     - 1
+   * - dbuf
+     - 100.0% (238)
+     - 90.5% (42)
+     - 0
+   * - mport
+     - 100.0% (207)
+     - 100.0% (62)
+     - 0
+   * - ras
+     - 98.9% (185)
+     - 98.3% (60)
+     - 0
+   * - csr
+     - 100.0% (330)
+     - 100.0% (94)
+     - 0
+   * - common
+     - 97.7% (132)
+     - 96.6% (58)
+     - 68
+   * - top
+     - 100.0% (14)
+     - no branch points
+     - 0
+
+Every unit meets the 90% target for lines and for branches. The numbers in
+parentheses are the points counted after the exclusions. The exclusions are
+the macro choice functions of the RAM wrappers, which run only during
+elaboration, the case arms of the host port's opcode functions, which
+Verilator does not count when the function is called from a continuous
+assignment, and the header of a class that is never constructed. The 28
+points still unreached are listed in ``build/coverage/holes.txt``. The
+largest are four data buffer branches and four snoop filter lines of the
+back-invalidate table and the port-reset walker.
+
+The cover points hit 216 of their 222 bins. 44 bins of crosses that the
+specification rules out are left out, each with its rule in the waiver file.
+These 6 bins were missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Why it was missed
+   * - ``cg_error_case.cp_row.birsp_overrun``
+     - A BIRSP credit is returned as soon as the response is taken, so a
+       host that sends one BIRSP a cycle never runs out. The version of
+       ``edge_birsp_overrun`` that was measured tried that and failed. The
+       present version offers the BIRSP as the port leaves a reset, before
+       its credits come back. ``edge_birsp_overrun_reduced`` in that form,
+       measured on its own afterwards with the same flow, hits this bin.
+   * - ``cg_sf_lookup.cp_way.hit_marked`` and its three crosses
+     - ``edge_sf_marked_way`` is aimed at them and passes in ``make test``,
+       but ``edge_sf_marked_way_reduced``, measured on its own afterwards,
+       does not hit them, so no top-level test is known to reach them.
+   * - ``cg_sf_result.op_x_outcome.rdnc_x_retry``
+     - Hit in the earlier partial run. No test is aimed at it.
 
 Gate-level check
 ----------------
@@ -1070,7 +1368,10 @@ assigned block.
    * - Initialisation
      - STATUS is read until INIT_DONE is set. No host port raises ready or
        returns a credit before a STATUS read has shown INIT_DONE, and each
-       host port then grants exactly 8 REQ, 4 RWD and 4 BIRSP credits.
+       host port then grants exactly 8 REQ, 4 RWD and 4 BIRSP credits. The
+       link block of each host grants its first credit in the cycle after the
+       port's first REQ credit (host 0 one NDR credit, host 1 one DRS and one
+       BISNP credit), and never earlier.
    * - Reset values
      - Every register of the Register reference for both hosts, among them
        PARAM_PORTS 0x04020202, PARAM_POOLS 0x00400040, PARAM_BLOCKS
@@ -1102,7 +1403,8 @@ assigned block.
        and unknown opcodes) to a range whose block is free and to addresses
        outside every range. Each tag gets exactly one NDR with its status
        (ACCESS_ERR, DECODE_ERR or OPCODE_ERR) and load class 0. While 3 NDR
-       credits are granted, exactly 3 NDR arrive, and the rest follow once
+       credits are granted, the first of them in the first cycle allowed,
+       exactly 3 NDR arrive, and the rest follow once
        more credits are granted. The link block drops NDR ready one cycle in four, and a
        refused NDR must stay valid and unchanged.
    * - Protocol errors
@@ -1157,10 +1459,6 @@ given there.
    test list therefore caps the run at 30,000 cycles (``+max_cycles``), so
    the cycle watchdog ends it. The unit tests ``ras_sanitize_full_block`` and
    ``ras_sanitize_full_block_1way`` sanitize a whole block instead.
-#. In ``qos_min_reserve`` at full size, with host 0 stopped, the pools full at
-   a 500-cycle memory latency and per-host minimums set, host 6 (weight 4)
-   gets 69.9% of its weighted share. The specification does not say whether
-   minimums may shift shares.
 #. In the reduced build one host port moves 0.971 DRS beats, 0.960 RWD beats
    and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
    cover the memory model's 80-cycle latency at one line every two cycles.
@@ -1180,17 +1478,15 @@ given there.
    entry pools and keep the data buses of memory ports 0 and 1 busy 97% of
    the time. ``coherent_private_split``, with the hits in the other pipeline,
    measures 99.95%.
-#. In ``qos_weighted_share_s4`` at full size, host 7 (weight 4) gets 2,689
-   grants against a weighted share of 3,006.8 in its worst 8,192-cycle
-   window, which is 89.4% against the target of 90%. 397 of the 32,769
-   windows fall short. Over the 40,960 measured cycles the device accepts
-   13,824 requests from host 7 and 14,803 from host 3, which has the same
-   weight. Host 7 never has more than 71 of its 128 tags outstanding. Seeds
-   2 and 3 pass, with worst hosts at 91.1% and 92.9%.
 #. ``load_class_random_reduced_s22`` runs at a 250-cycle memory latency
    (``+latency=250``). Its twelve rounds have a fixed length in cycles, so
    they carry only 5,735 transactions, under the test's floor of 8,000.
    Every load class check passes and each class is seen.
+#. In ``qos_rate_limit`` at full size, hosts 3 and 5, which read and write,
+   send 5.56 and 6.88 bursts to memory over their rate in their worst
+   intervals, against 4.31 and 5.53 allowed, and host 2 at a rate of 4/256
+   sends 2.62 against 2.22. The grant-stage checker's bound on their grants
+   did not fire.
 
 The following are not covered by the top-level tests: decoder range writes
 while requests are in flight (requests right after a commit are covered),

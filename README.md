@@ -22,7 +22,10 @@ subchannel controllers, and the fabric manager assigns capacity to hosts in
   BISNP, BIRSP), 7-bit tags, tag checking and port reset with tags
   outstanding.
 - Two request pipelines, each with its own half of a 256-entry tracker and of
-  a 256-slot data buffer, with same-line ordering by a hashed compare.
+  a 256-slot data buffer. A request takes its data slot at grant, and the host
+  port copies write data into it from a four-line buffer. Requests to one line
+  are ordered by a hashed compare at allocation and a successor pointer per
+  entry.
 - Per-host decoder ranges, a 2048-entry block table in SRAM, and channel
   interleave of 1, 2 or 4 ways at 256 B to 4 KB.
 - Dynamic capacity: ADD, RELEASE, MOVE and SET_INTERLEAVE under traffic, with
@@ -56,20 +59,24 @@ The documents in `doc/` are reStructuredText. Start with `doc/index.rst`.
 
 ## Building and testing
 
-The test command is `make ci`. It runs lint, elaboration, the unit and
-top-level tests and the mutant runs, and `.ci/run` calls it. It needs
-Verilator 5, slang, Yosys with read_slang and Python 3.
+The test command is `make ci`, which `.ci/run` calls after installing what
+it needs. It runs lint, elaboration, the unit and top-level tests and the
+proofs side by side, then the Murphi models and the mutant table. It needs
+Verilator 5, slang, Yosys with read_slang, SymbiYosys with its solvers,
+rumur and Python 3.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests from `dv/tests.list` |
-| `make mutants` | The mutant table in `dv/mutants/mutants.tsv` |
 | `make formal` | SymbiYosys proofs in `formal/` |
 | `make model` | rumur on the Murphi models in `model/` |
+| `make mutants` | The mutant table in `dv/mutants/mutants.tsv` |
+| `make coverage` | Line, branch and functional coverage over the test list |
+| `make area` | Unit table of both builds from a light Yosys synthesis, and the flip-flop limit |
 | `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and timing report |
-| `make pnr` | Layout of the reduced build |
+| `make pnr` | Layout of the reduced build as one block, then `make gate` on its netlist |
 
 ## Results
 
@@ -79,49 +86,75 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size, measured before the host ports' shared header stores | at most 100,000 | 101,580 (over; the landed RTL has not been measured) | `make synth` |
-| Standard cells at full size (ASAP7, before placement), same run | none | 1,222,455 | `make synth` |
-| Worst setup slack at 450 MHz, slow corner, before placement, same run | 0 ps or more | 23.9 ps (worst hold slack -1.6 ps with an ideal clock) | `make synth` |
+| Flip-flops at full size | at most 100,000 | 72,246 | `make area` |
+| Standard cells and macros at full size, ASAP7, every module mapped on its own | none | 1,069,258 cells (123,976.7 µm²) and 78 macros (44,510.0 µm²) | `make area` |
+| Worst setup slack at 450 MHz, slow corner, full size | 0 ps or more | not measured on the current RTL (see Known issues) | `make synth` |
+| Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
+| Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
-| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
+| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.863 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
-| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 92.3%, 91.1% and 92.9% with seeds 1 to 3, 89.4% with seed 4 (missed) | `make test` (`qos_weighted_share`, `qos_weighted_share_s2`, `_s4`) |
+| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 99.3% of its share of one pipeline, seeds 1 to 8 | `make test` (`qos_weighted_share`, `qos_weighted_share_s2` to `_s8`) |
 | Coherent RdS hits accepted per pipeline, full build, shared block on every memory port | one per two cycles | 0.500 a cycle in each pipeline | `make test` (`coherent_hit_rate_4way`) |
-| Private delivery in one pipeline beside RdS hits in the other, full build | none (the test asks 97% of the rate alone) | 99.95% | `make test` (`coherent_private_split`) |
+| Private delivery in one pipeline beside RdS hits in the other, full build | none (the test asks 97% of the rate alone) | 99.07% | `make test` (`coherent_private_split`) |
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) |
-| Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 127 s | `make model` |
-| Snoop filter pipeline model | no error | no error, 214,574 states in 131 s | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, filter inclusion, owner sets | all pass | 6 of 6 jobs pass when run one by one, four of them bounded (depths 16, 12, 20 and 31) | `make formal` |
-| Reduced netlist from unknown values in Icarus: every control output known after reset, one port test | passes | passes, on a netlist of a revision before the host ports' link credit registers | `make gate` |
+| Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 77 s on two threads | `make model` |
+| Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 75 s on two threads | `make model` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, filter inclusion, owner sets | all pass | 17 of 17 tasks pass in one run of 2,167 s beside the tests, two tasks at a time. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31), the filter's narrow task reaches depth 24, and the rest, including the arbiter credit bounds, are unbounded | `make formal` |
+| Mutant table, 82 deliberate test bugs | each killed, or proved equivalent, or listed | 74 killed by their tests in one run of 620 s. Of the 8 survivors, M048, M054, M067, M096 and M116 are proved equivalent by `make equiv`, and M105, M115 and M121 are listed | `make mutants` |
+| Line and branch coverage of each unit, and cover point bins, over 292 of the 339 tests (RTL before the arbiter credits, RWD beat regfiles and NDR tie change) | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches 90.5%), 216 of 222 bins hit (partial run, see Known issues) | `make coverage` |
+| Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of `make pnr` before the NDR tie and grant-stage changes | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
-`make test` prints the delivery and latency figures each time it runs
-`private_accept`. The `make synth` figures come from the last finished run,
-on the design before the host ports' shared header stores and link credit
-registers, and `make synth` prints the worst path of each unit. The reduced
-build has 258,719 cells, so `make pnr` takes it unit by unit, and no unit has
-finished layout yet (see Known issues).
+The test figures are printed in each test's log under `build/test/logs/`.
+`make area` maps every module on its own, so its cell counts run higher than
+those of a flattened synthesis. Its unit table, measured before the grant
+stage's arbiter credits, is below. The flattened synthesis of `make pnr`
+counted 27,592 flip-flops and 206,496 cells for the reduced build before the
+host ports' RWD beats moved into regfiles, against 28,646 and 262,622 from
+`make area` on that revision.
+
+| Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
+|---|---|---|---|---|
+| `slv_hport` | 18,352 | 121,450 | 4,588 | 30,419 |
+| `slv_qos` | 1,210 | 26,161 | 427 | 6,608 |
+| `slv_decode` | 330 | 15,985 | 330 | 7,294 |
+| `slv_trk` | 19,808 | 399,696 | 5,396 | 77,720 |
+| `slv_dbuf` | 5,381 | 268,007 | 1,347 | 23,270 |
+| `slv_sf` | 9,704 | 107,999 | 3,724 | 34,337 |
+| `slv_mport` | 11,088 | 64,096 | 5,544 | 32,038 |
+| `slv_dcm` | 208 | 1,583 | 126 | 939 |
+| `slv_ras` | 1,309 | 20,810 | 1,128 | 14,452 |
+| `slv_csr` | 4,854 | 43,421 | 1,938 | 17,001 |
+| slv_reset_sync and top | 2 | 50 | 2 | 20 |
+| Total | 72,246 | 1,069,258 | 24,550 | 244,098 |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
-- `make synth` has not run on the landed RTL. The last run counted 101,580
-  flip-flops, over the limit of 100,000, and met setup at 450 MHz before
-  placement with 23.9 ps to spare. The host ports have since been made
-  smaller, which a synthesis of the host port alone puts at 722 flip-flops
-  less per port.
-- `make pnr` has not finished a unit, and `make coverage` has not been run.
-- `.ci/run` takes longer than the ten minutes aimed at (best 876 seconds).
+- The reduced build maps to 206,496 cells in the synthesis of `make pnr`,
+  over three times the roughly 60,000 cells that a layout fits in the build
+  machine's memory. Its layout met setup after the clock tree and stopped
+  there, because the hold repair's buffers could not all be placed.
+- `make synth` has not run on the current RTL, so the 450 MHz clock is not
+  shown at full size and the per-unit worst paths are not known. `make area`
+  counts 72,246 flip-flops, within the limit of 100,000.
+- `make coverage` has measured 292 of the 339 tests, on an earlier RTL. Every
+  unit reached 90% of its lines and branches there, and 6 of the 222 cover
+  point bins were missed.
+- The tracker, host port, filter inclusion and owner-set proofs are bounded.
+  The owner-set cover reaches a read by the gaining host after a MOVE at
+  step 72, beyond the proof's depth of 31.
+- Three mutants survive and are listed: M105, M115 and M121.
+- `.ci/run` takes 2,940 s on eight cores with the proofs, models and mutants, longer than the ten minutes aimed at.
 - Some tests are listed as known issues (`xfail:` in the test lists): the
   top-level full-block sanitize, which cannot finish in its time limit (unit
-  tests sanitize a whole block instead), three port-rate tests of the reduced
-  build, weighted-share cases with full pools, minimums set or seed 4, a
-  load-class seed whose rounds carry too few transactions at a 250-cycle
-  latency, the reduced coherent hit rates, and private delivery beside
-  coherent hits in both pipelines.
-- The filter inclusion, tracker and owner-set proofs are bounded. The
-  owner-set cover reaches a read by the gaining host after a MOVE at step 73,
-  beyond the proof's depth of 31.
+  tests sanitize a whole block instead), three port-rate tests and the
+  coherent hit rates of the reduced build, the full-size coherent hit rate,
+  which counts reads as hosts send them, the regulated rate at full size,
+  a grant-stage case with a long credit loop, a load-class seed whose rounds
+  carry too few transactions at a 250-cycle latency, and private delivery
+  beside coherent hits in both pipelines.
