@@ -85,7 +85,7 @@ The script shuffles the unit's code lines with ``shuf`` and the committed random
 
 A row whose old text is no longer on its line (line-gone) is removed from the table, and its replacement is drawn as a new row with the next free id.
 
-``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each.
+``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each. So that the whole table fits the disk, each copy's and baseline's model folder keeps only its executable and ``build.log`` once it is linked, and loses the executable once its tests have run.
 
 ============  =====================================================================
 Result        Meaning

@@ -158,8 +158,10 @@ Missed targets
        takes 5 to 12 minutes to compile with Verilator, and the suite has
        grown since. Missed after two attempts. With the proofs, models and
        mutants added to ``make ci``, the last ``.ci/run`` on a clean checkout
-       took 2,940 s on eight cores: 1,392 s of tests beside 2,167 s of
-       proofs, then 152 s of models and 620 s of mutants.
+       took 3,691 s on eight cores: 2,346 s of tests beside 2,573 s of
+       proofs, then 236 s of models and 881 s of mutants. Each mutant's
+       model folder keeps only its executable once linked and loses it after
+       its test, so the build folder stayed under 8 GB.
    * - 90% of lines and of branches in every unit and every cover point hit
        (``make coverage``)
      - Missed after two attempts, because no run has reached the end of the
