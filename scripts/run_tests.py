@@ -252,8 +252,8 @@ class Runner:
     def say(self, text):
         print(f"{self.label}{text}", flush=True)
 
-    def flags(self, top=None):
-        return VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else []) + self.cover_points(top)
+    def flags(self):
+        return VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
 
     def cover_points(self, top):
         return ["-f", COVER_POINT_LIST] if self.coverage and top in COVER_POINT_TOPS else []
@@ -263,7 +263,8 @@ class Runner:
 
     def build_path(self, key):
         filelist, top = key
-        digest = hashlib.sha1(" ".join([filelist, top] + self.flags(top) + self.make_flags(key))
+        digest = hashlib.sha1(" ".join([filelist, top] + self.flags() + self.cover_points(top)
+                               + self.make_flags(key))
                               .encode()).hexdigest()[:10]
         return os.path.join(self.build_dir, f"{top}_{digest}")
 
@@ -289,7 +290,7 @@ class Runner:
         os.makedirs(build["dir"], exist_ok=True)
         log_path = os.path.join(build["dir"], "build.log")
         # The cover points follow the file list, which compiles the packages they import
-        command = (["verilator"] + VERILATE_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
+        command = (["verilator"] + self.flags()
                    + ["--top-module", top, "-f", filelist] + self.cover_points(top)
                    + ["-Mdir", build["dir"], "-o", "V" + top])
         self.say(f"verilate {top} from {filelist}")
@@ -358,12 +359,17 @@ class Runner:
                                    "log": os.path.join(build["dir"], "build.log")})
 
     def record(self, test, result):
+        # Tell the caller whether this result was its model's last, decided under the lock
+        # so that exactly one of the model's tests is told so
+        build = self.builds[(test["filelist"], test["top"])]
         with self.lock:
             self.results[test["name"]] = result
             done = len(self.results)
+            last = all(other["name"] in self.results for other in build["tests"])
         note = f" {result['reason']}" if result["reason"] else ""
         self.say(f"[{done}/{len(self.tests)}] {test['name']}: {result['status']} "
                  f"({result['seconds']:.1f} s){note}")
+        return last
 
     def run_one(self, test):
         build = self.builds[(test["filelist"], test["top"])]
@@ -390,13 +396,10 @@ class Runner:
             status, reason = "fail", "FAIL printed" if has_fail else "no PASS line"
         else:
             status, reason = "pass", ""
-        self.record(test, {"status": status, "reason": reason, "seconds": round(seconds, 1),
-                           "log": log_path})
-        if self.discard:
-            with self.lock:
-                last = all(other["name"] in self.results for other in build["tests"])
-            if last:
-                self.discard_files(build["dir"], keep=("build.log",))
+        last = self.record(test, {"status": status, "reason": reason,
+                                  "seconds": round(seconds, 1), "log": log_path})
+        if self.discard and last:
+            self.discard_files(build["dir"], keep=("build.log",))
 
     def print_builds(self):
         print(f"\n{'build':26} {'file list':34} {'verilate':>8} {'compile':>8} "
