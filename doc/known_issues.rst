@@ -161,7 +161,9 @@ Missed targets
        took 3,691 s on eight cores: 2,346 s of tests beside 2,573 s of
        proofs, then 236 s of models and 881 s of mutants. Each mutant's
        model folder keeps only its executable once linked and loses it after
-       its test, so the build folder stayed under 8 GB.
+       its test, so the build folder stayed under 8 GB. The next run on a
+       clean checkout took 6,431 s, of which 5,236 s of proofs, because the
+       grant-stage progress proof took 3,515 s (see Proof run time).
    * - 90% of lines and of branches in every unit and every cover point hit
        (``make coverage``)
      - Missed after two attempts, because no run has reached the end of the
@@ -343,6 +345,17 @@ Weaknesses found by reading
        weights 0 and 1 only, with every host unregulated. Some harness
        assertions have no concurrent counterpart in a checker (Formal proofs,
        Assertions in simulation).
+   * - Proof run time
+     - The ``slv_qos_progress`` ``progress`` and ``reserve`` tasks run ABC's
+       PDR under sby's anytime schedule, which times out each property by the
+       clock, so their run time follows the machine's load: ``progress`` took
+       564 s in one ``.ci/run`` and 3,515 s in the next, against the 3,600 s
+       limit of ``make formal``, and ``reserve`` 539 s and 44 s. A run over
+       the limit fails CI. ``make formal`` starts both first, so that a long
+       run does not also push CI past its time. PDR with the anytime schedule
+       turned off (``abc pdr -l``, which toggles sby's ``-l`` back off) had
+       not finished ``progress`` after 8 minutes, with or without the reserve
+       and credit properties taken as assumptions, and was stopped.
    * - Top-level checks
      - The capacity random tests exempt writes that may belong to a block's
        new tenure (including those of a host in both the old and new owner

@@ -15,15 +15,17 @@ import time
 # Start the longest tasks first. Seconds from the last measured run of each task on the build
 # machine; a task not listed is taken as short.
 EXPECTED_SECONDS = {
+    # ABC's PDR under sby's anytime schedule times out each property by the clock, so these
+    # two tasks vary with the load: 44 s to 539 s and 564 s to 3,515 s seen here (longest given)
+    "slv_qos_progress/progress": 3515,
+    "slv_qos_progress/reserve": 539,
     "slv_trk_order/prove": 1470,
     "slv_owner/prove": 1050,
     "slv_owner/cover": 630,
     "slv_hport_tags/prove": 470,
     "slv_owner/move": 220,
     "slv_owner/move_cover": 200,
-    "slv_qos_progress/progress": 180,
     "slv_sf_inclusion/prove": 170,
-    "slv_qos_progress/reserve": 120,
     "slv_sf_inclusion/cover": 100,
 }
 

@@ -149,8 +149,11 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
 - Three mutants survive and are listed: M105, M115 and M121.
-- `.ci/run` takes 3,691 s on eight cores with the proofs, models and mutants,
-  longer than the ten minutes aimed at.
+- The grant-stage progress proof's run time follows the machine's load
+  (564 s and 3,515 s in two CI runs, against its limit of 3,600 s).
+- `.ci/run` took 3,691 s and 6,431 s in two runs on eight cores with the
+  proofs, models and mutants, longer than the ten minutes aimed at; the
+  second waited on the progress proof.
 - Some tests are listed as known issues (`xfail:` in the test lists): the
   top-level full-block sanitize, which cannot finish in its time limit (unit
   tests sanitize a whole block instead), three port-rate tests and the
