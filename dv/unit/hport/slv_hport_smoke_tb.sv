@@ -13,6 +13,7 @@ module slv_hport_smoke_tb;
   localparam int unsigned SLOTS = 1 << SLOT_IDX_W;
   localparam int unsigned DECODE_CYCLES = 4;
   localparam int unsigned BAD_BIRSP_TAG = 5;
+  localparam int unsigned OVERRUN_BIRSP_TAG = 9;
 
   logic clk;
   logic rst_n;
@@ -281,9 +282,14 @@ module slv_hport_smoke_tb;
   logic [TAG_W-1:0] dup_tag;
   logic in_port_reset;
   logic pair_armed;
-  logic order_watch;
-  event_code_e order_codes[$];
-  logic [TAG_W-1:0] order_tags[$];
+  logic report_watch;
+  event_code_e report_codes[$];
+  logic [TAG_W-1:0] report_tags[$];
+  logic birsp_credited;
+  logic overrun_armed;
+  logic overrun_waiting;
+  int unsigned overrun_pulses;
+  int unsigned bad_birsp_pulses;
 
   // Draw a 256-bit beat
   function automatic logic [BEAT_W-1:0] random_beat();
@@ -581,8 +587,21 @@ module slv_hport_smoke_tb;
         lnk_hport_rwd_valid <= 1'b1;
       end
 
+      // A BIRSP sent with a credit waits only during a port reset
+      if (lnk_hport_birsp_valid && birsp_credited && !hport_lnk_birsp_ready && !hport_reset_active)
+        fail("BIRSP ready low while the host holds a credit");
+
       // BIRSP transfer
       if (lnk_hport_birsp_valid && hport_lnk_birsp_ready) begin
+        // The BIAck sent without a credit takes the first credit the port returns. A strobe in the
+        // transfer cycle is counted above but is not yet held by the host.
+        if (overrun_waiting) begin
+          overrun_waiting = 1'b0;
+          if (birsp_credit == 32'(hport_lnk_birsp_credit))
+            fail("BIAck without a credit accepted before a credit came back");
+          else
+            $display("cycle %0d: BIAck without a credit accepted after a credit came back", cycle);
+        end
         birsp_credit--;
         lnk_hport_birsp_valid <= 1'b0;
       end
@@ -611,6 +630,7 @@ module slv_hport_smoke_tb;
           // Both channels hold a credit, so the BIRSP transfers with the REQ
           if (pair_armed && !lnk_hport_birsp_valid && birsp_credit > 0) begin
             pair_armed = 1'b0;
+            birsp_credited = 1'b1;
             lnk_hport_birsp_valid <= 1'b1;
             lnk_hport_birsp_msg.tag <= TAG_W'(BAD_BIRSP_TAG);
             lnk_hport_birsp_msg.opcode <= BIRSP_BIACK;
@@ -677,9 +697,22 @@ module slv_hport_smoke_tb;
           && host_bisnp_queue.size() != 0 && chance(
               30
           )) begin
+        birsp_credited = 1'b1;
         lnk_hport_birsp_valid <= 1'b1;
         lnk_hport_birsp_msg.tag <= host_bisnp_queue.pop_front();
         lnk_hport_birsp_msg.opcode <= BIRSP_BIACK;
+      end
+
+      // Offer a BIAck during a port reset, so it is still waiting without a credit as the port opens
+      if (overrun_armed && in_port_reset && hport_reset_active && !lnk_hport_birsp_valid) begin
+        overrun_armed   = 1'b0;
+        overrun_waiting = 1'b1;
+        birsp_credited  = 1'b0;
+        lnk_hport_birsp_valid <= 1'b1;
+        lnk_hport_birsp_msg.tag <= TAG_W'(OVERRUN_BIRSP_TAG);
+        lnk_hport_birsp_msg.opcode <= BIRSP_BIACK;
+        $display("cycle %0d: sending a BIAck for tag %0d with no BIRSP credit", cycle,
+                 OVERRUN_BIRSP_TAG);
       end
 
       // An NDR carries the load class of the cycle before it was first offered
@@ -878,9 +911,15 @@ module slv_hport_smoke_tb;
       end
 
       // Protocol records
-      if (order_watch) begin
-        if (hport_csr_event_valid) order_codes.push_back(hport_csr_event.code);
-        if (hport_ras_error_valid) order_tags.push_back(hport_ras_error.tag);
+      if (report_watch) begin
+        if (hport_csr_event_valid) report_codes.push_back(hport_csr_event.code);
+        if (hport_ras_error_valid) report_tags.push_back(hport_ras_error.tag);
+        if (hport_csr_event_valid && hport_csr_event.host != HOST_W'(HOST_ID))
+          fail("event host wrong");
+        if (hport_ras_error_valid && (hport_ras_error.code != ERR_PROTOCOL
+            || hport_ras_error.host != HOST_W'(HOST_ID))) begin
+          fail("unexpected error record");
+        end
       end else if (hport_csr_event_valid) begin
         if (hport_csr_event.host != HOST_W'(HOST_ID)) fail("event host wrong");
         case (hport_csr_event.code)
@@ -892,7 +931,7 @@ module slv_hport_smoke_tb;
           default: fail($sformatf("unexpected event %0d", hport_csr_event.code));
         endcase
       end
-      if (hport_ras_error_valid && !order_watch) begin
+      if (hport_ras_error_valid && !report_watch) begin
         if (hport_ras_error.code != ERR_PROTOCOL || hport_ras_error.tag != dup_tag
             || hport_ras_error.host != HOST_W'(HOST_ID) || hport_ras_error.mport != '0
             || hport_ras_error.mem_line != '0) begin
@@ -908,6 +947,8 @@ module slv_hport_smoke_tb;
       other_pulses += $countones(
           hport_csr_error_pulse & ~PORT_ERROR_KINDS'((1 << PORT_ERR_REQ_DUP) | (1 << PORT_ERR_RWD_DUP))
       );
+      overrun_pulses += 32'(hport_csr_error_pulse[PORT_ERR_BIRSP_OVERRUN]);
+      bad_birsp_pulses += 32'(hport_csr_error_pulse[PORT_ERR_BIRSP_BAD]);
 
       qos_hport_load_class <= LOAD_CLASS_W'($urandom);
 
@@ -1021,10 +1062,10 @@ module slv_hport_smoke_tb;
   // duplicate's source was served last, so round-robin sends the bad BIRSP first.
   task automatic report_order();
     int tag;
-    link_stall  = 1'b1;
-    order_watch = 1'b1;
-    send_one    = 1'b1;
-    tag         = -1;
+    link_stall   = 1'b1;
+    report_watch = 1'b1;
+    send_one     = 1'b1;
+    tag          = -1;
     repeat (2000) begin
       @(posedge clk);
       for (int index = 0; index < NUM_TAGS; index++) begin
@@ -1041,7 +1082,7 @@ module slv_hport_smoke_tb;
     send_one  = 1'b1;
     repeat (500) begin
       @(posedge clk);
-      if (order_codes.size() != 0) break;
+      if (report_codes.size() != 0) break;
     end
     repeat (10) @(posedge clk);
     $display("cycle %0d: sending a duplicate and a bad BIRSP together", cycle);
@@ -1050,31 +1091,134 @@ module slv_hport_smoke_tb;
     send_one   = 1'b1;
     repeat (500) begin
       @(posedge clk);
-      if (order_codes.size() >= 3) break;
+      if (report_codes.size() >= 3) break;
     end
     repeat (10) @(posedge clk);
-    if (order_codes.size() != 3 || order_tags.size() != 3) begin
+    if (report_codes.size() != 3 || report_tags.size() != 3) begin
       fail($sformatf(
            "%0d events and %0d records for the report order, expected 3 each",
-           order_codes.size(),
-           order_tags.size()
+           report_codes.size(),
+           report_tags.size()
            ));
     end else begin
-      if (order_codes[0] != EVT_DUP_TAG || order_tags[0] != TAG_W'(tag))
+      if (report_codes[0] != EVT_DUP_TAG || report_tags[0] != TAG_W'(tag))
         fail("lone duplicate not reported");
-      if (order_codes[1] != EVT_BAD_BIRSP || order_tags[1] != TAG_W'(BAD_BIRSP_TAG))
+      if (report_codes[1] != EVT_BAD_BIRSP || report_tags[1] != TAG_W'(BAD_BIRSP_TAG))
         fail($sformatf(
              "bad BIRSP not reported ahead of the duplicate (event %0d, record tag %0d)",
-             order_codes[1],
-             order_tags[1]
+             report_codes[1],
+             report_tags[1]
              ));
-      if (order_codes[2] != EVT_DUP_TAG || order_tags[2] != TAG_W'(tag))
+      if (report_codes[2] != EVT_DUP_TAG || report_tags[2] != TAG_W'(tag))
         fail($sformatf(
              "duplicate not reported after the bad BIRSP (event %0d, record tag %0d)",
-             order_codes[2],
-             order_tags[2]
+             report_codes[2],
+             report_tags[2]
              ));
     end
+  endtask
+
+  // Reset the port with a BIAck waiting that holds no BIRSP credit, then answer snoops again
+  // Every back-invalidate is answered during the reset, so the BIAck is also a bad BIRSP.
+  task automatic birsp_overrun();
+    int unsigned overrun_before;
+    int unsigned bad_before;
+    int unsigned pulses_before;
+    int unsigned answers_before;
+    int unsigned overruns;
+    int unsigned bad_birsps;
+    int unsigned port_resets;
+    int unsigned errors_before;
+    traffic_on   = 1'b0;
+    snoops_on    = 1'b0;
+    host_answers = 1'b0;
+    link_stall   = 1'b0;
+    repeat (20) @(posedge clk);
+
+    // Watch the reports of this phase alone
+    report_codes.delete();
+    report_tags.delete();
+    report_watch = 1'b1;
+    overrun_before = overrun_pulses;
+    bad_before = bad_birsp_pulses;
+    pulses_before = dup_pulses + other_pulses;
+    errors_before = errors;
+
+    // Reset from the link and offer the BIAck while the port is in reset
+    $display("cycle %0d: port reset with a BIAck offered before the BIRSP credits return", cycle);
+    overrun_armed = 1'b1;
+    lnk_hport_reset_req <= 1'b1;
+    repeat (6) @(posedge clk);
+    lnk_hport_reset_req <= 1'b0;
+    repeat (3000) begin
+      @(posedge clk);
+      if (!overrun_armed && !overrun_waiting) break;
+    end
+    if (overrun_armed || overrun_waiting) begin
+      fail("BIAck without a credit never accepted");
+      return;
+    end
+
+    // Answer new snoops on the returned credits
+    answers_before = birsp_count;
+    host_answers = 1'b1;
+    snoops_on = 1'b1;
+    repeat (3000) begin
+      @(posedge clk);
+      if (birsp_count >= answers_before + 4) break;
+    end
+    snoops_on = 1'b0;
+    repeat (2000) begin
+      @(posedge clk);
+      if (sf_pending == '0 && !lnk_hport_birsp_valid) break;
+    end
+    repeat (20) @(posedge clk);
+
+    // Check credits, reports and counter pulses
+    if (birsp_count < answers_before + 4)
+      fail($sformatf(
+           "%0d BIAcks accepted after the overrun, expected 4", birsp_count - answers_before));
+    if (sf_pending != '0) fail("snoops never answered after the overrun");
+    if (birsp_credit != BIRSP_CREDITS)
+      fail($sformatf(
+           "%0d BIRSP credits after the overrun, expected %0d", birsp_credit, BIRSP_CREDITS));
+    overruns = 0;
+    bad_birsps = 0;
+    port_resets = 0;
+    foreach (report_codes[index]) begin
+      if (report_codes[index] == EVT_CREDIT_OVERRUN) overruns++;
+      if (report_codes[index] == EVT_BAD_BIRSP) bad_birsps++;
+      if (report_codes[index] == EVT_PORT_RESET) port_resets++;
+    end
+    if (report_codes.size() != 3 || overruns != 1 || bad_birsps != 1 || port_resets != 1)
+      fail($sformatf(
+           "%0d events (%0d overrun, %0d bad BIRSP, %0d port reset), expected one of each",
+           report_codes.size(),
+           overruns,
+           bad_birsps,
+           port_resets
+           ));
+    if (report_tags.size() != 2)
+      fail($sformatf("%0d error records, expected 2", report_tags.size()));
+    foreach (report_tags[index]) begin
+      if (report_tags[index] != TAG_W'(OVERRUN_BIRSP_TAG))
+        fail($sformatf("error record tag %0d, expected %0d", report_tags[index], OVERRUN_BIRSP_TAG
+             ));
+    end
+    if (overrun_pulses - overrun_before != 1 || bad_birsp_pulses - bad_before != 1
+        || dup_pulses + other_pulses - pulses_before != 2)
+      fail($sformatf(
+           "%0d overrun and %0d bad BIRSP pulses of %0d, expected one each",
+           overrun_pulses - overrun_before,
+           bad_birsp_pulses - bad_before,
+           dup_pulses + other_pulses - pulses_before
+           ));
+    if (errors == errors_before)
+      $display(
+          "cycle %0d: BIRSP overrun reported once and %0d BIAcks accepted after it",
+          cycle,
+          birsp_count - answers_before
+      );
   endtask
 
   // Stimulus
@@ -1164,7 +1308,12 @@ module slv_hport_smoke_tb;
     collide_pending = 1'b0;
     collisions = 0;
     pair_armed = 1'b0;
-    order_watch = 1'b0;
+    report_watch = 1'b0;
+    birsp_credited = 1'b0;
+    overrun_armed = 1'b0;
+    overrun_waiting = 1'b0;
+    overrun_pulses = 0;
+    bad_birsp_pulses = 0;
     reset_length = 0;
 
     $display("reset");
@@ -1239,6 +1388,7 @@ module slv_hport_smoke_tb;
         );
     end
     report_order();
+    birsp_overrun();
 
     $display("reads %0d, writes %0d, error responses %0d, dropped at reset %0d, snoops %0d/%0d",
              reads_done, writes_done, error_responses, dropped_responses, birsp_count, bisnp_sent);
