@@ -1,23 +1,39 @@
 # Mutant equivalence proof
 
-# Settings of the row: top, files, probes, blacklist, conditions
+# Settings of the row: top, files, probes, blacklist, conditions, and optionally monitors and legal
 set id $::env(EQUIV_ID)
 set gate_root $::env(EQUIV_GATE)
 set out $::env(EQUIV_OUT)
+set monitors {}
+set legal {}
 source formal/equiv/$id.tcl
+if {($legal eq "") != ([llength $monitors] == 0)} {
+  error "equiv: $id: monitors and legal must be set together"
+}
 
 proc selected {expression} {
   return [string trim [yosys tee -q -s result.string select -list {*}$expression]]
 }
 
 # Elaborate the original and the faulty copy the same way, with every register as an output
+# Monitors are read from this tree into both copies, because the faulty copy holds only the sources.
 foreach {side root} [list gold . gate $gate_root] {
   yosys design -reset
   puts "equiv: $id: reading the $side unit $top from $root"
-  yosys read_slang --top $top --unroll-limit=100000 {*}[lmap path $files {file join $root $path}]
+  yosys read_slang --top $top --unroll-limit=100000 {*}[lmap path $files {file join $root $path}] \
+    {*}$monitors
   yosys hierarchy -check -top $top
   yosys proc
   yosys flatten
+
+  # Bring out the monitor's legal signal before its logic is cleaned away as unused
+  if {$legal ne ""} {
+    yosys add -wire equiv_legal 1 $top
+    yosys cd $top
+    yosys connect -set equiv_legal $legal
+    yosys cd
+    yosys expose $top/w:equiv_legal
+  }
   yosys memory_map
   yosys opt_clean
   yosys expose -dff $top
@@ -61,6 +77,12 @@ foreach wire $comparisons {
     incr compared
   }
 }
+
+# Enforce every comparison only while the gold monitor has seen legal inputs in every cycle so far
+if {$legal ne ""} {
+  yosys add -assume gold_equiv_legal
+  puts "equiv: $id: comparisons enforced only while $legal has been set in every cycle"
+}
 yosys cd
 puts "equiv: $id: $compared outputs and registers compared, not compared: [join $skipped { }]"
 if {[llength $skipped] != [llength $blacklist] || $conditioned != [dict size $conditions]} {
@@ -69,6 +91,8 @@ if {[llength $skipped] != [llength $blacklist] || $conditioned != [dict size $co
 
 # Write one AIG whose output is set when any assertion fails, for ABC to prove
 # Registers without a reset start at zero in both copies, and rst_n is a free input in every cycle.
+# miter -assert turns an assumption into a register that holds the output low from the first
+# cycle in which the assumption fails.
 yosys async2sync
 yosys delete miter/w:trigger
 yosys miter -assert miter
