@@ -17,6 +17,7 @@ TEST_JOBS ?= $(JOBS)
 FORMAL_JOBS ?= 1
 FORMAL_TASKS ?=
 MODEL_THREADS ?= 2
+PROOF_JOBS ?= 2
 FLOP_LIMIT ?= 100000
 NUM_CORES ?= 2
 
@@ -66,7 +67,8 @@ coverage:
 	exit $$status
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --proof-jobs $(PROOF_JOBS)
 
 equiv:
 	$(PYTHON) scripts/mutants.py equiv

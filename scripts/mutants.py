@@ -2,6 +2,7 @@
 # Mutant draw and run
 
 import argparse
+import concurrent.futures
 import glob
 import math
 import os
@@ -330,27 +331,111 @@ def run(args):
                   f"{result['seconds']:7.1f}")
     print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
 
+    # Prove the survivors that have proof settings, a few at a time
+    proofs = [row for row, outcome in zip(rows, outcomes)
+              if outcome == "survived" and has_proof(row["id"])]
+    verdicts = {}
+    if proofs and tools_missing():
+        print(f"mutants: {' and '.join(tools_missing())} not found, so no survivor was proved")
+        verdicts = {row["id"]: "not proved, the tools are missing" for row in proofs}
+    elif proofs:
+        print(f"\nmutants: proving {len(proofs)} survivors, {args.proof_jobs} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(args.proof_jobs) as pool:
+            futures = {row["id"]: pool.submit(prove, row,
+                                              os.path.join(args.build_dir, "equiv", row["id"]),
+                                              args.proof_timeout)
+                       for row in proofs}
+        verdicts = {mutant: future.result() for mutant, future in futures.items()}
+
     # Print the summary
     print(f"\n{'id':6} {'unit':8} {'control':8} {'test':32} result")
     counts = {}
     for row, outcome in zip(rows, outcomes):
+        mutant = row["id"]
         label = outcome
-        if outcome == "no-build":
-            label = "no-build (not a kill)"
-        elif outcome not in ("killed", "line-gone"):
-            if row["id"] in waivers and waivers[row["id"]]:
+        if outcome == "killed" and has_proof(mutant):
+            # A test that kills a row proved equivalent points at a false check or a wrong proof
+            label = "killed, against its equivalence proof"
+            failed = True
+        elif outcome == "survived" and has_proof(mutant):
+            label = "proved equivalent" if verdicts[mutant] == "proved equivalent" else \
+                f"survived, {verdicts[mutant]}"
+            failed = failed or label != "proved equivalent"
+        elif outcome in ("line-gone", "no-build") or outcome.startswith("baseline-"):
+            failed = True
+        elif outcome != "killed":
+            if mutant in waivers and waivers[mutant]:
                 label = outcome + " (waived)"
-            elif row["id"] in known and known[row["id"]]:
+            elif mutant in known and known[mutant]:
                 label = outcome + " (known issue)"
             else:
                 failed = True
         counts[label] = counts.get(label, 0) + 1
-        print(f"{row['id']:6} {row['unit']:8} {row['control']:8} {row['test']:32} {label}")
-    print("\nmutants: " + ", ".join(f"{count} {label}" for label, count in sorted(counts.items())))
+        print(f"{mutant:6} {row['unit']:8} {row['control']:8} {row['test']:32} {label}")
+    print(f"\nmutants: {len(rows)} rows: " +
+          ", ".join(f"{count} {label}" for label, count in sorted(counts.items())))
     if "line-gone" in outcomes or "no-build" in outcomes:
-        print("mutants: rows that are line-gone or no-build leave the table")
+        print("mutants: a line-gone row needs its fault on the line that now does the same job, "
+              "and a no-build row is no kill")
     print("mutants: " + ("failed" if failed else "passed"))
     return 1 if failed else 0
+
+
+def prove(row, out, timeout):
+    started = time.monotonic()
+    verdict = attempt_proof(row, out, timeout)
+    print(f"mutants: {row['id']}: {verdict} in {time.monotonic() - started:.0f} s (logs in {out})",
+          flush=True)
+    return verdict
+
+
+def attempt_proof(row, out, timeout):
+    # Make the faulty copy as make mutants does
+    mutant = row["id"]
+    if not apply_fault(row, os.path.join(out, "gate")):
+        return f"line-gone, the old text is no longer on line {row['line']}"
+    print(f"mutants: {mutant}: proving {row['file']}:{row['line']} {row['operator']}", flush=True)
+    if os.path.exists(os.path.join(out, "miter.aig")):
+        os.remove(os.path.join(out, "miter.aig"))
+    environment = dict(os.environ, EQUIV_ID=mutant, EQUIV_OUT=out,
+                       EQUIV_GATE=os.path.join(out, "gate"))
+    try:
+        with open(os.path.join(out, "yosys.log"), "w") as log:
+            status = subprocess.run(["yosys", "-c", os.path.join(EQUIV_DIR, "equiv.tcl")],
+                                    env=environment, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return f"undecided, the miter was not built within {timeout} s"
+    text = open(os.path.join(out, "yosys.log")).read()
+    for line in text.splitlines():
+        if "equiv: " in line:
+            print(f"mutants: {line[line.index('equiv: ') + len('equiv: '):]}", flush=True)
+
+    # Prove the miter's output constant with ABC, and count only that verdict
+    if status != 0 or not os.path.isfile(os.path.join(out, "miter.aig")):
+        return "not proved, the miter was not built"
+    try:
+        with open(os.path.join(out, "abc.log"), "w") as log:
+            subprocess.run(["yosys-abc", "-c", f"read_aiger {out}/miter.aig; print_stats; dprove"],
+                           stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"undecided, ABC ran past {timeout} s"
+    abc_text = open(os.path.join(out, "abc.log")).read()
+    if "Networks are equivalent" in abc_text:
+        verdict = "proved equivalent"
+    elif "networks are not equivalent" in abc_text.lower():
+        verdict = "not equivalent, a counterexample was found"
+    else:
+        verdict = "undecided"
+    return verdict
+
+
+def has_proof(mutant):
+    return os.path.isfile(os.path.join(EQUIV_DIR, mutant + ".tcl"))
+
+
+def tools_missing():
+    return [tool for tool in ("yosys", "yosys-abc") if shutil.which(tool) is None]
 
 
 def equiv(args):
@@ -361,56 +446,17 @@ def equiv(args):
     if not ids:
         print(f"mutants: no proofs in {EQUIV_DIR}, so nothing was proved")
         return 1
-    for tool in ("yosys", "yosys-abc"):
-        if shutil.which(tool) is None:
-            print(f"mutants: {tool} not found, so nothing was proved")
-            return 1
+    if tools_missing():
+        print(f"mutants: {' and '.join(tools_missing())} not found, so nothing was proved")
+        return 1
     failed = []
     for mutant in ids:
         row = rows.get(mutant)
-        out = os.path.join(args.build_dir, mutant)
-        if row is None or not os.path.isfile(os.path.join(EQUIV_DIR, mutant + ".tcl")):
+        if row is None or not has_proof(mutant):
             print(f"mutants: {mutant}: no table row or no proof settings")
             failed.append(mutant)
             continue
-
-        # Make the faulty copy as make mutants does
-        if not apply_fault(row, os.path.join(out, "gate")):
-            print(f"mutants: {mutant}: line-gone, the old text is no longer on line {row['line']}")
-            failed.append(mutant)
-            continue
-        print(f"mutants: {mutant}: proving {row['file']}:{row['line']} {row['operator']}", flush=True)
-        started = time.monotonic()
-        if os.path.exists(os.path.join(out, "miter.aig")):
-            os.remove(os.path.join(out, "miter.aig"))
-        environment = dict(os.environ, EQUIV_ID=mutant, EQUIV_OUT=out,
-                           EQUIV_GATE=os.path.join(out, "gate"))
-        with open(os.path.join(out, "yosys.log"), "w") as log:
-            status = subprocess.run(["yosys", "-c", os.path.join(EQUIV_DIR, "equiv.tcl")],
-                                    env=environment, stdout=log, stderr=subprocess.STDOUT).returncode
-        text = open(os.path.join(out, "yosys.log")).read()
-        for line in text.splitlines():
-            if "equiv: " in line:
-                print("mutants: " + line[line.index("equiv: ") + len("equiv: "):])
-
-        # Prove the miter's output constant with ABC, and count only that verdict
-        verdict = ""
-        if status == 0 and os.path.isfile(os.path.join(out, "miter.aig")):
-            with open(os.path.join(out, "abc.log"), "w") as log:
-                subprocess.run(["yosys-abc", "-c", f"read_aiger {out}/miter.aig; print_stats; dprove"],
-                               stdout=log, stderr=subprocess.STDOUT)
-            abc_text = open(os.path.join(out, "abc.log")).read()
-            if "Networks are equivalent" in abc_text:
-                verdict = "proved equivalent"
-            elif "networks are not equivalent" in abc_text.lower():
-                verdict = "not equivalent, a counterexample was found"
-            else:
-                verdict = "undecided"
-        proved = verdict == "proved equivalent"
-        result = verdict or "not proved, the miter was not built"
-        print(f"mutants: {mutant}: {result} in {time.monotonic() - started:.0f} s "
-              f"(logs in {out})", flush=True)
-        if not proved:
+        if prove(row, os.path.join(args.build_dir, mutant), args.timeout) != "proved equivalent":
             failed.append(mutant)
     print("mutants: equivalence " + ("failed for " + " ".join(failed) if failed else "proved"))
     return 1 if failed else 0
@@ -430,9 +476,12 @@ def main():
     run_parser.add_argument("--build-jobs", type=int, default=2)
     run_parser.add_argument("--build-dir", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=1200)
+    run_parser.add_argument("--proof-jobs", type=int, default=2)
+    run_parser.add_argument("--proof-timeout", type=int, default=1800)
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("--ids", default="")
     equiv_parser.add_argument("--build-dir", default="build/equiv")
+    equiv_parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args.unit, args.count, [path for path in args.exclude.split(",") if path])
