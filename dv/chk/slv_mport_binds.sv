@@ -21,3 +21,22 @@ bind slv_mport slv_mport_chk #(
     .write_commit_c      (u_write.write_commit_c),
     .commit_ras_c        (u_write.commit_ras_c)
 );
+
+// Read and write issue arbiters
+bind slv_mport slv_rr_bound_chk #(
+    .N(NUM_PIPES + 1)
+) u_rd_rr_bound_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .arb_req  (rd_req_s),
+    .arb_grant(rd_grant_s)
+);
+
+bind slv_mport slv_rr_bound_chk #(
+    .N(NUM_PIPES + 1)
+) u_wr_rr_bound_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .arb_req  (wr_req_s),
+    .arb_grant(wr_grant_s)
+);
