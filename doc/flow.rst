@@ -83,42 +83,71 @@ Mutants
 
 The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Add ``--exclude`` with a comma-separated list of RTL files to leave files out of the draw, for example while they are being rewritten. Fill in the test column by hand.
 
-A row whose old text is no longer on its line (line-gone) is removed from the table, and its replacement is drawn as a new row with the next free id.
+A row stays in the table while its logic is in the design. When the RTL around it changes so that its old text is no longer on its line (line-gone), ``make mutants`` fails. Move the row to the line that now does the same job and write the same change there, with the signal names that the RTL now uses. The id, operator and test stay as they are. Apart from that, only the test column is ever changed, to name a test that kills the row.
 
 ``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each. So that the whole table fits the disk, each copy's and baseline's model folder keeps only its executable and ``build.log`` once it is linked, and loses the executable once its tests have run.
 
-============  =====================================================================
-Result        Meaning
-============  =====================================================================
-killed        The test failed, including by its cycle watchdog.
-survived      The test passed. This fails the target unless the row is waived.
-timeout       The test hit the wall-clock limit, which is no kill.
-no-build      The copy did not build, which is no kill. The row leaves the table.
-line-gone     The old text is no longer on that line. The row leaves the table.
-============  =====================================================================
+A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does, ``PROOF_JOBS`` proofs at a time (default 2, and half of ``JOBS`` in ``.ci/run``). The target ends with one result a row and the count of each result.
 
-``dv/mutants/waivers.tsv`` names waived rows, each with a reason, and holds at most two. With an empty table the target passes and says so.
+=====================================  ==============================================================
+Result                                 Meaning
+=====================================  ==============================================================
+killed                                 The test failed, including by its cycle watchdog.
+proved equivalent                      The test passed, and the row's equivalence proof passed in the same run.
+survived                               The test passed and the row has no proof. This fails the target unless the row is waived or listed as a known survivor.
+survived, not proved                   The test passed and the row's proof failed, was undecided or ran past ``--proof-timeout`` (1,800 s). This fails the target.
+killed, against its equivalence proof  A test failed on a row that has a proof, so the test or the proof is wrong. This fails the target.
+timeout                                The test hit the wall-clock limit, which is no kill. This fails the target unless the row is waived or listed as a known survivor.
+no-build                               The copy did not build, which is no kill. This fails the target.
+line-gone                              The old text is no longer on that line. This fails the target.
+baseline-fail                          The test failed on the unchanged sources. This fails the target.
+=====================================  ==============================================================
 
-A surviving row that no test can kill is listed in ``dv/mutants/known_survivors.tsv`` and, where possible, proved equivalent to the unchanged sources. ``make equiv`` runs ``scripts/mutants.py equiv`` for each ``formal/equiv/M*.tcl`` (one row each, or ``--ids`` to choose). It makes the row's faulty copy as ``make mutants`` does and runs ``formal/equiv/equiv.tcl`` in Yosys into ``build/equiv/<id>/``. Both units are elaborated and flattened the same way, every register is made an output, and ``miter -equiv`` joins them on shared inputs. Every output and register pair must be equal, except the registers named in the row's ``blacklist``. Pairs named in ``conditions`` are compared only while the named gold signal is set, and ``probes`` adds wires to compare where a register differs in encoding but not in effect. The comparisons become one AIG output, with every register starting at zero in both copies and ``rst_n`` free in every cycle, and ABC's ``dprove`` (register correspondence, then induction) must show that the output never rises. A row passes only when ABC reports the networks equivalent. A counterexample, an undecided run or a missing row fails it.
+``dv/mutants/waivers.tsv`` names waived rows, each with a reason, and holds at most two. There is no waiver today, so the file does not exist. ``dv/mutants/known_survivors.tsv`` gives, for every row that survives its test, the reason and the proof that shows it. With an empty table the target passes and says so.
 
-The table holds 82 rows, and every row applies on the current sources. M042, M070 and M071 (host port egress) and M078, M079 and M080 (``slv_qos.sv``) became line-gone when those files changed and were replaced by M133 and M136 to M138. M134 and M135 went the same way when the host port's RWD beats moved into a RAM, and M139 and M140 replaced them. Those new rows were run on their own, and their tests kill all of them: ``hport_order`` kills M133, ``hport_smoke_single_sync`` M139, ``hport_smoke`` M140 and ``qos_full_random`` M136 to M138. The figures below come from separate runs and are not from one run of the whole table.
+``make equiv`` runs ``scripts/mutants.py equiv`` for each ``formal/equiv/M*.tcl`` (one row each, or ``--ids`` to choose). It makes the row's faulty copy as ``make mutants`` does and runs ``formal/equiv/equiv.tcl`` in Yosys into ``build/equiv/<id>/``. Both units are elaborated and flattened the same way, every register is made an output, and ``miter -equiv`` joins them on shared inputs. Every output and register pair must be equal, except the registers named in the row's ``blacklist``. Pairs named in ``conditions`` are compared only while the named gold signal is set, and ``probes`` adds wires to compare where a register differs in encoding but not in effect. The comparisons become one AIG output, with every register starting at zero in both copies and ``rst_n`` free in every cycle, and ABC's ``dprove`` (register correspondence, then induction) must show that the output never rises. A row passes only when ABC reports the networks equivalent. A counterexample, an undecided run or a missing row fails it.
 
-The last full run of ``make mutants JOBS=2 BUILD_JOBS=1`` applied 33 rows, of which 29 were killed and 4 survived (M048, M054, M067 and M071). It took 1,524 s of wall-clock time. M071 has since left the table, as said above. The other 49 rows of that run were line-gone, and they were replaced by M083 to M131. Lines of ``slv_hport_ingress.sv``, ``slv_qos.sv`` and ``slv_qos_wrr.sv`` were left out of that draw while those files are rewritten, so the 14 rows that the host port and QoS lost there were drawn from the common modules, the memory ports, RAS, the snoop filter and the DCM.
+Inputs are free in every cycle unless the row sets ``monitors`` and ``legal`` together. ``monitors`` names SystemVerilog files under ``formal/equiv/``, normally a monitor and a bind file that places it in the unit, and they are read into both copies. ``legal`` names the monitor output that stays set while every input so far has followed a rule that the Interface description places on the unit's inputs, and the settings file says which rule. The flow adds the gold copy's ``legal`` as an assumption, and ``miter -assert`` turns it into a register that holds the AIG output low from the first cycle in which the rule is broken. A set-only register in a monitor needs an initial value of zero, because Yosys otherwise folds it to one before the flow sets the start values. M121 uses ``slv_equiv_mem_r_legal``, bound into ``slv_mport_read``. It accepts R beats only in the order first beat (``last`` clear), then second beat (``last`` set, same ``id``), as the Interface description (Memory port) asks. The order starts again at each reset, because ``rst_n`` is the one reset of every port, memory ports included.
 
-Only the new rows were run, with ``python3 scripts/mutants.py run --ids M083,...,M131 --jobs 2 --build-jobs 1``. Of the 49, 40 were killed and 9 survived. The run took 1,986 s of wall-clock time at a load average near 14, and its 60 builds (11 for the baseline and one for each copy) took most of it. The survivors were handled as follows:
+History of the table
+~~~~~~~~~~~~~~~~~~~~
 
-=================  =================================================================
-Rows               Outcome
-=================  =================================================================
-M088, M103, M131   Killed by ``trk_full_coherent``, ``dbuf_full_reset`` and ``mport_full_ras_busy``, which their rows now name (473 s for the rerun of these rows with M105)
-M099               Killed by ``csr_smoke``, which now reads the range staging registers after reset (55 s)
-M096, M116         Proved equivalent by ``make equiv`` (75 s and 43 s)
-M105, M115, M121   Survive and are listed in the Known issues
-=================  =================================================================
+Until the rule above, a line-gone row was removed and a new row drawn in its place. The first draws made M001 to M064, and 40 of them left the table in that way. Eight of those had survived their tests in the last run on record before they left (M021, M022, M023, M028, M045, M046, M062 and M063). M065 to M140 were drawn after them, and ten of these (M065, M066, M070, M071, M078 to M080, M112, M134 and M135) left again before the table was committed with them, so their faults are not on record. One of the ten, M071 on the host port egress, had survived its test, and it cannot be brought back (see the Known issues).
 
-A run of the five listed survivors took 193 s and passed with each reported as a known issue. M112, which was killed in the run, became line-gone when the NDR tie change moved the egress lines, and M132 was drawn in its place. ``hport_order`` kills M132 (34 s).
+Every row that left and whose logic is still in the design is back in the table, under its own id, with its operator, its change and its test, on the line that now does the same job. M004 stays out, because the constant advance of the tracker's release arbiter that it changed is gone (that arbiter now advances on its RAM grant).
 
-Of the 49 new rows, 44 are therefore killed, M096 and M116 are proved equivalent, and M105, M115 and M121 are listed in ``dv/mutants/known_survivors.tsv`` with their reasons, beside M048, M054 and M067.
+.. list-table::
+   :header-rows: 1
+
+   * - Rows that came back
+     - Result
+   * - M021, M045, M062 and M063 (reset values of ``rwd_mid_q`` and ``rwd_mid_drop_q``)
+     - Proved equivalent. M045 and M062 are one fault, and so are M021 and M063.
+   * - M022 and M023 (reset values of ``drs_read_beat_q`` and ``reset_active_q``)
+     - Killed by the new ``hport_reset``, which their rows now name
+   * - M028 (memory port read arbiter advance)
+     - Killed by ``mport_full_random`` through ``slv_rr_bound_chk``
+   * - M046 (grant-stage ``has_credit``)
+     - Killed by ``qos_full_fairness``, which the row now names. The credit compare is now signed, so the original change of ``!=`` to ``==`` is written as the negation of the new compare.
+   * - 39 rows killed when they left: M001 to M003, M005, M006, M008, M011, M013 to M020, M025 to M027, M029, M037 to M044, M047, M050 to M053 and M055 to M061
+     - Killed by their own tests, in a run of these rows alone before they came back. Where signals were renamed (M001, M002, M003 and others), the row uses the new names.
+
+Some rows make the same change on the same line as another row (M045 and M062, M021 and M063, M008 and M092, M025 and M136, M026 and M138, M027 and M119, and M039, M058 and M108). They are kept, each with its own test.
+
+In bringing rows back, no fault was redrawn or rewritten except M046 as said above. The test column was changed for M088, M103 and M131 (earlier), and for M022, M023, M046 and M105, each to a test that kills the row.
+
+The survivors of the earlier runs were handled as follows:
+
+=====================================  ===================================================================
+Rows                                   Outcome
+=====================================  ===================================================================
+M105                                   Killed by ``dbuf_reduced_random``, which the row now names, through ``slv_rr_bound_chk``. The full-size data buffer tests pass with the fault, because none makes one requester lose its bank eleven times.
+M115                                   Killed by ``hport_smoke``, which now sends a BIRSP that waits without a credit while the port opens
+M121                                   Proved equivalent while the memory keeps the R beat order above
+M048, M054, M067, M096, M116           Proved equivalent. The settings of M067 and M116 had lost the RAM wrapper when the host port's RWD beats moved into it, and read it again.
+=====================================  ===================================================================
+
+In the ``.ci/run`` of commit 6ba88fb on a clean checkout, ``make mutants`` ran all 129 rows on eight cores. 119 were killed and 10 proved equivalent, and no row is waived. The builds and tests took 1,246 s of wall clock, and the ten proofs then ran four at a time, each in 4 s to 144 s.
 
 Coverage
 --------

@@ -3,7 +3,8 @@ Formal proofs
 
 Six SymbiYosys jobs prove the ordering and ownership rules of the host port,
 the grant stage, the tracker, the data buffer, the snoop filter and the block
-owner sets at a small size. Each unit is proved alone inside a harness
+owner sets at a small size. A seventh proves the round-robin bound that
+``slv_rr_bound_chk`` checks in simulation. Each unit is proved alone inside a harness
 (``formal/slv_<unit>_formal.sv``) that drives its inputs freely under the
 assumptions listed below, keeps shadow state built from the unit's ports, and
 states each property as an immediate assertion of one expression. Yosys reads
@@ -134,6 +135,16 @@ of the build machine, as reported by ``make formal``.
      - none
      - PASS
      - 13 s
+   * - A requester of ``slv_rr_arb``, whose pointer moves past every
+       winner, is passed over at most N - 1 times before its own grant,
+       counting the grants to others in cycles where it asks
+     - ``slv_rr_arb``
+     - N 2, 3, 4 and 12, requests free
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - 5 s for the four tasks
    * - A REQ grant never takes an entry or slot of the RWD reserve, and an
        RWD grant never exceeds the pool
      - ``slv_qos``
@@ -274,6 +285,9 @@ included, as ``make formal`` prints it.
    * - ``slv_dbuf_slots``
      - cover
      - 6 s
+   * - ``slv_rr_bound``
+     - n2, n3, n4 and n12
+     - 1 s, 1 s, 1 s and 2 s in ``.ci/run``
    * - ``slv_qos_progress``
      - reserve
      - 118 s
@@ -315,10 +329,8 @@ longest first. After that run the ``narrow`` and ``narrow_cover`` tasks were
 given the filter's 4 sets and a depth of 24 in place of one set and 21. Their
 times in brackets are from the full run, and the others from
 ``make formal FORMAL_TASKS=slv_sf_inclusion/narrow,slv_sf_inclusion/narrow_cover``.
-``make ci`` gives the proofs two slots and the models one
-while the tests run with the rest. Whether the proofs then end before the
-tests, and the whole of ``.ci/run`` inside 120 minutes, has not been
-measured, because ``.ci/run`` was not run.
+``make ci`` gives the proofs two slots while the tests run with the rest. The
+Known issues give the times of the last runs of ``.ci/run``.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof, when its filter still answered every lookup with

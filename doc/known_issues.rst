@@ -16,40 +16,31 @@ Features not built
    * - Item
      - Reason and effect
    * - Mutants that no test can kill
-     - These deliberate test bugs survive the unit tests named in their rows
-       of the mutant table: M048, M054, M067, M096 and M116. ``make equiv``
-       proves each of them equivalent to the unchanged sources, as described
-       in the Build flow under Mutants, so no test can kill them. They are
-       listed with their proofs in ``dv/mutants/known_survivors.tsv``, and
-       ``make mutants`` reports them without failing. M067 changes reset
-       values that are replaced while the port is closed, M048 changes a
-       payload only while its valid is low, M054 sizes an arbiter for a
-       fourth requester that never requests, M096 changes a reset value that
-       is read only after it has been loaded, and M116 widens an input whose
-       extra bit is always zero.
-   * - Mutant M121 survives every memory port test
-     - The fault changes the reset value of the flag that carries a fault on
-       the first R beat of a line to the second. Every beat loads the flag and
-       only a beat with ``last`` set reads it, so it shows only if the first
-       beat after reset has ``last`` set. The Interface description (Memory
-       port) makes every burst two beats returned one after the other, so no
-       memory model that follows it can kill M121. It was not proved
-       equivalent, because ``make equiv`` leaves the memory inputs free.
-   * - Mutant M105 survives the data buffer tests
-     - The fault stops the round-robin pointer of a bank's write arbiter, so
-       the bank grants writes by fixed priority. The Design description (Data
-       buffer) says that a requester that loses its bank is granted before the
-       bank has served each other requester once. ``dbuf_full_random`` and
-       ``dbuf_full_saturated`` pass with the fault, because neither the
-       testbench nor the bound checkers count the grants that a waiting
-       requester sees. That check has not been written.
-   * - Mutant M115 survives the host port tests
-     - The fault holds the BIRSP ready high while the host holds no BIRSP
-       credit, so a BIRSP sent without a credit transfers at once and no
-       ``EVT_CREDIT_OVERRUN`` is logged. The Interface description (Errors)
-       asks for ready low and one overrun event. No host port test sends a
-       BIRSP without a credit, so the test that would kill M115 has not been
-       written.
+     - These deliberate test bugs survive the tests named in their rows of
+       the mutant table: M021, M045, M048, M054, M062, M063, M067, M096, M116
+       and M121. Every run of ``make mutants`` proves each of them equivalent
+       to the unchanged sources, as described in the Build flow under
+       Mutants, so no test can kill them. M121 is proved only while the
+       memory returns the two R beats of a burst one after the other, as the
+       Interface description (Memory port) asks. The reasons are in
+       ``dv/mutants/known_survivors.tsv``.
+   * - Mutant M071 cannot be brought back
+     - M071, on the host port egress, survived its test in one run and then
+       left the table when its line moved, before the table was committed
+       with it. Its fault is not on record, so it could not be put back on
+       the line that now does its job, and why it survived is not known.
+   * - Limits of the mutant checks
+     - ``slv_rr_bound_chk`` catches a data buffer bank arbiter without
+       round-robin (M105) only at reduced size, because no full-size test
+       makes one requester lose its bank eleven times. The memory port write
+       arbiter carries the same check, but no mutant changes it.
+       ``slv_qos_wrr_chk`` cannot see a grant stage that never refills its
+       credits, so only the share tests catch M046. That M121's proof
+       still catches a fault under its R beat order was shown once, with
+       trial faults outside the table, and no run repeats it. ``hport_smoke``
+       checks that a BIRSP overrun is logged once over two waiting cycles
+       only, because the port returns its first credit one cycle after it
+       opens. The equivalence proofs sample ``rst_n`` once a cycle.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) covers the gaining
        host's reads after a MOVE only in its ``move`` task, to depth 60, which
@@ -158,12 +149,13 @@ Missed targets
        takes 5 to 12 minutes to compile with Verilator, and the suite has
        grown since. Missed after two attempts. With the proofs, models and
        mutants added to ``make ci``, the last ``.ci/run`` on a clean checkout
-       took 3,691 s on eight cores: 2,346 s of tests beside 2,573 s of
-       proofs, then 236 s of models and 881 s of mutants. Each mutant's
-       model folder keeps only its executable once linked and loses it after
-       its test, so the build folder stayed under 8 GB. The next run on a
-       clean checkout took 6,431 s, of which 5,236 s of proofs, because the
-       grant-stage progress proof took 3,515 s (see Proof run time).
+       took 3,967 s on eight cores: 2,216 s of tests beside 2,274 s of
+       proofs, then 214 s of models and about 1,480 s of mutants (129 rows
+       and the equivalence proofs of ten). Each mutant's model folder keeps
+       only its executable once linked and loses it after its test, so the
+       build folder ended at 6.4 GB. Earlier runs took 3,093 s, 3,691 s and
+       6,431 s, the last because the grant-stage progress proof took 3,515 s
+       (see Proof run time).
    * - 90% of lines and of branches in every unit and every cover point hit
        (``make coverage``)
      - Missed after two attempts, because no run has reached the end of the
@@ -349,7 +341,7 @@ Weaknesses found by reading
      - The ``slv_qos_progress`` ``progress`` and ``reserve`` tasks run ABC's
        PDR under sby's anytime schedule, which times out each property by the
        clock, so their run time follows the machine's load: ``progress`` took
-       564 s in one ``.ci/run`` and 3,515 s in the next, against the 3,600 s
+       564 s, 3,515 s, 759 s and 512 s in four runs of ``.ci/run``, against the 3,600 s
        limit of ``make formal``, and ``reserve`` 539 s and 44 s. A run over
        the limit fails CI. ``make formal`` starts both first, so that a long
        run does not also push CI past its time. PDR with the anytime schedule
