@@ -87,7 +87,7 @@ A row stays in the table while its logic is in the design. When the RTL around i
 
 ``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each. So that the whole table fits the disk, each copy's and baseline's model folder keeps only its executable and ``build.log`` once it is linked, and loses the executable once its tests have run.
 
-A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does, ``PROOF_JOBS`` proofs at a time (default 2, and half of ``JOBS`` in ``.ci/run``). The target ends with one result a row and the count of each result.
+A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does but on the faulty copy that the test ran on, ``PROOF_JOBS`` proofs at a time (default 2, and half of ``JOBS`` in ``.ci/run``). The target ends with one result a row and the count of each result.
 
 =====================================  ==============================================================
 Result                                 Meaning

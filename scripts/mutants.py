@@ -332,18 +332,21 @@ def run(args):
     print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
 
     # Prove the survivors that have proof settings, a few at a time
+    # The proof reads the faulty copy that the test ran on.
     proofs = [row for row, outcome in zip(rows, outcomes)
               if outcome == "survived" and has_proof(row["id"])]
     verdicts = {}
-    if proofs and tools_missing():
-        print(f"mutants: {' and '.join(tools_missing())} not found, so no survivor was proved")
+    missing = tools_missing() if proofs else []
+    if missing:
+        print(f"mutants: {' and '.join(missing)} not found, so no survivor was proved")
         verdicts = {row["id"]: "not proved, the tools are missing" for row in proofs}
     elif proofs:
         print(f"\nmutants: proving {len(proofs)} survivors, {args.proof_jobs} at a time", flush=True)
         with concurrent.futures.ThreadPoolExecutor(args.proof_jobs) as pool:
             futures = {row["id"]: pool.submit(prove, row,
                                               os.path.join(args.build_dir, "equiv", row["id"]),
-                                              args.proof_timeout)
+                                              args.proof_timeout,
+                                              os.path.join(args.build_dir, row["id"]))
                        for row in proofs}
         verdicts = {mutant: future.result() for mutant, future in futures.items()}
 
@@ -381,24 +384,26 @@ def run(args):
     return 1 if failed else 0
 
 
-def prove(row, out, timeout):
+def prove(row, out, timeout, gate=None):
     started = time.monotonic()
-    verdict = attempt_proof(row, out, timeout)
+    verdict = attempt_proof(row, out, timeout, gate)
     print(f"mutants: {row['id']}: {verdict} in {time.monotonic() - started:.0f} s (logs in {out})",
           flush=True)
     return verdict
 
 
-def attempt_proof(row, out, timeout):
-    # Make the faulty copy as make mutants does
+def attempt_proof(row, out, timeout, gate):
+    # Make the faulty copy as make mutants does, unless one is given
     mutant = row["id"]
-    if not apply_fault(row, os.path.join(out, "gate")):
-        return f"line-gone, the old text is no longer on line {row['line']}"
+    if gate is None:
+        gate = os.path.join(out, "gate")
+        if not apply_fault(row, gate):
+            return f"line-gone, the old text is no longer on line {row['line']}"
+    os.makedirs(out, exist_ok=True)
     print(f"mutants: {mutant}: proving {row['file']}:{row['line']} {row['operator']}", flush=True)
     if os.path.exists(os.path.join(out, "miter.aig")):
         os.remove(os.path.join(out, "miter.aig"))
-    environment = dict(os.environ, EQUIV_ID=mutant, EQUIV_OUT=out,
-                       EQUIV_GATE=os.path.join(out, "gate"))
+    environment = dict(os.environ, EQUIV_ID=mutant, EQUIV_OUT=out, EQUIV_GATE=gate)
     try:
         with open(os.path.join(out, "yosys.log"), "w") as log:
             status = subprocess.run(["yosys", "-c", os.path.join(EQUIV_DIR, "equiv.tcl")],
@@ -446,8 +451,9 @@ def equiv(args):
     if not ids:
         print(f"mutants: no proofs in {EQUIV_DIR}, so nothing was proved")
         return 1
-    if tools_missing():
-        print(f"mutants: {' and '.join(tools_missing())} not found, so nothing was proved")
+    missing = tools_missing()
+    if missing:
+        print(f"mutants: {' and '.join(missing)} not found, so nothing was proved")
         return 1
     failed = []
     for mutant in ids:

@@ -15,6 +15,15 @@ proc selected {expression} {
   return [string trim [yosys tee -q -s result.string select -list {*}$expression]]
 }
 
+# Add a plain wire driven by an expression and make it an output, so that both sides carry it
+proc add_probe {top name width expression} {
+  yosys add -wire $name $width $top
+  yosys cd $top
+  yosys connect -set $name $expression
+  yosys cd
+  yosys expose $top/w:$name
+}
+
 # Elaborate the original and the faulty copy the same way, with every register as an output
 # Monitors are read from this tree into both copies, because the faulty copy holds only the sources.
 foreach {side root} [list gold . gate $gate_root] {
@@ -28,23 +37,15 @@ foreach {side root} [list gold . gate $gate_root] {
 
   # Bring out the monitor's legal signal before its logic is cleaned away as unused
   if {$legal ne ""} {
-    yosys add -wire equiv_legal 1 $top
-    yosys cd $top
-    yosys connect -set equiv_legal $legal
-    yosys cd
-    yosys expose $top/w:equiv_legal
+    add_probe $top equiv_legal 1 $legal
   }
   yosys memory_map
   yosys opt_clean
   yosys expose -dff $top
 
-  # Add each probe as a plain wire, so that both sides carry it under one name
+  # Add the row's probes under the same names on both sides
   foreach {name width expression} $probes {
-    yosys add -wire $name $width $top
-    yosys cd $top
-    yosys connect -set $name $expression
-    yosys cd
-    yosys expose $top/w:$name
+    add_probe $top $name $width $expression
   }
   yosys rename $top $side
   yosys design -save $side
