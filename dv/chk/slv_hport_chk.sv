@@ -632,16 +632,19 @@ module slv_hport_chk
     end
   end
 
+  // Search for the oldest response only when a BISNP transfers, because only that check reads it
   always_comb begin
     oldest_inside = '1;
-    drs_inside_model = 0;
-    for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
-      if (response_inside_q[tag] && (response_taken_q[tag] < oldest_inside)) begin
-        oldest_inside = response_taken_q[tag];
+    if (bisnp_transfer) begin
+      for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+        if (response_inside_q[tag] && (response_taken_q[tag] < oldest_inside)) begin
+          oldest_inside = response_taken_q[tag];
+        end
       end
-      if (response_inside_q[tag] && response_drs_q[tag]) drs_inside_model++;
     end
   end
+
+  assign drs_inside_model = $countones(response_inside_q & response_drs_q);
 
   // A BISNP never passes a response taken before it or in the same cycle
   a_bisnp_order :

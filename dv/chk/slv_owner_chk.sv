@@ -293,18 +293,21 @@ module slv_owner_chk
   end
 
   // No DRS beat carries a block's data to a host outside the owner set of its tenure
+  // The assertions read only the owner sets they index, so the simulator samples a few bits
+  // instead of every owner set of every block.
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
     logic drs_transfer;
     line_record_t line;
     logic [TENURE_W-1:0] beat_tenure;
+    logic [MAX_HOSTS-1:0] line_owners;
     logic drs_owner;
     logic drs_stale;
 
     assign drs_transfer = slv_lnk_drs_valid[host] && lnk_slv_drs_ready[host];
     assign line = line_q[host][slv_lnk_drs_msg[host].tag];
     assign beat_tenure = line.tenure[slv_lnk_drs_msg[host].last];
-    assign drs_owner = line.valid && !line.source.outside &&
-        owners_q[line.source.block][beat_tenure][host];
+    assign line_owners = owners_q[line.source.block][beat_tenure];
+    assign drs_owner = line.valid && !line.source.outside && line_owners[host];
     assign drs_stale = beat_tenure != tenure_q[line.source.block];
 
     drs_to_owner :
@@ -318,7 +321,7 @@ module slv_owner_chk
           beat_tenure,
           line.valid,
           line.source.outside,
-          owners_q[line.source.block][beat_tenure]
+          line_owners
       );
 
     drs_of_earlier_tenure :
@@ -331,37 +334,42 @@ module slv_owner_chk
     logic aw_host;
     line_block_t aw_source;
     logic [HOST_W-1:0] writer;
+    logic [MAX_HOSTS-1:0] aw_owners;
+    logic aw_sanitizing;
     logic ar_host;
     line_block_t ar_source;
+    logic ar_sanitizing;
 
     assign aw_host = slv_mem_aw_valid[port] && mem_slv_aw_ready[port] &&
         !slv_mem_aw[port].id[AXI_ID_W-1];
     assign aw_source = block_of(port, slv_mem_aw[port].addr);
     assign writer = entry_writer_q[slv_mem_aw[port].id[SLOT_IDX_W+:TRK_IDX_W]];
+    assign aw_owners = owners_q[aw_source.block][tenure_q[aw_source.block]];
+    assign aw_sanitizing = sanitizing_q[aw_source.block];
 
     write_by_owner :
-    assert property (aw_host |-> !aw_source.outside &&
-                     owners_q[aw_source.block][tenure_q[aw_source.block]][writer])
+    assert property (aw_host |-> !aw_source.outside && aw_owners[writer])
     else
       $error(
           "port %0d writes block %0d for host %0d, owners of the tenure %h",
           port,
           aw_source.block,
           writer,
-          owners_q[aw_source.block][tenure_q[aw_source.block]]
+          aw_owners
       );
 
     write_outside_sanitize :
-    assert property (aw_host |-> !sanitizing_q[aw_source.block])
+    assert property (aw_host |-> !aw_sanitizing)
     else $error("port %0d writes block %0d during its sanitize", port, aw_source.block);
 
     // Leave a read outside every block to the DRS check
     assign ar_host = slv_mem_ar_valid[port] && mem_slv_ar_ready[port] &&
         !slv_mem_ar[port].id[AXI_ID_W-1] && !ar_source.outside;
     assign ar_source = block_of(port, slv_mem_ar[port].addr);
+    assign ar_sanitizing = sanitizing_q[ar_source.block];
 
     read_outside_sanitize :
-    assert property (ar_host |-> !sanitizing_q[ar_source.block])
+    assert property (ar_host |-> !ar_sanitizing)
     else $error("port %0d reads block %0d during its sanitize", port, ar_source.block);
   end
 

@@ -339,18 +339,23 @@ module slv_sf_inclusion_chk
   logic [NUM_HOSTS-1:0] snoop_twice;
   logic [NUM_HOSTS-1:0] snoop_requester;
 
+  // Compare only for a host that takes a BIInv in this cycle, because the checks need no other
   always_comb begin
+    snoop_twice = '0;
+    snoop_requester = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      snoop_twice[host] = snoop_pending_q[host][snoop_index[host]];
-      for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
-        snoop_twice[host] |= snoop_pending_q[host][index] &&
-            (snoop_line_q[host][index] == snoop_line[host]);
-      end
-      snoop_requester[host] = 1'b0;
-      for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
-        snoop_requester[host] |= (entry_state_q[entry] inside {STATE_LOOKED, STATE_BI, STATE_WAKE}) &&
-            (entry_op_q[entry] inside {OP_RDNC, OP_RDS, OP_RDE}) &&
-            (entry_host_q[entry] == HOST_W'(host)) && (entry_line_q[entry] == snoop_line[host]);
+      if (hport_sf_bisnp_take[host]) begin
+        snoop_twice[host] = snoop_pending_q[host][snoop_index[host]];
+        for (int unsigned index = 0; index < BIT_ENTRIES; index++) begin
+          snoop_twice[host] |= snoop_pending_q[host][index] &&
+              (snoop_line_q[host][index] == snoop_line[host]);
+        end
+        for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
+          snoop_requester[host] |=
+              (entry_state_q[entry] inside {STATE_LOOKED, STATE_BI, STATE_WAKE}) &&
+              (entry_op_q[entry] inside {OP_RDNC, OP_RDS, OP_RDE}) &&
+              (entry_host_q[entry] == HOST_W'(host)) && (entry_line_q[entry] == snoop_line[host]);
+        end
       end
     end
   end

@@ -161,18 +161,29 @@ module slv_trk_chk
   assert property (evict_alloc_valid && dec_trk_valid |-> evict_alloc_index != alloc_index)
   else $error("eviction and request both allocated entry %0d", alloc_index);
 
-  // Free only valid entries
-  logic [ENTRIES-1:0] issued_read;
-  logic [ENTRIES-1:0] issued_write;
+  // Decode every entry state once
+  logic [ENTRIES-1:0] entry_free;
+  logic [ENTRIES-1:0] entry_waiting;
+  logic [ENTRIES-1:0] entry_issued;
   logic [ENTRIES-1:0] ndr_entry;
+  logic [ENTRIES-1:0] retire_state;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      issued_read[entry] = (entry_state[entry] == STATE_ISSUED) && !entry_write[entry];
-      issued_write[entry] = (entry_state[entry] == STATE_ISSUED) && entry_write[entry];
+      entry_free[entry] = (entry_state[entry] == STATE_FREE);
+      entry_waiting[entry] = (entry_state[entry] == STATE_WAIT);
+      entry_issued[entry] = (entry_state[entry] == STATE_ISSUED);
       ndr_entry[entry] = (entry_state[entry] == STATE_NDR);
+      retire_state[entry] = (entry_state[entry] == STATE_RETIRE);
     end
   end
+
+  // Free only valid entries
+  logic [ENTRIES-1:0] issued_read;
+  logic [ENTRIES-1:0] issued_write;
+
+  assign issued_read  = entry_issued & ~entry_write;
+  assign issued_write = entry_issued & entry_write;
 
   read_done_issued :
   assert property ((read_hit & ~issued_read) == '0)
@@ -244,14 +255,6 @@ module slv_trk_chk
   assert property ((link_clear & ~entry_link) == '0)
   else $error("link cleared on entries %h that wait for no predecessor", link_clear & ~entry_link);
 
-  logic [ENTRIES-1:0] entry_free;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_free[entry] = (entry_state[entry] == STATE_FREE);
-    end
-  end
-
   link_clear_live :
   assert property ((link_clear & entry_free) == '0)
   else $error("wake delivered to free entries %h", link_clear & entry_free);
@@ -290,20 +293,16 @@ module slv_trk_chk
     end
   end
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      issue_blocked[entry] = issue_set[entry] &&
-          ((entry_state[entry] != STATE_WAIT) || entry_blocked[entry] ||
-           entry_evict[entry] ||
-           ((entry_coherent_read[entry] || entry_wrback[entry]) && !entry_passed[entry]));
-      // Pick only at the head of the line. A count raised before the pick loads is allowed.
-      lookup_blocked[entry] = lookup_pick[entry] &&
-          ((entry_state[entry] != STATE_WAIT) || entry_passed[entry] ||
-           (!entry_wrback[entry] && entry_blocked[entry]) ||
-           !(entry_coherent_read[entry] || entry_wrback[entry] || entry_evict[entry]));
-      lookup_unpicked[entry] = lookup_set[entry] && !lookup_pick_q[entry];
-    end
-  end
+  assign issue_blocked = issue_set &
+      (~entry_waiting | entry_blocked | entry_evict |
+       ((entry_coherent_read | entry_wrback) & ~entry_passed));
+
+  // Pick only at the head of the line. A count raised before the pick loads is allowed.
+  assign lookup_blocked = lookup_pick &
+      (~entry_waiting | entry_passed | (~entry_wrback & entry_blocked) |
+       ~(entry_coherent_read | entry_wrback | entry_evict));
+
+  assign lookup_unpicked = lookup_set & ~lookup_pick_q;
 
   release_unblocked :
   assert property (issue_blocked == '0)
@@ -375,18 +374,16 @@ module slv_trk_chk
       if (evict_retired || (evictions_q == 0)) begin
         retry_wait_q <= '0;
       end
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (alloc_set[entry] || evict_alloc_set[entry]) begin
-          go_q[entry] <= 1'b0;
-          refused_q[entry] <= 1'b0;
-          taken_q[entry] <= 1'b0;
-        end
-      end
+      go_q <= go_q & ~(alloc_set | evict_alloc_set);
+      refused_q <= refused_q & ~(alloc_set | evict_alloc_set);
+      taken_q <= taken_q & ~(alloc_set | evict_alloc_set);
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          if (hport_trk_drs_take[host] && (hport_trk_drs_slot[host] == entry_slot[entry]) &&
-              (entry_state[entry] == STATE_DRS)) begin
-            taken_q[entry] <= 1'b1;
+        if (hport_trk_drs_take[host]) begin
+          for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+            if ((hport_trk_drs_slot[host] == entry_slot[entry]) &&
+                (entry_state[entry] == STATE_DRS)) begin
+              taken_q[entry] <= 1'b1;
+            end
           end
         end
       end
@@ -494,12 +491,7 @@ module slv_trk_chk
   // Eviction entries stay within the reserve and are reported two cycles after their outcome
   logic [31:0] live_evictions;
 
-  always_comb begin
-    live_evictions = 0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      live_evictions += 32'(entry_evict[entry] && (entry_state[entry] != STATE_FREE));
-    end
-  end
+  assign live_evictions = 32'($countones(entry_evict & ~entry_free));
 
   evictions_in_reserve :
   assert property (live_evictions <= EVICT_RESERVE)
@@ -538,25 +530,19 @@ module slv_trk_chk
   logic [NUM_HOSTS-1:0] take_ambiguous;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      retire_early[entry] = retire_set[entry] && entry_coherent_read[entry] && !taken_q[entry];
-    end
+    retire_early = retire_set & entry_coherent_read & ~taken_q;
+
+    // Count slot matches only for a host that takes, because no other host can fail the check
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       int slot_matches;
       slot_matches = 0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        slot_matches += int'((entry_state[entry] == STATE_DRS) &&
-                        (hport_trk_drs_slot[host] == entry_slot[entry]));
+      if (hport_trk_drs_take[host]) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          slot_matches += int'((entry_state[entry] == STATE_DRS) &&
+                          (hport_trk_drs_slot[host] == entry_slot[entry]));
+        end
       end
       take_ambiguous[host] = hport_trk_drs_take[host] && (slot_matches > 1);
-    end
-  end
-
-  logic [ENTRIES-1:0] retire_state;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      retire_state[entry] = (entry_state[entry] == STATE_RETIRE);
     end
   end
 
@@ -633,15 +619,16 @@ module slv_trk_chk
   logic [ENTRIES-1:0] older_unwoken;
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      older_unhanded[entry] = 1'b0;
-      older_unwoken[entry]  = 1'b0;
-      if (issue_fire && shadow_valid_q[entry] && (LOCAL_W'(entry) != issue_entry) &&
-          (shadow_key_q[entry] == shadow_key_q[issue_entry]) &&
-          (entry_sequence_q[entry] < entry_sequence_q[issue_entry]) &&
-          !shadow_wrback_q[issue_entry]) begin
-        older_unhanded[entry] = shadow_ok_q[entry] && !shadow_handed_q[entry];
-        older_unwoken[entry]  = !shadow_woken_q[entry];
+    older_unhanded = '0;
+    older_unwoken  = '0;
+    if (issue_fire && !shadow_wrback_q[issue_entry]) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (shadow_valid_q[entry] && (LOCAL_W'(entry) != issue_entry) &&
+            (shadow_key_q[entry] == shadow_key_q[issue_entry]) &&
+            (entry_sequence_q[entry] < entry_sequence_q[issue_entry])) begin
+          older_unhanded[entry] = shadow_ok_q[entry] && !shadow_handed_q[entry];
+          older_unwoken[entry]  = !shadow_woken_q[entry];
+        end
       end
     end
   end

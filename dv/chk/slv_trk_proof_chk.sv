@@ -62,32 +62,32 @@ module slv_trk_proof_chk
 
     // Coherent reads leave at their DRS take and evictions at their last BIAck
     read_free &= ~model_coherent_read_q;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (model_valid_q[entry] && ((retire_set[entry] && model_coherent_read_q[entry]) ||
-                                   evict_retire[entry])) begin
-        ndr_free[entry] = 1'b1;
-      end
-    end
+    ndr_free = model_valid_q & ((retire_set & model_coherent_read_q) | evict_retire);
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (hport_trk_ndr_take[host] && model_valid_q[entry] &&
-            (model_host_q[entry] == HOST_W'(host)) &&
-            (model_tag_q[entry] == trk_hport_ndr[host].tag)) begin
-          ndr_free[entry] = 1'b1;
+      if (hport_trk_ndr_take[host]) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if (model_valid_q[entry] && (model_host_q[entry] == HOST_W'(host)) &&
+              (model_tag_q[entry] == trk_hport_ndr[host].tag)) begin
+            ndr_free[entry] = 1'b1;
+          end
         end
       end
     end
-    valid_count = 0;
-    evict_count = 0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      valid_count += int'(model_valid_q[entry]);
-      evict_count += int'(model_valid_q[entry] && model_evict_q[entry]);
-    end
+    valid_count = $countones(model_valid_q);
+    evict_count = $countones(model_valid_q & model_evict_q);
     reported_frees = 0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       reported_frees += int'(trk_qos_entry_free_count[host]);
     end
   end
+
+  // Apply allocations as masks, with evictions last
+  logic [ENTRIES-1:0] alloc_mask;
+  logic alloc_coherent_read;
+
+  assign alloc_mask = dec_trk_valid ? (ENTRIES'(1) << alloc_index) : '0;
+  assign alloc_coherent_read = dec_trk_req.coherent && (dec_trk_req.status == STATUS_OK) &&
+      ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,22 +97,13 @@ module slv_trk_proof_chk
       charged_q <= 0;
     end else begin
       charged_q <= charged_q + int'(dec_trk_valid) - reported_frees;
-      model_valid_q <= model_valid_q & ~read_free & ~ndr_free;
+      model_valid_q <= (model_valid_q & ~read_free & ~ndr_free) | alloc_mask | evict_alloc_set;
+      model_evict_q <= (model_evict_q & ~alloc_mask) | evict_alloc_set;
+      model_coherent_read_q <= ((model_coherent_read_q & ~alloc_mask) |
+                                (alloc_mask & {ENTRIES{alloc_coherent_read}})) & ~evict_alloc_set;
       if (dec_trk_valid) begin
-        model_valid_q[alloc_index] <= 1'b1;
         model_host_q[alloc_index] <= dec_trk_req.host;
         model_tag_q[alloc_index] <= dec_trk_req.tag;
-        model_evict_q[alloc_index] <= 1'b0;
-        model_coherent_read_q[alloc_index] <= dec_trk_req.coherent &&
-            (dec_trk_req.status == STATUS_OK) && ((dec_trk_req.op == OP_RDNC) ||
-            (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
-      end
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (evict_alloc_set[entry]) begin
-          model_valid_q[entry] <= 1'b1;
-          model_evict_q[entry] <= 1'b1;
-          model_coherent_read_q[entry] <= 1'b0;
-        end
       end
     end
   end
