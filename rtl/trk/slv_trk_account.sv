@@ -90,11 +90,7 @@ module slv_trk_account
     host_busy = '0;
     generation_busy = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (entry_owned[entry] && (entry_host[entry] == HOST_W'(host))) begin
-          host_busy[host] = 1'b1;
-        end
-      end
+      host_busy |= NUM_HOSTS'(entry_owned[entry]) << entry_host[entry];
       if (entry_owned[entry]) begin
         generation_busy[entry_generation[entry]] = 1'b1;
       end

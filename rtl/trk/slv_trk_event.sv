@@ -98,14 +98,12 @@ module slv_trk_event
     write_done_e  = '0;
     write_error_e = '0;
     for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (lane_valid_e[lane] && (lane_entry_e[lane] == LOCAL_W'(entry))) begin
-          if (lane < NUM_MPORTS) begin
-            read_done_e[entry] = 1'b1;
-          end else begin
-            write_done_e[entry]  = 1'b1;
-            write_error_e[entry] = lane_error_e[lane];
-          end
+      if (lane_valid_e[lane]) begin
+        if (lane < NUM_MPORTS) begin
+          read_done_e[lane_entry_e[lane]] = 1'b1;
+        end else begin
+          write_done_e[lane_entry_e[lane]]  = 1'b1;
+          write_error_e[lane_entry_e[lane]] = lane_error_e[lane];
         end
       end
     end
@@ -119,14 +117,13 @@ module slv_trk_event
   assign result_refuse_e  = (sf_trk_result.outcome == SF_REFUSE);
 
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      result_hit_e[entry] = sf_trk_result_valid &&
-          (sf_trk_result.entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-      wake_hit_e[entry] = sf_trk_result_valid && sf_trk_result.wake_valid &&
-          (sf_trk_result.wake_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-      bi_done_hit_e[entry] = sf_trk_bi_done_valid &&
-          (sf_trk_bi_done_entry[LOCAL_W-1:0] == LOCAL_W'(entry));
-    end
+    result_hit_e = '0;
+    wake_hit_e = '0;
+    bi_done_hit_e = '0;
+    result_hit_e[sf_trk_result.entry[LOCAL_W-1:0]] = sf_trk_result_valid;
+    wake_hit_e[sf_trk_result.wake_entry[LOCAL_W-1:0]] = sf_trk_result_valid &&
+        sf_trk_result.wake_valid;
+    bi_done_hit_e[sf_trk_bi_done_entry[LOCAL_W-1:0]] = sf_trk_bi_done_valid;
   end
 
   // Retire an eviction at its back-invalidate completion, even one that arrives with its outcome

@@ -312,11 +312,8 @@ module slv_trk_evict
     evict_wait = '0;
     for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
       evict_held |= hold_q[record];
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (record_valid_q[record] && wait_q[record] &&
-            (record_entry_q[record] == LOCAL_W'(entry))) begin
-          evict_wait[entry] = 1'b1;
-        end
+      if (record_valid_q[record] && wait_q[record]) begin
+        evict_wait[record_entry_q[record]] = 1'b1;
       end
     end
   end
