@@ -1,5 +1,25 @@
 // Top-level tests of coherent lookup throughput
 
+// Filter lookups per pipeline, written by slv_tb_lookup_monitor in each slv_sf
+class slv_tb_lookup_counts;
+  static bit bound[2];
+  static longint window_start = -1;
+  static longint window_end = -1;
+  static int lookups[2];
+  static int rds_hits[2];
+  static int rds_other[2];
+  static int unused[2];
+
+  static function void open(longint start, longint length);
+    window_start = start;
+    window_end = start + length;
+    lookups = '{0, 0};
+    rds_hits = '{0, 0};
+    rds_other = '{0, 0};
+    unused = '{0, 0};
+  endfunction
+endclass
+
 // Caching host that reads its shared lines again with RdS, each after a silent drop
 class slv_tb_hit_gen extends slv_tb_cache;
   int pipe[longint];
@@ -7,7 +27,7 @@ class slv_tb_hit_gen extends slv_tb_cache;
   bit looping;
   longint window_start;
   longint window_end;
-  int accepted[2];
+  int sent[2];
   int misses;
 
   function new(int host, longint seed);
@@ -16,7 +36,7 @@ class slv_tb_hit_gen extends slv_tb_cache;
     looping = 1'b0;
     window_start = -1;
     window_end = -1;
-    accepted = '{0, 0};
+    sent = '{0, 0};
     misses = 0;
   endfunction
 
@@ -47,13 +67,13 @@ class slv_tb_hit_gen extends slv_tb_cache;
     return null;
   endfunction
 
-  // Count the reads transferred inside the window, by pipeline
+  // Count the reads sent inside the window, by pipeline
   virtual function void finished(slv_model_txn txn);
     longint line;
     line = longint'(txn.addr);
     if (txn.coherent && !txn.rwd && txn.issued && txn.resp_drs && pipe.exists(line)
         && txn.issue_cycle >= window_start && txn.issue_cycle < window_end)
-      accepted[pipe[line]]++;
+      sent[pipe[line]]++;
     super.finished(txn);
   endfunction
 endclass
@@ -127,7 +147,7 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
 
   // Open a measurement window on the looping hosts, then run it
   task hit_window(input int hosts[$], input longint settle, input longint window,
-                  output int accepted[2], output int snoops);
+                  output int sent[2], output int snoops);
     int snoops_start;
     longint started;
     bit busy;
@@ -135,9 +155,10 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     foreach (hosts[i]) begin
       hits[hosts[i]].window_start = cycle + settle;
       hits[hosts[i]].window_end = cycle + settle + window;
-      hits[hosts[i]].accepted = '{0, 0};
+      hits[hosts[i]].sent = '{0, 0};
       hits[hosts[i]].looping = 1'b1;
     end
+    slv_tb_lookup_counts::open(cycle + settle, window);
     repeat (settle) @(posedge vif.clk);
     for (int host = 0; host < num_hosts; host++) snoops_start += caches[host].snoops_seen;
     repeat (window) @(posedge vif.clk);
@@ -153,10 +174,10 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
       foreach (hosts[i]) if (host_busy(hosts[i])) busy = 1'b1;
       if (cycle - started > 50_000) fail_now($sformatf("looping hosts still busy%0s", cache_text()));
     end while (busy);
-    accepted = '{0, 0};
+    sent = '{0, 0};
     foreach (hosts[i]) begin
-      accepted[0] += hits[hosts[i]].accepted[0];
-      accepted[1] += hits[hosts[i]].accepted[1];
+      sent[0] += hits[hosts[i]].sent[0];
+      sent[1] += hits[hosts[i]].sent[1];
     end
   endtask
 
@@ -164,7 +185,7 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
   task test_coherent_hit_rate(input int shared_ways = 0, input int shared_granule = -1);
     int hosts[$];
     int sharers[$];
-    int accepted[2];
+    int sent[2];
     int snoops;
     int misses;
     longint window;
@@ -177,22 +198,37 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
       sharers.push_back((host + 1) % num_hosts);
     end
     warm_hits(hosts, sharers, (num_hosts >= 8) ? 32 : 64);
-    hit_window(hosts, 2_000, window, accepted, snoops);
+    hit_window(hosts, 2_000, window, sent, snoops);
 
-    // A pipeline at exactly one lookup per two cycles accepts window / 2 requests, give or
-    // take the one that straddles the window's edge.
+    // Count the hits where the filter takes the lookup, not where the host sends the read,
+    // because the backlog queued ahead of the filter differs at the window's two edges. A
+    // pipeline at exactly one lookup every two cycles takes window / 2 of them.
     misses = 0;
     foreach (hosts[i]) misses += hits[hosts[i]].misses;
     for (int pipe = 0; pipe < 2; pipe++) begin
+      int accepted;
       real rate;
-      rate = real'(accepted[pipe]) / real'(window);
-      $display("coherent RdS hits, pipeline %0d: %0d accepted in %0d cycles, %0.3f per cycle (target at least 0.5)",
-               pipe, accepted[pipe], window, rate);
-      notes.push_back($sformatf("pipeline %0d: %0.3f RdS hits accepted per cycle, target 0.5", pipe,
-                                rate));
-      if (2 * accepted[pipe] + 2 < window)
+      model.bump("directed checks");
+      if (!slv_tb_lookup_counts::bound[pipe]) begin
+        model.error($sformatf("no lookup monitor is bound in pipeline %0d, so its hits cannot be counted",
+                              pipe));
+        continue;
+      end
+      accepted = slv_tb_lookup_counts::rds_hits[pipe];
+      rate = real'(accepted) / real'(window);
+      $display("coherent RdS hits, pipeline %0d: %0d accepted by the filter in %0d cycles, %0.3f per cycle (target at least 0.5)",
+               pipe, accepted, window, rate);
+      $display("  pipeline %0d: %0d lookups in all, %0d read slots unused, %0d RdS not hits, %0d hit reads sent by hosts",
+               pipe, slv_tb_lookup_counts::lookups[pipe], slv_tb_lookup_counts::unused[pipe],
+               slv_tb_lookup_counts::rds_other[pipe], sent[pipe]);
+      notes.push_back($sformatf("pipeline %0d: %0.3f RdS hits accepted by the filter per cycle, target 0.5 (%0d reads sent by hosts in the window)",
+                                pipe, rate, sent[pipe]));
+      if (2 * accepted + 2 < window)
         model.error($sformatf("pipeline %0d accepted %0.3f coherent RdS hits per cycle, below the target of 0.5",
                               pipe, rate));
+      if (slv_tb_lookup_counts::rds_other[pipe] != 0)
+        model.error($sformatf("pipeline %0d: %0d RdS lookups in the window had an outcome other than SF_PROCEED",
+                              pipe, slv_tb_lookup_counts::rds_other[pipe]));
     end
     model.bump("directed checks");
     if (snoops != 0) model.error($sformatf("%0d BIInvs during a window of RdS hits on shared lines", snoops));

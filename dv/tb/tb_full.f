@@ -8,4 +8,5 @@ dv/tb/slv_tb_ctrl_if.sv
 dv/tb/slv_tb_pkg.sv
 dv/tb/slv_tb_host.sv
 dv/tb/slv_tb_mem.sv
+dv/tb/slv_tb_lookup_monitor.sv
 dv/tb/slv_tb.sv

@@ -9,6 +9,7 @@ dv/tb/slv_tb_ctrl_if.sv
 dv/tb/slv_tb_pkg.sv
 dv/tb/slv_tb_host.sv
 dv/tb/slv_tb_mem.sv
+dv/tb/slv_tb_lookup_monitor.sv
 dv/tb/slv_tb.sv
 -GNUM_HOSTS=2
 -GNUM_MPORTS=2
