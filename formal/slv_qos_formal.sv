@@ -233,6 +233,62 @@ module slv_qos_formal
   assign held_round_grant = rwd_pop[watch_host][0] && (credit[watch_host] <= 0) &&
       (req_valid[other_host] || rwd_valid[other_host]) && (credit[other_host] > 0);
 
+  // Tie the accounts to the harness counts
+  // k-induction needs these invariants, because without them it starts from account states that
+  // no trace reaches. Only the induction tasks assert them.
+`ifdef SLV_FORMAL_INDUCTION
+  logic started_q = 1'b0;
+  logic grant_q;
+  logic [COUNT_LOCAL_W-1:0] entry_used_sum_q;
+  logic [COUNT_LOCAL_W-1:0] slot_used_sum_q;
+  logic [COUNT_LOCAL_W-1:0] entry_used_sum;
+  logic [COUNT_LOCAL_W-1:0] slot_used_sum;
+
+  // Sum what the accounts hold
+  always_comb begin
+    entry_used_sum = '0;
+    slot_used_sum  = '0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      entry_used_sum += COUNT_LOCAL_W'(u_qos.g_account[0].u_entry_account.used_q[host]);
+      slot_used_sum += COUNT_LOCAL_W'(u_qos.g_account[0].u_slot_account.used_q[host]);
+    end
+  end
+
+  // Keep the values the accounts register
+  always_ff @(posedge clk) begin
+    started_q <= rst_n;
+    grant_q <= req_granted || rwd_granted;
+    entry_used_sum_q <= entry_used_sum;
+    slot_used_sum_q <= slot_used_sum;
+  end
+
+  // Compare from the second cycle after reset, when the first charge sum is in
+  always_comb begin
+    if (rst_n && started_q) begin
+      assert (!u_qos.g_account[0].u_entry_account.settle_q);
+      assert (!u_qos.g_account[0].u_slot_account.settle_q);
+      assert (u_qos.g_account[0].u_entry_account.min_q == '0);
+      assert (u_qos.g_account[0].u_slot_account.min_q == '0);
+      assert (u_qos.g_account[0].u_entry_account.grant_cost_q == grant_q);
+      assert (u_qos.g_account[0].u_slot_account.grant_cost_q == grant_q);
+      assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_entry_account.charge_sum_q) == entry_used_sum_q);
+      assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_slot_account.charge_sum_q) == slot_used_sum_q);
+    end
+    if (rst_n) begin
+      assert (entry_total <= COUNT_LOCAL_W'(ENTRY_LIMIT));
+      assert (slot_total <= COUNT_LOCAL_W'(DBUF_SLOTS));
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        assert (entry_held_q[host] <= COUNT_LOCAL_W'(ENTRY_LIMIT));
+        assert (slot_held_q[host] <= COUNT_LOCAL_W'(DBUF_SLOTS));
+        assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_entry_account.used_q[host]) ==
+                entry_held_q[host] + u_qos.g_account[0].u_entry_account.free_q[host]);
+        assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_slot_account.used_q[host]) ==
+                slot_held_q[host] + u_qos.g_account[0].u_slot_account.free_q[host]);
+      end
+    end
+  end
+`endif
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n) begin

@@ -12,22 +12,41 @@ import subprocess
 import sys
 import time
 
-# Start the longest tasks first. Seconds from the last measured run of each task on the build
-# machine; a task not listed is taken as short.
-EXPECTED_SECONDS = {
-    # ABC's PDR under sby's anytime schedule times out each property by the clock, so these
-    # two tasks vary with the load: 44 s to 539 s and 564 s to 3,515 s seen here (longest given)
-    "slv_qos_progress/progress": 3515,
-    "slv_qos_progress/reserve": 539,
-    "slv_trk_order/prove": 1470,
-    "slv_owner/prove": 1050,
-    "slv_owner/cover": 630,
-    "slv_hport_tags/prove": 470,
-    "slv_owner/move": 220,
-    "slv_owner/move_cover": 200,
-    "slv_sf_inclusion/prove": 170,
-    "slv_sf_inclusion/cover": 100,
+# Task table: the forms that run the task, its limit and its expected time
+# "full" is make formal and "ci" is make formal-ci. The expected time is the CPU seconds of the
+# task and its solvers, measured two tasks at a time on the 8-core build machine at a load
+# average of about 19 (the tracker prove task at 12 to 14), and orders the tasks longest first.
+# The limit is wall-clock seconds, three times the expected time and at least 120 s, and a task
+# that reaches it fails. The two PDR tasks keep the hour they had before, because their time
+# follows the machine's load.
+TASKS = {
+    # task                                 forms            limit  expected
+    "slv_qos_progress/progress":           (("full",),       3600,   355),
+    "slv_qos_progress/reserve":            (("full",),       3600,   264),
+    "slv_qos_progress/progress_induction": (("full", "ci"),   120,     3),
+    "slv_qos_progress/reserve_induction":  (("full", "ci"),   120,     2),
+    "slv_qos_progress/cover":              (("full", "ci"),   120,     2),
+    "slv_trk_order/prove":                 (("full", "ci"),  1740,   575),
+    "slv_trk_order/cover":                 (("full", "ci"),   120,    14),
+    "slv_owner/prove":                     (("full", "ci"),  3240,  1062),
+    "slv_owner/move":                      (("full", "ci"),   360,   118),
+    "slv_owner/move_cover":                (("full", "ci"),   300,    97),
+    "slv_owner/cover":                     (("full", "ci"),   840,   265),
+    "slv_hport_tags/prove":                (("full", "ci"),   660,   204),
+    "slv_hport_tags/cover":                (("full", "ci"),   120,     8),
+    "slv_sf_inclusion/prove":              (("full", "ci"),   240,    72),
+    "slv_sf_inclusion/narrow":             (("full", "ci"),   120,    34),
+    "slv_sf_inclusion/cover":              (("full", "ci"),   180,    60),
+    "slv_sf_inclusion/narrow_cover":       (("full", "ci"),   120,    33),
+    "slv_dbuf_slots/prove":                (("full", "ci"),   120,     8),
+    "slv_dbuf_slots/cover":                (("full", "ci"),   120,     3),
+    "slv_rr_bound/n2":                     (("full", "ci"),   120,     1),
+    "slv_rr_bound/n3":                     (("full", "ci"),   120,     1),
+    "slv_rr_bound/n4":                     (("full", "ci"),   120,     1),
+    "slv_rr_bound/n12":                    (("full", "ci"),   120,     1),
 }
+
+TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla")
 
 
 def read_tasks(path):
@@ -43,28 +62,41 @@ def read_tasks(path):
     return tasks or [None]
 
 
-def run_task(job_path, task, build_dir, timeout):
-    job = os.path.splitext(os.path.basename(job_path))[0]
+def wait_with_limit(process, limit):
+    # Reap the task with wait4, so that its rusage includes every solver that sby waited for
+    deadline = time.monotonic() + limit
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() >= deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, None
+        time.sleep(0.5)
+
+
+def run_task(job_path, job, task, build_dir, limit):
     name = f"{job}_{task}" if task else job
     workdir = os.path.join(build_dir, name)
     log_path = os.path.join(build_dir, f"{name}.log")
     shutil.rmtree(workdir, ignore_errors=True)
-    command = ["sby", "-f", "-j", "1", "--prefix", os.path.join(build_dir, job), job_path]
+
+    # Give each task its own folder and status database
+    # Tasks of one job that share sby's default database can fail at start-up with an SQLite
+    # I/O error when they open it at the same moment.
+    command = ["sby", "-f", "-j", "1", "-d", workdir, job_path]
     if task:
         command.append(task)
 
-    # Give the task its own process group, so a time-out ends its solvers too
+    # Run in a new process group, so that a time-out ends the solvers too
+    print(f"formal: {name} started, limit {limit} s", flush=True)
     started = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-            note = ""
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code, note = None, f"timed out after {timeout} s"
+        code, cpu = wait_with_limit(process, limit)
     seconds = time.monotonic() - started
 
     # Pass only on exit 0 with PASS in the task's status file
@@ -75,7 +107,9 @@ def run_task(job_path, task, build_dir, timeout):
             words = handle.read().split()
             status = words[0] if words else ""
     passed = code == 0 and status == "PASS"
-    if not note:
+    if code is None:
+        note = f"reached its limit of {limit} s"
+    else:
         note = f"status {status or 'missing'}, exit {code}"
     summary = []
     with open(log_path, errors="replace") as handle:
@@ -83,67 +117,90 @@ def run_task(job_path, task, build_dir, timeout):
             if re.search(r"summary: (engine|Elapsed|successful|counterexample|failed|cover)"
                          r"|Reached cover|Unreached cover|Assert failed|ERROR", line):
                 summary.append(line.rstrip())
-    return {"name": name, "passed": passed, "seconds": seconds, "note": note,
-            "summary": summary[-8:], "log": log_path}
+    return {"name": name, "passed": passed, "seconds": seconds, "cpu": cpu, "limit": limit,
+            "note": note, "summary": summary[-8:], "log": log_path}
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--form", choices=("full", "ci"), default="full")
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build-dir", default="build/formal")
     parser.add_argument("--only", default="", help="comma-separated job or job/task names")
     args = parser.parse_args()
 
-    for tool in ("sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla"):
+    for tool in TOOLS:
         if shutil.which(tool) is None:
             sys.exit(f"formal: {tool} not found on PATH, so nothing was proved")
     jobs = sorted(glob.glob("formal/*.sby"))
     if not jobs:
         sys.exit("formal: no formal/*.sby job found, so nothing was proved")
 
-    # List every task, longest expected first
-    wanted = [item for item in args.only.split(",") if item]
-    work = []
+    # Match the jobs' tasks against the table
+    found = set()
+    unlisted = []
     for job_path in jobs:
         job = os.path.splitext(os.path.basename(job_path))[0]
         for task in read_tasks(job_path):
             key = f"{job}/{task}" if task else job
-            if wanted and job not in wanted and key not in wanted:
-                continue
-            work.append((EXPECTED_SECONDS.get(key, 0), job_path, task))
+            found.add(key)
+            if key not in TASKS:
+                unlisted.append(key)
+    missing = sorted(set(TASKS) - found)
+    if unlisted or missing:
+        for key in unlisted:
+            print(f"formal: {key} has no limit in the task table")
+        for key in missing:
+            print(f"formal: {key} is in the task table but in no job")
+        sys.exit("formal: the task table and formal/*.sby disagree, so nothing was proved")
+
+    # List the tasks of the form, longest expected first
+    wanted = [item for item in args.only.split(",") if item]
+    work = []
+    for key, (forms, limit, expected) in TASKS.items():
+        job, _, task = key.partition("/")
+        if args.form not in forms:
+            continue
+        if wanted and job not in wanted and key not in wanted:
+            continue
+        work.append((expected, limit, os.path.join("formal", f"{job}.sby"), job, task or None))
     if not work:
-        sys.exit(f"formal: no task matches {args.only}")
+        sys.exit(f"formal: no {args.form} task matches {args.only}")
     work.sort(key=lambda item: -item[0])
     os.makedirs(args.build_dir, exist_ok=True)
-    print(f"formal: {len(work)} tasks of {len(jobs)} jobs, {args.jobs} at a time, "
-          f"{args.timeout} s limit each", flush=True)
+    print(f"formal: {len(work)} tasks of the {args.form} form, {args.jobs} at a time, "
+          f"expected {sum(item[0] for item in work)} CPU seconds", flush=True)
 
     # Run the tasks, one core each
     started = time.monotonic()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
-        for _, job_path, task in work:
-            futures.append(pool.submit(run_task, job_path, task, args.build_dir, args.timeout))
+        for expected, limit, job_path, job, task in work:
+            futures.append(pool.submit(run_task, job_path, job, task, args.build_dir, limit))
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             results.append(result)
             label = "PASS" if result["passed"] else "FAIL"
-            print(f"formal: {result['name']} {label} in {result['seconds']:.0f} s", flush=True)
+            cpu = "-" if result["cpu"] is None else f"{result['cpu']:.0f}"
+            print(f"formal: {result['name']} {label} in {result['seconds']:.0f} s, "
+                  f"{cpu} CPU s, limit {result['limit']} s", flush=True)
             if not result["passed"]:
                 print(f"formal: {result['name']} {result['note']}, log {result['log']}")
                 for line in result["summary"]:
                     print(f"  {line}")
 
     # Summarize
-    print(f"\n{'task':32} {'result':6} {'seconds':>8}")
+    print(f"\n{'task':38} {'result':6} {'seconds':>8} {'CPU s':>8} {'limit':>6}")
     for result in sorted(results, key=lambda item: item["name"]):
         label = "PASS" if result["passed"] else "FAIL"
-        print(f"{result['name']:32} {label:6} {result['seconds']:8.0f}")
+        cpu = "-" if result["cpu"] is None else f"{result['cpu']:.0f}"
+        print(f"{result['name']:38} {label:6} {result['seconds']:8.0f} {cpu:>8} "
+              f"{result['limit']:6}")
     failed = sum(not result["passed"] for result in results)
+    cpu_total = sum(result["cpu"] or 0 for result in results)
     print(f"formal: {len(results) - failed} passed, {failed} failed, "
-          f"{time.monotonic() - started:.0f} s wall clock")
+          f"{time.monotonic() - started:.0f} s wall clock, {cpu_total:.0f} CPU s")
     return 1 if failed else 0
 
 
