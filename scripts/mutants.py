@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Mutant draw and run
+# Mutant draw, survey and run
 
 import argparse
 import concurrent.futures
@@ -7,6 +7,7 @@ import glob
 import math
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -25,6 +26,8 @@ RANDOM_SOURCE = "dv/mutants/random_source.bin"
 # Equivalence proofs of survivors, one settings file per row
 EQUIV_DIR = "formal/equiv"
 TEST_LIST = "dv/tests.list"
+# The compiler cache of one run, which every copy and the baseline share
+CACHE_DIR = "ccache"
 COLUMNS = ["id", "unit", "file", "line", "operator", "control", "old", "new", "test"]
 MAX_WAIVERS = 2
 
@@ -248,10 +251,103 @@ def apply_fault(row, root):
     return True
 
 
+# Line forms whose fault a copy can carry behind a run-time selection
+ASSIGN = re.compile(r"assign\s+(.+?)\s=\s(.+);$")
+CONDITION = re.compile(r"((?:end\s+else\s+)?if)\s*\((.+)\)\s*begin$")
+STATEMENT = re.compile(r"([A-Z][A-Z0-9_]*:\s*)?"
+                       r"([A-Za-z_]\w*(\[[^;=]*\]|\.\w+)*\s*(<=|[|&^+-]?=)\s.+;)$")
+
+
+def selected(row, package):
+    old, new = row["old"], row["new"]
+    chosen = f"{package}::mutant_select == {int(row['id'][1:])}"
+    match, changed = ASSIGN.match(old), ASSIGN.match(new)
+    if match and changed and match.group(1) == changed.group(1):
+        return f"assign {match.group(1)} = ({chosen}) ? ({changed.group(2)}) : ({match.group(2)});"
+    match, changed = CONDITION.match(old), CONDITION.match(new)
+    if match and changed and match.group(1) == changed.group(1):
+        return f"{match.group(1)} (({chosen}) ? ({changed.group(2)}) : ({match.group(2)})) begin"
+    match, changed = STATEMENT.match(old), STATEMENT.match(new)
+    if match and changed and match.group(1) == changed.group(1):
+        return (f"{match.group(1) or ''}begin if ({chosen}) {changed.group(2)} "
+                f"else {match.group(2)} end")
+    return None
+
+
+def apply_selected(rows, root):
+    # Copy the sources
+    shutil.rmtree(root, ignore_errors=True)
+    for folder in ("rtl", "dv", "include"):
+        if os.path.isdir(folder):
+            shutil.copytree(folder, os.path.join(root, folder))
+
+    # Put each fault that fits a known form behind its own selection value
+    carried, edits = [], {}
+    for row in rows:
+        if row["file"] not in edits:
+            with open(os.path.join(root, row["file"])) as handle:
+                edits[row["file"]] = handle.read().split("\n")
+        lines = edits[row["file"]]
+        index = int(row["line"]) - 1
+        package = "slv_mutant_" + os.path.basename(row["file"])[:-3] + "_pkg"
+        if index < len(lines) and lines[index].split("//")[0].strip() == row["old"]:
+            change = selected(row, package)
+            if change:
+                lines[index] = lines[index].replace(row["old"], change, 1)
+                carried.append(row)
+
+    # Read the selection from +mutant in a package at the head of each changed file
+    for name, lines in edits.items():
+        package = "slv_mutant_" + os.path.basename(name)[:-3] + "_pkg"
+        head = [f"package {package};", "  function automatic int select_of();", "    int value;",
+                '    if (!$value$plusargs("mutant=%d", value)) value = 0;', "    return value;",
+                "  endfunction", "  int mutant_select = select_of();", "endpackage", ""]
+        with open(os.path.join(root, name), "w") as handle:
+            handle.write("\n".join(head + lines))
+    return carried
+
+
 def outcome_of(status):
     # A failed run is a kill, by the cycle watchdog too, but a build error or time-out is not
     return {"fail": "killed", "pass": "survived", "build-error": "no-build",
             "build-timeout": "no-build"}.get(status, status)
+
+
+class MutantRunner(run_tests.Runner):
+    """The runner of make test, with every C++ file compiled through ccache."""
+
+    def make_flags(self, key):
+        return [flag if flag != "OBJCACHE=" else "OBJCACHE=ccache"
+                for flag in super().make_flags(key)]
+
+
+def start_cache(build_dir):
+    # Start each run with an empty cache, so that only objects of this run's sources are reused
+    if shutil.which("ccache") is None:
+        sys.exit("mutants: ccache not found, so no copy was built")
+    directory = os.path.abspath(os.path.join(build_dir, CACHE_DIR))
+    shutil.rmtree(directory, ignore_errors=True)
+    os.makedirs(directory)
+    os.environ.update(CCACHE_DIR=directory, CCACHE_BASEDIR=os.path.abspath(build_dir),
+                      CCACHE_SLOPPINESS="pch_defines,time_macros", CCACHE_MAXSIZE="20G")
+
+
+def cache_summary():
+    stats = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True).stdout
+    counts = dict(line.split("\t") for line in stats.splitlines() if "\t" in line)
+    hits = int(counts.get("direct_cache_hit", 0)) + int(counts.get("preprocessed_cache_hit", 0))
+    total = hits + int(counts.get("cache_miss", 0))
+    return f"{hits} of {total} compiles found in the cache"
+
+
+def runner_options(args):
+    return {"timeout": args.timeout, "build_jobs": args.build_jobs, "discard": True,
+            "runtime": run_tests.RuntimeStore(os.path.join(args.build_dir, "runtime"))}
+
+
+def cpu_of(runner, test):
+    build = runner.builds[(test["filelist"], test["top"])]
+    return build["cpu"], runner.results[test["name"]]["cpu"]
 
 
 def run(args):
@@ -283,53 +379,93 @@ def run(args):
         failed = True
     rows = [row for row in rows if row["test"] in tests]
     started = time.monotonic()
+    start_cache(args.build_dir)
 
-    # Make the faulty copies
-    applied = [row for row in rows if apply_fault(row, os.path.join(args.build_dir, row["id"]))]
-    print(f"mutants: {len(rows)} rows, {len(applied)} faulty copies, {args.jobs} jobs", flush=True)
+    # Carry the faults of each test model's rows in one copy, selected at run time
+    models = {}
+    for row in rows:
+        if not has_proof(row["id"]):
+            test = tests[row["test"]]
+            models.setdefault((test["filelist"], test["top"]), []).append(row)
+    groups = {}
+    for index, (key, members) in enumerate(sorted(models.items()), 1):
+        root = os.path.join(args.build_dir, f"group{index}_{key[1]}")
+        carried = apply_selected(members, root) if len(members) > 1 else []
+        if len(carried) > 1:
+            groups[root] = carried
+        else:
+            shutil.rmtree(root, ignore_errors=True)
+    grouped = {row["id"]: root for root, members in groups.items() for row in members}
 
-    # Run each named test on the unchanged sources, one build for each configuration
+    # Give every other row a copy of its own
+    singles = [row for row in rows if row["id"] not in grouped
+               and apply_fault(row, os.path.join(args.build_dir, row["id"]))]
+    print(f"mutants: {len(rows)} rows, {len(grouped)} in {len(groups)} shared copies selected at "
+          f"run time, {len(singles)} in copies of their own, {args.jobs} jobs", flush=True)
+
+    # Run each shared copy with no fault selected, then once for each of its rows
     scheduler = run_tests.Scheduler(args.jobs)
-    runtime = run_tests.RuntimeStore(os.path.join(args.build_dir, "runtime"))
-    options = {"timeout": args.timeout, "build_jobs": args.build_jobs, "runtime": runtime,
-               "discard": True}
-    baseline = run_tests.Runner(".", os.path.join(args.build_dir, "baseline"),
-                                label="mutants: baseline ", **options)
-    baseline.schedule(scheduler, [tests[name] for name in sorted({r["test"] for r in applied})])
-
-    # Build each copy alongside, with only the configuration that its test needs
     runners = {}
-    for rank, row in enumerate(applied, 1):
+    for rank, (root, members) in enumerate(groups.items(), 1):
+        runner = MutantRunner(root, os.path.join(root, "build"),
+                              label=f"mutants: {os.path.basename(root)} ", **runner_options(args))
+        listed = {test["name"]: test for test in run_tests.parse_list(TEST_LIST, root)}
+        batch = [listed[name] for name in sorted({row["test"] for row in members})]
+        batch += [dict(listed[row["test"]], name=row["id"],
+                       plusargs=listed[row["test"]]["plusargs"] + [f"+mutant={int(row['id'][1:])}"])
+                  for row in members]
+        runner.schedule(scheduler, batch, rank=rank)
+        runners[root] = runner
+
+    # Run the unchanged sources beside them, so that the cache holds their objects
+    baseline = MutantRunner(".", os.path.join(args.build_dir, "baseline"),
+                            label="mutants: baseline ", **runner_options(args))
+    baseline.schedule(scheduler, [tests[name] for name in sorted({r["test"] for r in singles})])
+    scheduler.wait()
+    runners["baseline"] = baseline
+
+    # Build each single copy with only the configuration that its test needs
+    for rank, row in enumerate(singles, len(groups) + 1):
         root = os.path.join(args.build_dir, row["id"])
-        runner = run_tests.Runner(root, os.path.join(root, "build"),
-                                  label=f"mutants: {row['id']} ", **options)
-        mutant_tests = {test["name"]: test for test in run_tests.parse_list(TEST_LIST, root)}
-        runner.schedule(scheduler, [mutant_tests[row["test"]]], rank=rank)
+        runner = MutantRunner(root, os.path.join(root, "build"), label=f"mutants: {row['id']} ",
+                              **runner_options(args))
+        listed = {test["name"]: test for test in run_tests.parse_list(TEST_LIST, root)}
+        runner.schedule(scheduler, [listed[row["test"]]], rank=rank)
         runners[row["id"]] = runner
     scheduler.wait()
 
     # Judge each row against its baseline
     outcomes = []
     for row in rows:
-        if row["id"] not in runners:
-            outcome = "line-gone"
-        elif baseline.results[row["test"]]["status"] != "pass":
-            outcome = "baseline-" + baseline.results[row["test"]]["status"]
+        if row["id"] in grouped:
+            runner = runners[grouped[row["id"]]]
+            base, result = runner.results[row["test"]], runner.results[row["id"]]
+        elif row["id"] in runners:
+            base, result = baseline.results[row["test"]], runners[row["id"]].results[row["test"]]
         else:
-            outcome = outcome_of(runners[row["id"]].results[row["test"]]["status"])
+            base = result = None
+        if result is None:
+            outcome = "line-gone"
+        elif base["status"] != "pass":
+            outcome = "baseline-" + base["status"]
+        else:
+            outcome = outcome_of(result["status"])
         outcomes.append(outcome)
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} "
               f"[{row['test']}]: {outcome}", flush=True)
 
-    # Print the time table
-    print(f"\n{'id':10} {'test':32} {'build':>7} {'run':>7}")
-    for name, runner in [("baseline", baseline)] + list(runners.items()):
+    # Print the CPU time of each build and run
+    print(f"\n{'copy':24} {'test':32} {'build CPU':>9} {'run CPU':>8}")
+    totals = [0.0, 0.0]
+    for name, runner in runners.items():
+        for build in runner.builds.values():
+            totals[0] += build["cpu"]
         for test in runner.tests:
-            build = runner.builds[(test["filelist"], test["top"])]
-            result = runner.results[test["name"]]
-            print(f"{name:10} {test['name']:32} {build['verilate'] + build['compile']:7.0f} "
-                  f"{result['seconds']:7.1f}")
-    print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
+            build_cpu, run_cpu = cpu_of(runner, test)
+            totals[1] += run_cpu
+            print(f"{os.path.basename(name):24} {test['name']:32} {build_cpu:9.1f} {run_cpu:8.1f}")
+    print(f"mutants: {time.monotonic() - started:.0f} s wall clock, {totals[0]:.0f} s CPU of "
+          f"builds and {totals[1]:.0f} s CPU of runs, {cache_summary()}")
 
     # Prove the survivors that have proof settings, a few at a time
     # The proof reads the faulty copy that the test ran on.
@@ -380,8 +516,118 @@ def run(args):
     if "line-gone" in outcomes or "no-build" in outcomes:
         print("mutants: a line-gone row needs its fault on the line that now does the same job, "
               "and a no-build row is no kill")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {usage.ru_utime + usage.ru_stime:.0f} s CPU in all, proofs included")
     print("mutants: " + ("failed" if failed else "passed"))
     return 1 if failed else 0
+
+
+def list_of(test):
+    return test["where"].rsplit(":", 1)[0]
+
+
+def set_tests(changes):
+    # Rewrite only the test field of the changed rows, leaving every other line as it is
+    with open(TABLE) as handle:
+        lines = handle.read().split("\n")
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] in changes and len(fields) == len(COLUMNS):
+            fields[-1] = changes[fields[0]]
+            lines[index] = "\t".join(fields)
+    with open(TABLE, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def first_kill(row, names, args):
+    # Try the candidates in order of cost and stop at the first that fails
+    root = os.path.join(args.build_dir, row["id"])
+    if not apply_fault(row, root):
+        return None, None, []
+    listed = {test["name"]: test for test in run_tests.parse_list(TEST_LIST, root)}
+    tried = []
+    for index, name in enumerate(names):
+        runner = MutantRunner(root, os.path.join(root, "build", str(index)),
+                              label=f"survey: {row['id']} ", **runner_options(args))
+        scheduler = run_tests.Scheduler(1)
+        runner.schedule(scheduler, [listed[name]])
+        scheduler.wait()
+        tried.append(name)
+        if runner.results[name]["status"] == "fail":
+            return name, sum(cpu_of(runner, listed[name])), tried
+    return None, None, tried
+
+
+def survey(args):
+    header, rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    tests = {test["name"]: test for test in run_tests.read_tests(".", TEST_LIST)}
+    rows = [row for row in rows if row["test"] in tests and not has_proof(row["id"])]
+    lists = {}
+    for test in tests.values():
+        if not test["xfail"]:
+            lists.setdefault(list_of(test), []).append(test["name"])
+
+    # Take the tests of the row's unit and of the unit of its named test
+    candidates = {row["id"]: sorted(set(lists.get(f"dv/unit/{row['unit']}/tests.list", []))
+                                    | set(lists[list_of(tests[row["test"]])])) for row in rows}
+    start_cache(args.build_dir)
+
+    # Compile the run-time library once beforehand, so that no baseline build is charged for it
+    scheduler = run_tests.Scheduler(args.jobs)
+    everything = sorted(set().union(*candidates.values()))
+    smallest = min(everything,
+                   key=lambda name: run_tests.source_bytes(tests[name]["filelist"], "."))
+    MutantRunner(".", os.path.join(args.build_dir, "warmup"), label="survey: warm-up ",
+                 **runner_options(args)).schedule(scheduler, [tests[smallest]])
+    scheduler.wait()
+
+    # Measure every candidate on the unchanged sources
+    baseline = MutantRunner(".", os.path.join(args.build_dir, "baseline"),
+                            label="survey: baseline ", **runner_options(args))
+    baseline.schedule(scheduler, [tests[name] for name in everything])
+    scheduler.wait()
+    cost = {name: sum(cpu_of(baseline, tests[name])) for name in baseline.results
+            if baseline.results[name]["status"] == "pass"}
+    print(f"\n{'test':32} {'build CPU':>9} {'run CPU':>8}")
+    for name in sorted(cost, key=cost.get):
+        build_cpu, run_cpu = cpu_of(baseline, tests[name])
+        print(f"{name:32} {build_cpu:9.1f} {run_cpu:8.1f}")
+
+    # Try each row's candidates that cost a second less than its named test, cheapest first
+    # The margin keeps a row on its test when another differs from it by no more than noise.
+    orders = {}
+    for row in rows:
+        if row["test"] not in cost:
+            print(f"survey: {row['id']} skipped, {row['test']} fails on the unchanged sources")
+            continue
+        cheaper = [name for name in candidates[row["id"]] if name in cost
+                   and cost[name] <= cost[row["test"]] - 1.0]
+        orders[row["id"]] = sorted(cheaper, key=cost.get) + [row["test"]]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = {row["id"]: pool.submit(first_kill, row, orders[row["id"]], args)
+                   for row in rows if row["id"] in orders}
+    found = {mutant: future.result() for mutant, future in futures.items()}
+
+    # Report the first test in cost order that kills each row
+    changes = {}
+    print(f"\n{'id':6} {'named test':32} {'cost':>6}  {'cheapest killing test':32} "
+          f"{'CPU':>6}  tried")
+    for row in rows:
+        if row["id"] not in found:
+            continue
+        name, cpu, tried = found[row["id"]]
+        if name and name != row["test"]:
+            changes[row["id"]] = name
+        print(f"{row['id']:6} {row['test']:32} {cost[row['test']]:6.1f}  {name or 'none':32} "
+              f"{cpu if cpu is not None else -1:6.1f}  {len(tried)}")
+    print(f"survey: {len(changes)} rows would move: " +
+          " ".join(f"{mutant}->{test}" for mutant, test in sorted(changes.items())))
+    if args.write and changes:
+        set_tests(changes)
+        print(f"survey: wrote the test column of {len(changes)} rows in {TABLE}")
+    return 0
 
 
 def prove(row, out, timeout, gate=None):
@@ -484,6 +730,13 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=1200)
     run_parser.add_argument("--proof-jobs", type=int, default=2)
     run_parser.add_argument("--proof-timeout", type=int, default=1800)
+    survey_parser = sub.add_parser("survey")
+    survey_parser.add_argument("--ids", default="")
+    survey_parser.add_argument("--jobs", type=int, default=2)
+    survey_parser.add_argument("--build-jobs", type=int, default=1)
+    survey_parser.add_argument("--build-dir", default="build/survey")
+    survey_parser.add_argument("--timeout", type=int, default=1200)
+    survey_parser.add_argument("--write", action="store_true")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("--ids", default="")
     equiv_parser.add_argument("--build-dir", default="build/equiv")
@@ -493,6 +746,8 @@ def main():
         return draw(args.unit, args.count, [path for path in args.exclude.split(",") if path])
     if args.command == "equiv":
         return equiv(args)
+    if args.command == "survey":
+        return survey(args)
     return run(args)
 
 
