@@ -80,8 +80,9 @@ bind slv_sf slv_sf_cov u_slv_sf_cov (
 
 // The decision stage has no clock of its own, so its ports are taken from the set pipeline
 bind slv_sf_lookup slv_sf_decide_cov #(
-    .WAYS (WAYS),
-    .WAY_W(WAY_W)
+    .WAYS(WAYS),
+    .WAY_W(WAY_W),
+    .MARK_BIT(slv_sf_pkg::way_used_width(NUM_PIPES, NUM_HOSTS, SETS, BLOCK_SHIFT) - 1)
 ) u_slv_sf_decide_cov (
     .clk             (clk),
     .decide_valid_s3 (u_decide.decide_valid_s3),

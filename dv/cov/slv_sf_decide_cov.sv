@@ -3,18 +3,19 @@
 module slv_sf_decide_cov
   import slv_pkg::*;
 #(
-    parameter int unsigned WAYS  = 8,
-    parameter int unsigned WAY_W = 12
+    parameter int unsigned WAYS = 8,
+    parameter int unsigned WAY_W = 12,
+    parameter int unsigned MARK_BIT = WAY_W - 1
 ) (
-    input logic                        clk,
-    input logic                        decide_valid_s3,
-    input logic                        decide_reset_s3,
-    input logic                        decide_flush_s3,
-    input sf_lookup_t                  decide_lookup_s3,
-    input logic [WAYS-1:0][WAY_W-1:0] decide_row_s3,
-    input logic [WAYS-1:0]             decide_hit_s3,
-    input logic [WAYS-1:0]             decide_free_s3,
-    input logic                        evict_free_s3
+    input logic                             clk,
+    input logic                             decide_valid_s3,
+    input logic                             decide_reset_s3,
+    input logic                             decide_flush_s3,
+    input sf_lookup_t                       decide_lookup_s3,
+    input logic       [WAYS-1:0][WAY_W-1:0] decide_row_s3,
+    input logic       [WAYS-1:0]            decide_hit_s3,
+    input logic       [WAYS-1:0]            decide_free_s3,
+    input logic                             evict_free_s3
 );
 
   typedef enum int {
@@ -29,8 +30,10 @@ module slv_sf_decide_cov
   covergroup cg_sf_lookup with function sample (op_e op, way_case_e way_case);
     cp_op: coverpoint op {bins rdnc = {OP_RDNC}; bins rds = {OP_RDS}; bins rde = {OP_RDE};}
     cp_way: coverpoint way_case {
-      bins hit = {WAY_HIT}; bins hit_marked = {WAY_HIT_MARKED};
-      bins miss_free_way = {WAY_MISS_FREE}; bins miss_full_set = {WAY_MISS_FULL};
+      bins hit = {WAY_HIT};
+      bins hit_marked = {WAY_HIT_MARKED};
+      bins miss_free_way = {WAY_MISS_FREE};
+      bins miss_full_set = {WAY_MISS_FULL};
       bins miss_no_eviction_record = {WAY_MISS_FULL_NO_RECORD};
     }
     op_x_way: cross cp_op, cp_way;
@@ -43,12 +46,12 @@ module slv_sf_decide_cov
   endgroup
 
   cg_sf_lookup cov_lookup = new();
-  cg_sf_walk cov_walk = new();
+  cg_sf_walk   cov_walk = new();
 
-  // The mark bit is the top bit of each way
+  // Read the mark from the top bit of the used way record, below any padding
   function automatic way_case_e way_case_of();
     for (int way = 0; way < WAYS; way++) begin
-      if (decide_hit_s3[way]) return decide_row_s3[way][WAY_W-1] ? WAY_HIT_MARKED : WAY_HIT;
+      if (decide_hit_s3[way]) return decide_row_s3[way][MARK_BIT] ? WAY_HIT_MARKED : WAY_HIT;
     end
     if (decide_free_s3 != '0) return WAY_MISS_FREE;
     return evict_free_s3 ? WAY_MISS_FULL : WAY_MISS_FULL_NO_RECORD;

@@ -40,6 +40,8 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_reset_bisnp_waiting": test_edge_reset_bisnp_waiting();
       "edge_birsp_overrun": test_edge_birsp_overrun();
       "edge_sf_marked_way": test_edge_sf_marked_way();
+      "edge_sf_victim_read": test_edge_sf_victim_read();
+      "edge_slot_pool_full": test_edge_slot_pool_full();
       default: super.run_test(name);
     endcase
   endtask
@@ -1857,6 +1859,171 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       for (int index = 0; index < 9; index++) read_current(evicter, index, longint'(11 + 13 * round));
     wait_quiet(20_000, "read-back");
     record_cache_counts();
+    check_logs();
+  endtask
+
+  // Lines of the set at an offset on which the owner saw a BIInv
+  function string snooped_text(int host, longint offset);
+    string text;
+    text = "";
+    for (int index = 0; index < 9; index++)
+      if (snoops_at(host, index, offset) > 0)
+        text = {text, $sformatf(" %0d (%0d BIInvs)", index, snoops_at(host, index, offset))};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // Reads that reach the filter right behind the miss that picks their line as its victim
+  task test_edge_sf_victim_read();
+    localparam int ROUNDS = 3;
+    slv_model_txn txn;
+    int owner;
+    int reader;
+    int pointer;
+    int opcodes[ROUNDS];
+    string names[ROUNDS];
+    longint offsets[ROUNDS + 1];
+    required = '{"coherent fills checked", "coherent RdNC data checked", "BISNP checked",
+                 "back-invalidates answered", "forced write-backs", "evictions seen",
+                 "directed checks", "lines read back"};
+    min_transactions = 60;
+    setup_coherent(12, 8'((1 << num_hosts) - 1), 1'b0);
+    owner = 0;
+    reader = 1;
+    opcodes = '{REQ_RDNC, REQ_RDS, REQ_RDE};
+    names = '{"RdNC", "RdS", "RdE"};
+
+    // Use sets of one filter half, because the half has one victim pointer
+    offsets = '{3, 5, 6, 9};
+
+    // Find the victim pointer from one eviction in a set filled in way order
+    for (int index = 0; index < 8; index++) own_modified(owner, index, offsets[0]);
+    take(reader, 8, offsets[0], REQ_RDS, txn);
+    wait_quiet(20_000, "first eviction");
+    pointer = -1;
+    for (int index = 0; index < 8; index++)
+      if (snoops_at(owner, index, offsets[0]) > 0) begin
+        if (pointer < 0) pointer = (index + 1) % 8;
+        else pointer = -2;
+      end
+    model.bump("directed checks");
+    if (pointer < 0)
+      fail_now($sformatf("a ninth line of a full set evicted lines%0s, expected exactly one",
+                         snooped_text(owner, offsets[0])));
+    model.bump("evictions seen");
+    $display("cycle %0d: first eviction took line %0d of the set, victim pointer now %0d", cycle,
+             (pointer + 7) % 8, pointer);
+
+    foreach (opcodes[round]) begin
+      slv_model_txn miss;
+      slv_model_txn read;
+      slv_line_t values[8];
+      longint offset;
+      longint started;
+      int victim;
+      int evicted;
+      bit wrong;
+      offset = offsets[round + 1];
+      victim = pointer;
+
+      // Fill a fresh set with the owner's modified lines
+      for (int index = 0; index < 8; index++) begin
+        own_modified(owner, index, offset);
+        values[index] = cached_data(owner, index, offset);
+      end
+
+      // Send the miss and the victim's read back to back, so that the read looks up while its
+      // way is marked. The owner leaves the eviction's BIInv at its port for a while.
+      host_ctl[owner].bisnp_ready_percent = 0;
+      miss = caches[reader].request(shared_line(reader, 8, offset), REQ_RDS);
+      read = caches[reader].request(shared_line(reader, victim, offset), opcodes[round]);
+      started = cycle;
+      while (!host_ctl[owner].bisnp_offered) begin
+        @(posedge vif.clk);
+        if (cycle - started > 5_000) fail_now("a ninth line of a full set offered the owner no BIInv");
+      end
+      repeat (300) @(posedge vif.clk);
+      model.bump("directed checks");
+      if (read.done)
+        model.error($sformatf("%0s of the eviction's victim answered while the owner held its BIInv",
+                              read.describe()));
+      host_ctl[owner].bisnp_ready_percent = -1;
+      wait_txn(read, 40_000);
+      wait_txn(miss, 40_000);
+      wait_quiet(20_000, "victim read round");
+      expect_data(read, values[victim], $sformatf("%0s of the victim of an eviction", names[round]));
+
+      // Check the evicted lines. A retried RdS or RdE of the victim misses in the full set and
+      // evicts the next way.
+      evicted = (opcodes[round] == REQ_RDNC) ? 1 : 2;
+      wrong = 1'b0;
+      for (int index = 0; index < 8; index++) begin
+        int distance;
+        distance = (index - victim + 8) % 8;
+        if (snoops_at(owner, index, offset) != ((distance < evicted) ? 1 : 0)) wrong = 1'b1;
+      end
+      model.bump("directed checks");
+      if (wrong)
+        model.error($sformatf("round %0d (%0s): the owner saw BIInvs for lines%0s of the set, expected lines %0d to %0d",
+                              round, names[round], snooped_text(owner, offset), victim,
+                              (victim + evicted - 1) % 8));
+      else model.bump("evictions seen");
+      pointer = (victim + evicted) % 8;
+      $display("cycle %0d: round %0d (%0s) at line offset %0d read victim line %0d, evicted%0s",
+               cycle, round, names[round], offset, victim, snooped_text(owner, offset));
+    end
+
+    // Read every line back
+    for (int round = 0; round < ROUNDS; round++)
+      for (int index = 0; index < 9; index++) read_current(reader, index, offsets[round + 1]);
+    wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // Reads whose DRS the host holds back keep their slots, and writes then use the RWD reserve
+  task test_edge_slot_pool_full();
+    localparam int READS = 40;
+    localparam int WRITES = 16;
+    required = '{"directed checks", "read data checked", "write completions checked"};
+    min_transactions = 2 * (READS + WRITES);
+    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 64);
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      slv_model_txn reads[$];
+      slv_model_txn writes[$];
+      longint offset;
+
+      // Send reads of one pipeline's lines while host 0 takes no DRS
+      host_ctl[0].drs_ready_percent = 0;
+      offset = 0;
+      while (reads.size() < READS) begin
+        if (pipe_of(offset) == pipe)
+          reads.push_back(host_ctl[0].send(1'b0, REQ_RDNC,
+                                           HPA_LINE_W'(line_addr(hpa_block(0, 0), offset))));
+        offset++;
+      end
+      repeat (600) @(posedge vif.clk);
+      $display("cycle %0d: %0d reads of host 0 to pipeline %0d sent, its DRS held", cycle, READS,
+               pipe);
+
+      // Write lines of the same pipeline from host 1 while the reads hold the shared slots
+      offset = 0;
+      while (writes.size() < WRITES) begin
+        if (pipe_of(offset) == pipe)
+          writes.push_back(host_ctl[1].send(1'b1, RWD_WRNC,
+                                            HPA_LINE_W'(line_addr(hpa_block(1, 0), offset)),
+                                            rng.line()));
+        offset++;
+      end
+      wait_list(writes, 20_000);
+      model.bump("directed checks");
+      $display("cycle %0d: %0d writes of host 1 answered beside the held reads", cycle, WRITES);
+
+      // Release the DRS and drain
+      host_ctl[0].drs_ready_percent = -1;
+      wait_list(reads, 20_000);
+      wait_idle(20_000);
+      $display("cycle %0d: every read of pipeline %0d answered", cycle, pipe);
+    end
     check_logs();
   endtask
 
