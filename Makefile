@@ -9,11 +9,14 @@ SEED ?= 1
 JOBS ?= 2
 BUILD_JOBS ?= 2
 TEST_DIR ?= build/test
+COVERAGE_DIR ?= build/coverage
 TEST_TIMEOUT ?= 1200
+LONG_TEST_DIR ?= build/test-long
+LONG_TEST_TIMEOUT ?= 14400
 COVERAGE_BUILD_TIMEOUT ?= 5400
-FORMAL_TIMEOUT ?= 3600
 MODEL_TIMEOUT ?= 300
 TEST_JOBS ?= $(JOBS)
+CHECK_JOBS ?= $(JOBS)
 FORMAL_JOBS ?= 1
 FORMAL_TASKS ?=
 MODEL_THREADS ?= 2
@@ -31,14 +34,22 @@ WC_LIBS = $(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
           $(foreach macro,$(MACROS),$(ASAP7)/lib/NLDM/$(macro).lib)
 BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 
-.PHONY: ci lint elab test coverage formal model mutants equiv synth pnr area gate clean
+.PHONY: ci ci-checks lint elab test test-long coverage formal formal-ci model mutants equiv synth pnr area gate clean
 
-# Run the static checks and proofs beside the tests, which take longest
-# The models follow on their own cores, because their five-minute limit is for a quiet machine.
+# Run three lanes side by side: tests with coverage, proofs, and the remaining stages in turn
+# A failing lane fails the run, but the others still finish, so that one run reports every failure.
 ci:
-	$(MAKE) --no-print-directory --jobs=4 lint elab test formal JOBS=$(TEST_JOBS)
-	$(MAKE) --no-print-directory model
-	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory --keep-going --jobs=3 coverage formal-ci ci-checks
+
+# Run the models first, before the mutants fill the lane's share of the cores
+ci-checks:
+	@status=0; \
+	for stage in model lint elab mutants; do \
+	  start=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$stage JOBS=$(CHECK_JOBS) || status=1; \
+	  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
+	done; \
+	exit $$status
 
 # Static checks
 lint:
@@ -55,15 +66,22 @@ test:
 	  --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) --build-dir $(TEST_DIR) \
 	  --results $(TEST_DIR)/results.json
 
+# Tests too long for CI, which a release runs beside make test
+test-long:
+	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --tests "$(TESTS)" --seed $(SEED) \
+	  --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(LONG_TEST_TIMEOUT) \
+	  --build-dir $(LONG_TEST_DIR) --results $(LONG_TEST_DIR)/results.json
+
+# Tests with coverage, then the coverage report, which runs whatever the tests gave
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
-	@rm -rf build/coverage/data build/coverage/merged.dat build/coverage/merged.info
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/results.json $(COVERAGE_DIR)/merged.*
 	status=0; \
-	$(PYTHON) scripts/run_tests.py --coverage --build-dir build/coverage --tests "$(TESTS)" \
-	  --seed $(SEED) --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --results build/coverage/results.json || status=1; \
-	$(PYTHON) scripts/coverage.py --data build/coverage/data --output build/coverage \
-	  --waivers dv/coverage_waivers.txt || status=1; \
+	$(PYTHON) scripts/run_tests.py --coverage --build-dir $(COVERAGE_DIR) --tests "$(TESTS)" \
+	  --seed $(SEED) --jobs $(TEST_JOBS) --build-jobs $(BUILD_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) --results $(COVERAGE_DIR)/results.json || status=1; \
+	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/data --results $(COVERAGE_DIR)/results.json \
+	  --output $(COVERAGE_DIR) --waivers dv/coverage_waivers.txt || status=1; \
 	exit $$status
 
 mutants:
@@ -75,8 +93,13 @@ equiv:
 
 # Proofs and models, each task or model on its own core
 formal:
-	$(PYTHON) scripts/run_formal.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
-	  --build-dir build/formal --only "$(FORMAL_TASKS)"
+	$(PYTHON) scripts/run_formal.py --form full --jobs $(FORMAL_JOBS) --build-dir build/formal \
+	  --only "$(FORMAL_TASKS)"
+
+# Proofs in the form that CI runs, each task within its limit
+formal-ci:
+	$(PYTHON) scripts/run_formal.py --form ci --jobs $(FORMAL_JOBS) --build-dir build/formal \
+	  --only "$(FORMAL_TASKS)"
 
 model:
 	$(PYTHON) scripts/run_models.py --threads $(MODEL_THREADS) --timeout $(MODEL_TIMEOUT) \

@@ -2,7 +2,7 @@
 # Coverage report of rtl/ and the cover points
 
 import argparse
-import glob
+import json
 import os
 import re
 import subprocess
@@ -42,11 +42,25 @@ def read_waivers(path):
     return code, bins
 
 
-def merge(data_dir, output):
-    # Merge the data of every test
-    files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
-    if not files:
-        sys.exit(f"coverage: no coverage data in {data_dir}, so nothing was measured")
+def data_files(data_dir, results_path):
+    """The data file of every test in the results, and the tests that left none."""
+    if not os.path.isfile(results_path):
+        sys.exit(f"coverage: {results_path} not found, so the tests to merge are unknown")
+    with open(results_path) as handle:
+        results = json.load(handle)
+    if not results:
+        sys.exit(f"coverage: {results_path} holds no test, so nothing was measured")
+    files, missing = [], []
+    for name, result in sorted(results.items()):
+        path = os.path.join(data_dir, name + ".dat")
+        if os.path.isfile(path):
+            files.append(path)
+        else:
+            missing.append(f"{name}, which ended as {result['status']}")
+    return files, missing
+
+
+def merge(files, output):
     print(f"coverage: merging {len(files)} data files", flush=True)
     merged = os.path.join(output, "merged.dat")
     info = os.path.join(output, "merged.info")
@@ -55,7 +69,7 @@ def merge(data_dir, output):
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
             sys.exit(f"coverage: {' '.join(command[:3])} failed\n{result.stderr}")
-    return files, merged, info
+    return merged, info
 
 
 def unit_of(path):
@@ -202,21 +216,31 @@ def report_bins(bins, waivers):
         ok = fail(f"waived bin {name} is not in the data")
     print(f"coverage: cover points {hit} of {hit + missed} bins hit, {missed} missed, "
           f"{excused} that cannot occur left out")
+    if missed:
+        ok = fail(f"{missed} cover point bins missed")
     return ok
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", default="build/coverage/data")
+    parser.add_argument("--results", default="build/coverage/results.json")
     parser.add_argument("--output", default="build/coverage")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     args = parser.parse_args()
 
     code_waivers, bin_waivers = read_waivers(args.waivers)
-    _, merged, info = merge(args.data, args.output)
+    files, missing = data_files(args.data, args.results)
+    ok = True
+    for test in missing:
+        ok = fail(f"no data from {test}")
+    if not files:
+        sys.exit("coverage: no test left data, so nothing was measured")
+
+    # Merge the data of every test and read the points
+    merged, info = merge(files, args.output)
     lines, unparsed = read_info(info)
     branches, bins, unparsed_data = read_data(merged)
-    ok = True
     for line in unparsed + unparsed_data:
         ok = fail(f"unparsed line {line}")
 

@@ -18,7 +18,7 @@ import traceback
 
 VERILATE_FLAGS = ["--main", "--exe", "--timing", "--assert", "--x-assign", "unique",
                   "--x-initial", "unique", "-Wno-fatal"]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage_off.vlt"]
 # Cover points are bound into the top-level testbench only, because they watch slv_top
 COVER_POINT_LIST = "dv/cov/cov.f"
 COVER_POINT_TOPS = ("slv_tb",)
@@ -28,7 +28,7 @@ COVER_POINT_TOPS = ("slv_tb",)
 # ever reused.
 MAKE_FLAGS = {"short": ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0", "OBJCACHE="],
               "long": ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "OBJCACHE="]}
-LONG_RUN_LISTS = ("dv/tb/tb_full_small.f", "dv/tb/tb_reduced_small.f")
+LONG_RUN_LISTS = ("dv/tb/tb_full_small.f", "dv/tb/tb_reduced_small.f", "dv/tb/tb_full.f")
 # Generated C++ that one compiler process is given before a build asks for another
 BYTES_PER_BUILD_JOB = 4_000_000
 
@@ -101,7 +101,16 @@ def source_bytes(filelist, root, seen=None):
     return total
 
 
+def kill_group(process_id, expired):
+    expired.set()
+    try:
+        os.killpg(process_id, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_logged(command, log_path, timeout, cwd, append=False, extra_env=None):
+    """Return the exit code (None after a time-out), wall seconds and CPU seconds."""
     started = time.monotonic()
     env = dict(os.environ, **(extra_env or {}))
     with open(log_path, "a" if append else "w") as log:
@@ -111,13 +120,16 @@ def run_logged(command, log_path, timeout, cwd, append=False, extra_env=None):
         # Kill the whole process group on a time-out, compilers included
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.monotonic() - started
+        expired = threading.Event()
+        timer = threading.Timer(timeout, kill_group, (process.pid, expired))
+        timer.start()
+
+        # Reap the child with wait4, whose CPU time includes every process it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        code = None if expired.is_set() else process.returncode
+    return code, time.monotonic() - started, usage.ru_utime + usage.ru_stime
 
 
 class Scheduler:
@@ -268,13 +280,23 @@ class Runner:
                               .encode()).hexdigest()[:10]
         return os.path.join(self.build_dir, f"{top}_{digest}")
 
+    def data_path(self, test):
+        return os.path.join(self.build_dir, "data", test["name"] + ".dat")
+
     def schedule(self, scheduler, tests, rank=0):
         self.tests = tests
         for test in tests:
+            # Remove the data of an earlier run, so that a test that writes none is noticed
+            if self.coverage:
+                os.makedirs(os.path.dirname(self.data_path(test)), exist_ok=True)
+                if os.path.exists(self.data_path(test)):
+                    os.remove(self.data_path(test))
+
             key = (test["filelist"], test["top"])
             if key not in self.builds:
                 self.builds[key] = {"dir": self.build_path(key), "tests": [], "status": "waiting",
-                                    "verilate": 0.0, "compile": 0.0, "bytes": 0, "jobs": 0}
+                                    "verilate": 0.0, "compile": 0.0, "cpu": 0.0, "bytes": 0,
+                                    "jobs": 0}
             self.builds[key]["tests"].append(test)
 
         # Queue every Verilator run ahead of compiles and test runs, largest sources first
@@ -294,7 +316,8 @@ class Runner:
                    + ["--top-module", top, "-f", filelist] + self.cover_points(top)
                    + ["-Mdir", build["dir"], "-o", "V" + top])
         self.say(f"verilate {top} from {filelist}")
-        code, build["verilate"] = run_logged(command, log_path, self.build_timeout, self.root)
+        code, build["verilate"], build["cpu"] = run_logged(command, log_path, self.build_timeout,
+                                                           self.root)
         if code != 0:
             self.finish_build(key, "build-timeout" if code is None else "build-error")
             return
@@ -320,9 +343,10 @@ class Runner:
         self.say(f"compile {top} from {filelist}: {build['bytes'] / 1e6:.1f} MB of C++, "
                  f"{build['jobs']} jobs, run-time library {'shared' if shared else 'compiled'}")
         remaining = max(1, self.build_timeout - build["verilate"])
-        code, _ = run_logged(command, log_path, remaining, self.root, append=True,
-                             extra_env={"MAKEFLAGS": ""})
+        code, _, cpu = run_logged(command, log_path, remaining, self.root, append=True,
+                                  extra_env={"MAKEFLAGS": ""})
         build["compile"] = time.monotonic() - started
+        build["cpu"] += cpu
         if code is None:
             self.finish_build(key, "build-timeout")
         elif code != 0:
@@ -352,10 +376,12 @@ class Runner:
         build = self.builds[key]
         build["status"] = status
         seconds = build["verilate"] + build["compile"]
-        self.say(f"build {top} from {filelist}: {status} ({seconds:.0f} s)")
+        self.say(f"build {top} from {filelist}: {status} ({seconds:.0f} s, "
+                 f"{build['cpu']:.0f} s CPU)")
         if status != "built":
             for test in build["tests"]:
-                self.record(test, {"status": status, "seconds": 0, "reason": "see build.log",
+                self.record(test, {"status": status, "seconds": 0, "cpu": 0,
+                                   "reason": "see build.log",
                                    "log": os.path.join(build["dir"], "build.log")})
 
     def record(self, test, result):
@@ -368,7 +394,7 @@ class Runner:
             last = all(other["name"] in self.results for other in build["tests"])
         note = f" {result['reason']}" if result["reason"] else ""
         self.say(f"[{done}/{len(self.tests)}] {test['name']}: {result['status']} "
-                 f"({result['seconds']:.1f} s){note}")
+                 f"({result['seconds']:.1f} s, {result['cpu']:.1f} s CPU){note}")
         return last
 
     def run_one(self, test):
@@ -377,11 +403,9 @@ class Runner:
         command = [os.path.join(build["dir"], "V" + test["top"]),
                    "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
         if self.coverage:
-            data = os.path.join(self.build_dir, "data", test["name"] + ".dat")
-            os.makedirs(os.path.dirname(data), exist_ok=True)
-            command.append(f"+verilator+coverage+file+{data}")
+            command.append(f"+verilator+coverage+file+{self.data_path(test)}")
         command += test["plusargs"]
-        code, seconds = run_logged(command, log_path, self.timeout, self.root)
+        code, seconds, cpu = run_logged(command, log_path, self.timeout, self.root)
 
         # Judge the run by its exit code and its PASS and FAIL lines
         with open(log_path, errors="replace") as log:
@@ -397,18 +421,20 @@ class Runner:
         else:
             status, reason = "pass", ""
         last = self.record(test, {"status": status, "reason": reason,
-                                  "seconds": round(seconds, 1), "log": log_path})
+                                  "seconds": round(seconds, 1), "cpu": round(cpu, 1),
+                                  "log": log_path})
         if self.discard and last:
             self.discard_files(build["dir"], keep=("build.log",))
 
     def print_builds(self):
-        print(f"\n{'build':26} {'file list':34} {'verilate':>8} {'compile':>8} "
+        print(f"\n{'build':26} {'file list':34} {'verilate':>8} {'compile':>8} {'CPU':>8} "
               f"{'C++ MB':>7} {'jobs':>4} {'C++ opt':>7}  result")
         for key, build in sorted(self.builds.items(), key=lambda item: -item[1]["compile"]):
             filelist, top = key
             optimisation = self.make_flags(key)[0].split("=")[1]
             print(f"{top:26} {filelist:34} {build['verilate']:8.1f} {build['compile']:8.1f} "
-                  f"{build['bytes'] / 1e6:7.1f} {build['jobs']:4} {optimisation:>7}  "
+                  f"{build['cpu']:8.1f} {build['bytes'] / 1e6:7.1f} {build['jobs']:4} "
+                  f"{optimisation:>7}  "
                   f"{build['status']}")
 
 
@@ -449,7 +475,7 @@ def main():
     # Print the time tables and the summary
     runner.print_builds()
     passed = failed = xfailed = xpassed = 0
-    print(f"\n{'test':40} {'result':14} {'seconds':>8}  note")
+    print(f"\n{'test':40} {'result':14} {'seconds':>8} {'CPU':>8}  note")
     for test in tests:
         result = results[test["name"]]
         result["xfail"] = test["xfail"]
@@ -462,11 +488,14 @@ def main():
             label = result["status"]
             passed += ok
             failed += not ok
-        print(f"{test['name']:40} {label:14} {result['seconds']:>8}  {result['reason']}")
+        print(f"{test['name']:40} {label:14} {result['seconds']:>8} {result['cpu']:>8}  "
+              f"{result['reason']}")
     builds = runner.builds.values()
     print(f"\ntime: {time.monotonic() - started:.0f} s wall clock, "
           f"{sum(b['verilate'] + b['compile'] for b in builds):.0f} s of builds and "
           f"{sum(r['seconds'] for r in results.values()):.0f} s of runs")
+    print(f"CPU: {sum(b['cpu'] for b in builds):.0f} s of builds and "
+          f"{sum(r['cpu'] for r in results.values()):.0f} s of runs")
     print(f"known issues: {xfailed} still failing, {xpassed} now passing")
     if xpassed:
         print("note: a known issue that passes can be taken off the xfail list")
