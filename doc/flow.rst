@@ -23,10 +23,12 @@ Target        In CI   What it checks
 ============  ======  ==============================================================
 ``lint``      yes     Verilator ``-Wall --lint-only`` and slang ``-Werror`` on both builds with the bound checkers, with and without the macro path, ``JOBS`` checks at a time. Any warning fails, and so does a waiver without a reason.
 ``elab``      yes     Yosys (``read_slang``) elaborates both builds and fails on any latch, combinational loop, undriven net or multiply driven net.
-``test``      yes     Builds and runs every test of ``dv/tests.list``.
+``test``      no      Builds and runs every test of ``dv/tests.list``. CI runs the same tests under ``coverage``.
+``test-long`` no      The tests of ``dv/tests_long.list``, which are too long for CI.
+``coverage``  yes     Builds and runs every test of ``dv/tests.list`` with coverage, then checks each unit's line and branch coverage and the cover points.
 ``mutants``   yes     Runs each row of the mutant table against its test.
-``coverage``  no      Line and branch coverage of each unit over all tests, at least 90%, and the cover points.
-``formal``    yes     Every task of every SymbiYosys job in ``formal/``, ``FORMAL_JOBS`` tasks at a time.
+``formal``    no      Every task of every SymbiYosys job in ``formal/``, ``FORMAL_JOBS`` tasks at a time.
+``formal-ci`` yes     The proof tasks of the CI form, each within its time limit.
 ``model``     yes     Every Murphi model in ``model/`` with rumur.
 ``synth``     no      Full build on ASAP7: flip-flop count and worst setup paths.
 ``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level check.
@@ -34,9 +36,19 @@ Target        In CI   What it checks
 ``gate``      no      The reduced netlist (``GATE_NETLIST``) in Icarus from unknown values: reset check and one port test.
 ============  ======  ==============================================================
 
-``make ci`` runs lint, elab, test and formal side by side, then model, then mutants, each stage only if the one before it passed. The models run alone because their limit of five minutes is meant for a quiet machine, and one of them ran past it on one thread beside the tests. ``make clean`` removes ``build/``.
+``make ci`` runs three lanes side by side, each with its own share of the cores:
 
-``.ci/run`` installs the Debian packages that CI needs and that are missing (rumur among them), fails if an EDA tool or solver that comes with the machine is not on the path (Verilator, slang, Yosys, SymbiYosys, yosys-abc, Yices, Bitwuzla), and calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer, and ``BUILD_JOBS`` to half of ``JOBS``. While the tests run, two slots go to the proofs (``FORMAL_JOBS=2``) and the tests get the rest (``TEST_JOBS``). The models then run with two threads (``MODEL_THREADS=2``), and the mutants with all ``JOBS``. The script prints the total time at the end.
+======  ==============================================  ===============
+Lane    Stages, in order                                Slots
+======  ==============================================  ===============
+Tests   ``coverage``                                    ``TEST_JOBS``
+Proofs  ``formal-ci``                                   ``FORMAL_JOBS``
+Checks  ``model``, ``lint``, ``elab`` and ``mutants``   ``CHECK_JOBS``
+======  ==============================================  ===============
+
+The tests run only once, instrumented, and that run decides both their results and the coverage report. The models open the checks lane, so that their five-minute limit is not shared with the mutants. A failing stage fails ``make ci``, but every lane and every stage of the checks lane still runs to its end, so that one run reports every failure. The checks lane prints the time of each of its stages. ``make clean`` removes ``build/``.
+
+``.ci/run`` installs the Debian packages that CI needs and that are missing (rumur among them), fails if an EDA tool or solver that comes with the machine is not on the path (Verilator and ``verilator_coverage``, slang, Yosys, SymbiYosys, yosys-abc, Yices, Bitwuzla), and calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer. Two slots go to the proofs (``FORMAL_JOBS=2``), the tests get the rest, and the checks lane gets half as many as the tests, with at least one slot each. On eight cores that is six slots for the tests and three for the checks. The lanes overlap on purpose, because the proofs and the checks lane end long before the tests, and the tests then have every core. ``BUILD_JOBS`` is half of ``JOBS``, but no more than the slots of the tests lane or of the checks lane. The models use two threads of the checks lane (``MODEL_THREADS``), and the mutants' equivalence proofs use all of its slots (``PROOF_JOBS``). At its end the script prints the wall-clock time and the CPU time (user and system) of the whole run, every child process included.
 
 Lint waivers
 ------------
@@ -52,27 +64,28 @@ Tests
 
 ``dv/tests.list`` has one test a line: name, Verilator file list, top module and optional plusargs. A line ``include <path>`` pulls in a unit's own list. A name prefixed with ``xfail:`` marks a known issue. It still runs and its result is printed, but it does not fail the target, and the summary says when it has started to pass.
 
-Each distinct file list and top is built once, and its tests select what they do with plusargs. Verilator generates the model with ``verilator --main --exe --timing --assert --x-assign unique --x-initial unique -Wno-fatal`` into ``build/test/<top>_<hash>``, and make compiles the C++ with the optimisation levels below. No compiler cache is used.
+Each distinct file list and top is built once, and its tests select what they do with plusargs. Verilator generates the model with ``verilator --main --exe --timing --assert --x-assign unique --x-initial unique -Wno-fatal`` into ``build/test/<top>_<hash>``, and make compiles the C++ with the optimisation levels below. The tests use no compiler cache (the mutants do, as described below).
 
 ==============================  ===============================================  ===================================
 Models                          Make flags                                       Reason
 ==============================  ===============================================  ===================================
 ``dv/tb/tb_full_small.f``       ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``     most top-level tests, minutes each
 ``dv/tb/tb_reduced_small.f``    ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``     top-level tests, minutes each
+``dv/tb/tb_full.f``             ``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1``     the full-block sanitize of ``make test-long``
 All others                      ``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0``     runs of seconds, or capped in cycles
 ==============================  ===============================================  ===================================
 
 The Verilator run-time library (``verilated.cpp`` with its timing and thread support) is built from the Verilator installation alone. It is compiled once for each distinct compiler command and copied into every other model that would compile it with exactly that command.
 
-Builds and runs share ``JOBS`` slots (default 2). Verilator runs first for every build, the largest sources first. A model is then compiled with one compiler process for every 4 MB of generated C++, up to ``BUILD_JOBS`` (default 2), and holds that many slots. The largest models are compiled first, and a test starts once its model is built and no compile waits for a slot. Every test runs with ``+verilator+rand+reset+2`` and a fixed seed (``SEED``, default 1), so the initial state is random but repeatable. A test passes only if it exits with status 0 and prints a line that starts with ``PASS``. A crash, a missing ``PASS`` line, a ``FAIL`` line or a run longer than ``TEST_TIMEOUT`` (1200 s) is a failure, and so is a build that fails or takes more than 1800 s. A time-out kills the whole process group.
+Builds and runs share ``TEST_JOBS`` slots (default ``JOBS``, which defaults to 2). Verilator runs first for every build, the largest sources first. A model is then compiled with one compiler process for every 4 MB of generated C++, up to ``BUILD_JOBS`` (default 2), and holds that many slots. The largest models are compiled first, and a test starts once its model is built and no compile waits for a slot. Every test runs with ``+verilator+rand+reset+2`` and a fixed seed (``SEED``, default 1), so the initial state is random but repeatable. A test passes only if it exits with status 0 and prints a line that starts with ``PASS``. A crash, a missing ``PASS`` line, a ``FAIL`` line or a run longer than ``TEST_TIMEOUT`` (1200 s) is a failure, and so is a build that fails or takes more than 1800 s. A time-out kills the whole process group.
 
-At the end, ``make test`` prints the time of every build (Verilator and compiler apart, with the size of the generated C++) and of every test, and the total wall clock. Logs are in ``build/test/logs/`` and each build's ``build.log``. ``TEST_DIR`` moves the output elsewhere.
+At the end, ``make test`` prints the time of every build (Verilator and compiler apart, with the size of the generated C++) and of every test, each with its CPU time (user and system, compiler processes included), and the totals. Logs are in ``build/test/logs/`` and each build's ``build.log``. ``TEST_DIR`` moves the output elsewhere.
 
 To run some tests only::
 
    make test TESTS=name1,name2
 
-A top-level test that needs far more cycles than a CI run allows is listed with ``+max_cycles=N``. The plusarg caps the testbench's cycle limit, also where the test raises its own, so the cycle watchdog ends the run with a ``FAIL`` line at cycle N. Such a test stays in the list as a known issue.
+``make test-long`` runs the tests of ``dv/tests_long.list`` in the same way into ``build/test-long`` (``LONG_TEST_DIR``), each within ``LONG_TEST_TIMEOUT`` seconds (default 14,400). That list holds the extra seeds and the runs that are too long for CI, and every release runs it beside ``make test``. The test plan in the Verification document says why each test is there. The plusarg ``+max_cycles=N`` caps the testbench's cycle limit, also where the test raises its own, so the cycle watchdog ends the run with a ``FAIL`` line at cycle N. The full-block sanitize of the long list uses it to end a run that would hang.
 
 Mutants
 -------
@@ -81,13 +94,23 @@ Mutants
 
    python3 scripts/mutants.py draw <unit> <count>
 
-The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Add ``--exclude`` with a comma-separated list of RTL files to leave files out of the draw, for example while they are being rewritten. Fill in the test column by hand.
+The script shuffles the unit's code lines with ``shuf`` and the committed random source, so a draw is repeatable, applies the first fault operator that matches each line, and appends rows until half of the unit's rows are on control lines. Add ``--exclude`` with a comma-separated list of RTL files to leave files out of the draw, for example while they are being rewritten. Fill in the test column by hand or with the survey described below.
 
 A row stays in the table while its logic is in the design. When the RTL around it changes so that its old text is no longer on its line (line-gone), ``make mutants`` fails. Move the row to the line that now does the same job and write the same change there, with the signal names that the RTL now uses. The id, operator and test stay as they are. Apart from that, only the test column is ever changed, to name a test that kills the row.
 
-``make mutants`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/`` for each row and applies the fault to the copy. Only the model that the row's test needs is built, in the copy's own folder, with the flags and optimisation of ``make test``. Nothing generated or compiled from the sources is shared between copies, and only the run-time library is reused as described under Tests. Each named test must also pass on the unchanged sources (``build/mutants/baseline``), which are built and run at the same time. Copies and baseline share ``JOBS`` slots as in ``make test``, and the target prints the build and run time of each. So that the whole table fits the disk, each copy's and baseline's model folder keeps only its executable and ``build.log`` once it is linked, and loses the executable once its tests have run.
+``make mutants`` applies each fault to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/``, never to ``rtl/``. The rows whose tests use the same model share one copy, in which each fault is placed behind a run-time selection. The changed line holds both the original and the faulty code, and the plusarg ``+mutant=N`` selects the fault, where N is the number of the row's id (69 for M069). A package placed at the head of each changed file reads the plusarg once at time zero. The shared copy is built once. Its tests run once with no fault selected, which is the baseline of its rows, and then once for each row with that row's fault selected. A fault is placed behind a selection when its line has one of these forms:
 
-A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does but on the faulty copy that the test ran on, ``PROOF_JOBS`` proofs at a time (default 2, and half of ``JOBS`` in ``.ci/run``). The target ends with one result a row and the count of each result.
+* a continuous assignment on one line (``assign x = ...;``), which becomes a conditional expression of the faulty and the original right-hand side
+* a procedural assignment on one line, also behind a case label or as a reset value inside ``always_ff``, which becomes an ``if`` and ``else`` of the faulty and the original statement inside ``begin`` and ``end``
+* a condition that opens a block (``if (...) begin`` or ``end else if (...) begin``), which becomes a conditional expression of the two conditions
+
+Every other row gets a copy of its own with the fault written in. That is the case for parameter values, port connections, a line that is part of a statement spread over several lines, a second row on a line that another row of the same copy already changes, a model with only one such row, and every row with an equivalence proof, because the proof reads the copy that the test ran on. The unchanged sources of their tests are built and run first (``build/mutants/baseline``) as their baseline.
+
+Every C++ file is compiled through ccache (``OBJCACHE=ccache``, Debian package ``ccache``), with one cache for the whole run under ``build/mutants/ccache`` that is emptied when the run starts. ccache hashes the preprocessed source together with the compiler, its version and every flag, so a copy reuses an object only for a generated file whose preprocessed text matches one already compiled in the same run. A file that a fault changes is always compiled again. The precompiled header is cached in the same way, with ``CCACHE_SLOPPINESS=pch_defines,time_macros`` as Verilator's makefile sets it. Apart from ``OBJCACHE``, the Verilator and make flags are those of ``make test``, the same for a copy and its baseline. The target stops at once if ccache is not installed. So that the whole table fits the disk, each model folder keeps only its executable and ``build.log`` once it is linked, and loses the executable once its tests have run.
+
+After the tests, the target prints the CPU time (user and system, compiler processes included) of each build and each run, their totals and the number of compiles found in the cache, and at the very end the CPU time of the whole target with its proofs.
+
+A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does but on the faulty copy that the test ran on, ``PROOF_JOBS`` proofs at a time (default 2, and every slot of the checks lane in ``.ci/run``). The target ends with one result a row and the count of each result.
 
 =====================================  ==============================================================
 Result                                 Meaning
@@ -100,7 +123,7 @@ killed, against its equivalence proof  A test failed on a row that has a proof, 
 timeout                                The test hit the wall-clock limit, which is no kill. This fails the target unless the row is waived or listed as a known survivor.
 no-build                               The copy did not build, which is no kill. This fails the target.
 line-gone                              The old text is no longer on that line. This fails the target.
-baseline-fail                          The test failed on the unchanged sources. This fails the target.
+baseline-fail                          The test failed on the unchanged sources, or on its shared copy with no fault selected. This fails the target.
 =====================================  ==============================================================
 
 ``dv/mutants/waivers.tsv`` names waived rows, each with a reason, and holds at most two. There is no waiver today, so the file does not exist. ``dv/mutants/known_survivors.tsv`` gives, for every row that survives its test, the reason and the proof that shows it. With an empty table the target passes and says so.
@@ -108,6 +131,15 @@ baseline-fail                          The test failed on the unchanged sources.
 ``make equiv`` runs ``scripts/mutants.py equiv`` for each ``formal/equiv/M*.tcl`` (one row each, or ``--ids`` to choose). It makes the row's faulty copy as ``make mutants`` does and runs ``formal/equiv/equiv.tcl`` in Yosys into ``build/equiv/<id>/``. Both units are elaborated and flattened the same way, every register is made an output, and ``miter -equiv`` joins them on shared inputs. Every output and register pair must be equal, except the registers named in the row's ``blacklist``. Pairs named in ``conditions`` are compared only while the named gold signal is set, and ``probes`` adds wires to compare where a register differs in encoding but not in effect. The comparisons become one AIG output, with every register starting at zero in both copies and ``rst_n`` free in every cycle, and ABC's ``dprove`` (register correspondence, then induction) must show that the output never rises. A row passes only when ABC reports the networks equivalent. A counterexample, an undecided run or a missing row fails it.
 
 Inputs are free in every cycle unless the row sets ``monitors`` and ``legal`` together. ``monitors`` names SystemVerilog files under ``formal/equiv/``, normally a monitor and a bind file that places it in the unit, and they are read into both copies. ``legal`` names the monitor output that stays set while every input so far has followed a rule that the Interface description places on the unit's inputs, and the settings file says which rule. The flow adds the gold copy's ``legal`` as an assumption, and ``miter -assert`` turns it into a register that holds the AIG output low from the first cycle in which the rule is broken. A set-only register in a monitor needs an initial value of zero, because Yosys otherwise folds it to one before the flow sets the start values. M121 uses ``slv_equiv_mem_r_legal``, bound into ``slv_mport_read``. It accepts R beats only in the order first beat (``last`` clear), then second beat (``last`` set, same ``id``), as the Interface description (Memory port) asks. The order starts again at each reset, because ``rst_n`` is the one reset of every port, memory ports included.
+
+Choosing the test of a row
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row names the cheapest test that kills it, where the cost of a test is the CPU time of its build and run. To find that test, run::
+
+   python3 scripts/mutants.py survey --jobs 3 [--ids M007,M035] [--write]
+
+The survey first builds and runs, on the unchanged sources, every test in the list of the row's unit and in the list of its named test's unit, and takes the CPU time of each test's build and run as its cost. The run-time library is compiled once beforehand, so that no cost includes it. Known issues (``xfail:``) are left out, and so is any test that fails on the unchanged sources. Then, on a copy of its own with the row's fault written in, each row runs the tests that cost at least one second less than its named test, cheapest first, followed by the named test, and stops at the first that fails. The one-second margin keeps a row on its test when another test differs from it by no more than the noise of the measurement. The survey prints that test for every row, and ``--write`` puts it in the test column. A build error or a time-out is no kill here either. Rows with an equivalence proof keep their test and are not surveyed. The survey works in ``build/survey`` (``--build-dir``), with a compiler cache of its own that is set up as for ``make mutants``.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
@@ -149,24 +181,166 @@ M048, M054, M067, M096, M116           Proved equivalent. The settings of M067 a
 
 In the ``.ci/run`` of commit 6ba88fb on a clean checkout, ``make mutants`` ran all 129 rows on eight cores. 119 were killed and 10 proved equivalent, and no row is waived. The builds and tests took 1,246 s of wall clock, and the ten proofs then ran four at a time, each in 4 s to 144 s.
 
+The survey of the 119 rows without a proof (``python3 scripts/mutants.py survey --jobs 3``) moved 74 rows to a cheaper test that kills them, as listed below with the cost of each test in that survey (CPU seconds of build and run on the unchanged sources). Most moves go from a full-size model with long random runs to a smaller model of the same unit. The other 45 rows kept their test. For 19 of them a cheaper test also killed the row but saved less than one second (``decode_refuse`` in place of ``decode_random``, and ``hport_reset`` in place of ``hport_smoke`` or ``hport_smoke_single_sync``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - From
+     - To
+   * - M015 to M017, M037 to M039, M056 to M058, M075 to M077, M100 to M102, M104 and M106 to M108
+     - ``dbuf_full_random`` (76.7)
+     - ``dbuf_reduced_reset`` (30.1)
+   * - M103
+     - ``dbuf_full_reset`` (66.7)
+     - ``dbuf_reduced_reset`` (30.1)
+   * - M105
+     - ``dbuf_reduced_random`` (31.7)
+     - ``dbuf_reduced_reset`` (30.1)
+   * - M002, M003, M051, M052, M073, M083 and M086
+     - ``trk_full_random`` (65.1)
+     - ``trk_proof_drs`` (16.1)
+   * - M001 and M089
+     - ``trk_full_random`` (65.1)
+     - ``trk_proof_evict`` (16.1)
+   * - M084 and M085
+     - ``trk_full_evict`` (50.2)
+     - ``trk_proof_drs`` (16.1)
+   * - M072
+     - ``trk_full_evict`` (50.2)
+     - ``trk_proof_evict`` (16.1)
+   * - M053
+     - ``trk_full_coherent`` (75.0)
+     - ``trk_proof_evict`` (16.1)
+   * - M074
+     - ``trk_full_coherent`` (75.0)
+     - ``trk_proof_refuse`` (16.1)
+   * - M087
+     - ``trk_full_coherent`` (75.0)
+     - ``trk_proof_wrback`` (16.1)
+   * - M088
+     - ``trk_full_coherent`` (75.0)
+     - ``trk_proof_random`` (16.7)
+   * - M030 and M124
+     - ``sf_full_wrback`` (80.5)
+     - ``sf_reduced_table_full`` (65.3)
+   * - M055
+     - ``sf_full_wrback_illegal`` (80.0)
+     - ``sf_reduced_table_full`` (65.3)
+   * - M064
+     - ``sf_full_flush`` (80.3)
+     - ``sf_reduced_table_full`` (65.3)
+   * - M123 and M125
+     - ``sf_full_random_s1`` (84.5)
+     - ``sf_reduced_table_full`` (65.3)
+   * - M126
+     - ``sf_full_evict`` (80.5)
+     - ``sf_reduced_table_full`` (65.3)
+   * - M029
+     - ``sf_full_reinit`` (80.7)
+     - ``sf_reduced_reinit`` (65.4)
+   * - M024 to M026, M136 and M138
+     - ``qos_full_random`` (35.5)
+     - ``qos_proof_pool`` (13.7)
+   * - M047
+     - ``qos_full_random`` (35.5)
+     - ``qos_proof_random`` (14.5)
+   * - M046
+     - ``qos_full_fairness`` (34.0)
+     - ``qos_proof_fairness`` (14.7)
+   * - M027, M118, M119 and M120
+     - ``mport_full_random`` (21.0)
+     - ``mport_single_late_data`` (3.6)
+   * - M049
+     - ``mport_full_random`` (21.0)
+     - ``mport_single_stream`` (3.6)
+   * - M028
+     - ``mport_full_random`` (21.0)
+     - ``mport_single_ras`` (6.1)
+   * - M122
+     - ``mport_full_ras`` (22.0)
+     - ``mport_single_ras`` (6.1)
+   * - M013, M014 and M130
+     - ``csr_smoke`` (22.8)
+     - ``csr_qos_min_reduced`` (15.6)
+   * - M098
+     - ``csr_smoke`` (22.8)
+     - ``csr_port_errors_reduced`` (15.6)
+   * - M007, M033 and M093
+     - ``dcm_smoke`` (14.9)
+     - ``dcm_queue`` (12.4)
+   * - M094 and M097
+     - ``ras_smoke`` (20.6)
+     - ``ras_scrub_end_below_position`` (12.8)
+   * - M095
+     - ``ras_smoke`` (20.6)
+     - ``ras_scrub_reenable_above`` (13.1)
+   * - M129
+     - ``ras_smoke`` (20.6)
+     - ``ras_sanitize_granule4`` (18.3)
+   * - M009
+     - ``ras_sanitize_grant`` (13.8)
+     - ``ras_sanitize_stream`` (12.7)
+   * - M132 and M133
+     - ``hport_order`` (28.7)
+     - ``hport_reset`` (13.9)
+   * - M068
+     - ``hport_order`` (28.7)
+     - ``hport_smoke`` (13.9)
+
+After those moves, all 129 rows were run with ``python3 scripts/mutants.py run --jobs 3 --build-jobs 2 --proof-jobs 3``, the command of ``make mutants`` with ``JOBS=3``, ``BUILD_JOBS=2`` and ``PROOF_JOBS=3``, on the eight-core machine beside other jobs. 85 rows ran in 15 shared copies and 44 in copies of their own. 119 were killed and 10 proved equivalent. The builds and tests took 1,174 s of wall clock and 1,259 s of CPU (1,147 s of builds and 112 s of runs), and 369 of 995 compiles were found in the cache. With the proofs, which ran three at a time in 10 s to 481 s of wall clock each, the target took 2,007 s of wall clock and 1,920 s of CPU.
+
 Coverage
 --------
 
-``make coverage`` is not part of ``make ci``. It builds every test of ``dv/tests.list`` again with ``--coverage-line --coverage-user`` into ``build/coverage``, with the same ``JOBS``, ``BUILD_JOBS`` and ``TEST_TIMEOUT`` as ``make test``, and writes one data file a test to ``build/coverage/data``. The top-level builds also compile the cover points of ``dv/cov/cov.f``, which are bound into the units the way the checkers of ``dv/chk`` are. ``scripts/coverage.py`` then merges the data with ``verilator_coverage`` and prints line and branch coverage of each unit (each folder of ``rtl/``, with ``slv_top.sv`` and ``slv_pkg.sv`` counted as ``top``) and the hit count of every cover point bin. The unreached lines and branches are listed in ``build/coverage/holes.txt``.
+``make coverage`` builds and runs the tests of ``make test`` with Verilator's line, branch and user coverage (``--coverage-line --coverage-user``) and then makes the coverage report. It is the test stage of ``make ci``, and its run decides the tests' results as ``make test`` would. The models are built into ``build/coverage/<top>_<hash>`` (``COVERAGE_DIR`` moves them) with the same ``TEST_JOBS``, ``BUILD_JOBS`` and ``TEST_TIMEOUT`` as ``make test``, and each test writes ``build/coverage/data/<test>.dat`` as it exits. The top-level builds also compile the cover points of ``dv/cov/cov.f``, which are bound into the units the way the checkers of ``dv/chk`` are. Only ``rtl/`` is measured, so ``dv/coverage_off.vlt`` leaves the testbenches, checkers and reference model without line and branch counters. A test's data file is deleted before the run starts, so that a stale file never stands in for a test.
 
-The target fails when a test fails, when a unit has less than 90% of its lines or of its branches covered, when a unit or the cover point data is missing from the merged data, when a line of the merged report cannot be parsed, and when a waiver matches nothing or a bin waived as unreachable is hit. A missed cover point bin is reported but does not fail the target. The figures are read from the data files, because ``get_coverage()`` returns 0 in Verilator.
+``scripts/coverage.py`` then merges the data of every test in ``build/coverage/results.json`` with ``verilator_coverage``. Passing tests and known issues count alike, because a known issue still takes the design through the paths it reaches. The script prints the line and branch coverage of each unit (each folder of ``rtl/``, with ``slv_top.sv`` and ``slv_pkg.sv`` counted as ``top``) and the hit count of every cover point bin, and lists the unreached lines and branches in ``build/coverage/holes.txt``. The figures are read from the data files, because ``get_coverage()`` returns 0 in Verilator.
+
+The target fails in any of these cases:
+
+* a test fails that is not a known issue
+* a unit has less than 90% of its lines or less than 90% of its branches covered
+* a cover point bin is missed that is not waived as unreachable
+* a test of the run left no data file, which happens when it stops on ``$fatal``, crashes, times out or was never built
+* the merge fails, a line of the merged data cannot be parsed, or a unit or the cover point data is missing from it
+* a waiver matches no point, or a bin waived as unreachable is hit
 
 Each line of ``dv/coverage_waivers.txt`` excludes a line or line range of a file, or a cover point bin that cannot occur, and gives the reason::
 
-   rtl/csr/slv_csr.sv  210-214  default arm of a fully decoded case
-   cover cg_sf_result.op_x_outcome.wrback_x_retry  a WrBack is either legal or refused
+   rtl/sf/slv_sf_pkg.sv 73 header of a virtual class that is used only for its type and never constructed
+   cover cg_sf_result.op_x_outcome.wrback_x_retry a WrBack is either legal or refused
 
-To measure some tests only, name them in ``TESTS``. The report then covers only what those tests reach. The coverage builds of the top-level models are larger than those of ``make test``, and with one compiler process on a loaded machine ``dv/tb/tb_full_small.f`` took longer than 1,800 s to build, so ``make coverage`` allows each build ``COVERAGE_BUILD_TIMEOUT`` seconds (default 5,400).
+An exclusion is only for code or a bin that the design cannot reach, and its reason says why. A path that can be reached but that no test reaches needs a test, not an exclusion.
+
+To measure some tests only, name them in ``TESTS``. The report then covers only what those tests reach, so it normally fails on the limits. The coverage builds of the top-level models are larger than those of ``make test``, so each build is allowed ``COVERAGE_BUILD_TIMEOUT`` seconds (default 5,400).
+
+Cost of instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A plain run followed by a coverage run would cost the sum of the two columns below, while ``make ci`` pays only the right-hand one. The CPU times were measured with ``scripts/run_tests.py``, the runner of both targets, on a shared machine under heavy load. Under such load the CPU time of one build or run varies by 20% or more, which hides the cost of coverage in the unit build and in the run of ``sanitize_full_block``. The top-level builds cost clearly more with coverage. ``make test`` built one model at a time and ``make coverage`` used two compiler processes a build.
+
+==============================================  ==========================  ==============================
+Build or run                                    ``make test``, CPU s        ``make coverage``, CPU s
+==============================================  ==========================  ==============================
+Full-size top level, ``tb_full_small.f`` (-O1)  688 (106.0 MB of C++)       994 (141.5 MB of C++)
+Full-size top level, ``tb_full.f`` (-O0)        370 (106.0 MB of C++)       643 (141.4 MB of C++)
+Unit, ``slv_mport_tb_full``                     17.0 (1.0 MB of C++)        14.1 (1.2 MB of C++)
+Run of ``private_accept``                       14.1                        21.2
+Run of ``sanitize_full_block`` (``tb_full.f``)  111.5                       89.2
+Run of ``mport_full_random``                    7.3                         8.9
+All 341 tests, builds and runs                  5,675 (``JOBS=6``)          8,264 (``JOBS=3``)
+==============================================  ==========================  ==============================
+
+Over the 148 top-level tests and 71 unit tests whose runs were timed both ways, coverage raised the run time by 35% and 26%. The plain figure of the whole list is the CPU time of one ``make test`` and includes the runner, and the coverage figure is the sum of the runner's build and run times.
+
+Without ``dv/coverage_off.vlt``, the coverage build of ``tb_full_small.f`` held 162.3 MB of C++.
 
 Proofs and models
 -----------------
 
-``make formal`` runs every task of each ``formal/*.sby`` as its own ``sby -f`` process into ``build/formal/<job>_<task>/``, ``FORMAL_JOBS`` tasks at a time (default 1) and the longest first. Paths in a job's ``[files]`` section are relative to the repository root. A task passes only when sby exits with status 0 and its status file reads PASS within ``FORMAL_TIMEOUT`` (3600 s). FAIL, ERROR, UNKNOWN, a time-out, a missing tool or a folder with no jobs fails the target. ``FORMAL_TASKS=slv_owner/move,slv_dbuf_slots`` runs only the named jobs or tasks.
+``make formal`` runs every task of each ``formal/*.sby`` as its own ``sby`` process in a folder of its own under ``build/formal/``, ``FORMAL_JOBS`` tasks at a time (default 1) and the longest first. ``make formal-ci`` runs the CI form, which leaves out the two grant-stage tasks on ``abc pdr`` whose run time follows the machine's load, because their k-induction forms prove the same properties in seconds. The table at the head of ``scripts/run_formal.py`` gives each task its forms, its wall-clock limit and its expected CPU time, and the Formal proofs document lists them. Paths in a job's ``[files]`` section are relative to the repository root. A task passes only when sby exits with status 0 and its status file reads PASS within the task's limit. FAIL, ERROR, UNKNOWN, a time-out, a missing tool, a task missing from the table or a table row with no task fails the target. Each task prints its result, wall-clock time and CPU time. ``FORMAL_TASKS=slv_owner/move,slv_dbuf_slots`` runs only the named jobs or tasks.
 
 ``make model`` translates each ``model/*.m`` with rumur (``MODEL_THREADS`` threads, default 2), compiles it with ``gcc -O2 -mcx16`` and runs it for at most ``MODEL_TIMEOUT`` (300 s). A model passes only when the checker exits with status 0, prints that no error was found and reports a hit for every cover point. Each model is cut down to finish within that limit, and what it leaves out is listed in Coherence models, under What the models leave out.
 
