@@ -223,7 +223,7 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
                slv_tb_lookup_counts::rds_other[pipe], sent[pipe]);
       notes.push_back($sformatf("pipeline %0d: %0.3f RdS hits accepted by the filter per cycle, target 0.5 (%0d reads sent by hosts in the window)",
                                 pipe, rate, sent[pipe]));
-      if (2 * accepted + 2 < window)
+      if (2 * accepted < window)
         model.error($sformatf("pipeline %0d accepted %0.3f coherent RdS hits per cycle, below the target of 0.5",
                               pipe, rate));
       if (slv_tb_lookup_counts::rds_other[pipe] != 0)
