@@ -11,6 +11,15 @@ import sys
 LIMIT = 90.0
 UNITS = ("hport", "qos", "decode", "dcm", "trk", "sf", "dbuf", "mport", "ras", "csr", "common",
          "top")
+# Units whose code has no if, case or ?: and so no branch points
+NO_BRANCH_UNITS = ("top",)
+
+# Files of rtl/ that give Verilator no line point, with the reason
+NO_POINT_FILES = {
+    "rtl/slv_pkg.sv": "types and functions of a package, which Verilator does not instrument",
+    "rtl/sf/slv_sf.sv": "instances and continuous assignments only",
+    "rtl/trk/slv_trk.sv": "instances and continuous assignments only",
+}
 INFO_KEYS = ("TN", "SF", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH")
 
 
@@ -70,6 +79,14 @@ def merge(files, output):
         if result.returncode != 0:
             sys.exit(f"coverage: {' '.join(command[:3])} failed\n{result.stderr}")
     return merged, info
+
+
+def rtl_files():
+    """Every SystemVerilog file under rtl/, relative to the repository root."""
+    found = []
+    for folder, _, names in os.walk("rtl"):
+        found += [os.path.join(folder, name) for name in names if name.endswith(".sv")]
+    return found
 
 
 def unit_of(path):
@@ -142,6 +159,17 @@ def report_code(lines, branches, waivers, output):
     ok = True
     used = set()
     holes = []
+
+    # Check that every file of rtl/ was measured and belongs to a unit
+    measured = {point[0] for point in lines}
+    for path in sorted(measured | {point[0] for point in branches}):
+        if unit_of(path) not in UNITS:
+            ok = fail(f"{path} belongs to no unit of the report")
+    for path in sorted(rtl_files()):
+        if path in measured and path in NO_POINT_FILES:
+            ok = fail(f"{path} is listed as giving no point but was measured")
+        elif path not in measured and path not in NO_POINT_FILES:
+            ok = fail(f"{path} gave no line point, so it was not measured")
     print(f"\ncoverage: {'unit':8} {'lines':>18} {'branches':>18} {'waived':>8}  result")
     for unit in UNITS:
         figures = []
@@ -165,9 +193,11 @@ def report_code(lines, branches, waivers, output):
             ok = fail(f"{unit:8} no line points found, so the unit was not measured")
             continue
 
-        # A unit whose code holds no if, case or ?: has no branch points
         cells = []
         passed = True
+        if figures[1][1] == 0 and unit not in NO_BRANCH_UNITS:
+            ok = fail(f"{unit:8} no branch points found, so its branches were not measured")
+            passed = False
         for covered, total in figures:
             if total == 0:
                 cells.append(f"{'no points':>18}")
