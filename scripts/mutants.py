@@ -502,6 +502,9 @@ def run(args):
             failed = failed or label != "proved equivalent"
         elif outcome in ("line-gone", "no-build") or outcome.startswith("baseline-"):
             failed = True
+        elif has_proof(mutant):
+            # A row with a proof must survive its test and be proved, or it is not decided
+            failed = True
         elif outcome != "killed":
             if mutant in waivers and waivers[mutant]:
                 label = outcome + " (waived)"

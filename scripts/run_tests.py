@@ -414,6 +414,9 @@ class Runner:
         has_fail = re.search(r"^FAIL", output, re.MULTILINE) is not None
         if code is None:
             status, reason = "timeout", f"no exit after {self.timeout} s"
+        elif code < 0 and not has_fail and re.search(r"%(Error|Fatal)", output) is None:
+            # A signal with no error line is a crash of the run, such as an out-of-memory kill
+            status, reason = "crash", f"killed by signal {-code} with no FAIL, %Error or %Fatal line"
         elif code != 0:
             status, reason = "fail", f"exit code {code}"
         elif has_fail or not has_pass:
