@@ -156,6 +156,10 @@ def main():
 
     # List the tasks of the form, longest expected first
     wanted = [item for item in args.only.split(",") if item]
+    known = set(TASKS) | {key.partition("/")[0] for key in TASKS}
+    unknown = [item for item in wanted if item not in known]
+    if unknown:
+        sys.exit(f"formal: no job or task named {', '.join(unknown)}")
     work = []
     for key, (forms, limit, expected) in TASKS.items():
         job, _, task = key.partition("/")
