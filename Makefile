@@ -34,17 +34,26 @@ WC_LIBS = $(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
           $(foreach macro,$(MACROS),$(ASAP7)/lib/NLDM/$(macro).lib)
 BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 
-.PHONY: ci ci-checks lint elab test test-long coverage formal formal-ci model mutants equiv synth pnr area gate clean
+.PHONY: ci ci-proofs ci-checks lint elab test test-long coverage formal formal-ci model mutants equiv synth pnr area gate clean
 
-# Run three lanes side by side: tests with coverage, proofs, and the remaining stages in turn
+# Run three lanes side by side: tests with coverage, proofs then lint, and the remaining stages in turn
 # A failing lane fails the run, but the others still finish, so that one run reports every failure.
 ci:
-	$(MAKE) --no-print-directory --keep-going --jobs=3 coverage formal-ci ci-checks
+	$(MAKE) --no-print-directory --keep-going --jobs=3 coverage ci-proofs ci-checks
+
+ci-proofs:
+	@status=0; \
+	for stage in formal-ci lint; do \
+	  start=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$stage JOBS=$(FORMAL_JOBS) || status=1; \
+	  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
+	done; \
+	exit $$status
 
 # Run the models first, before the mutants fill the lane's share of the cores
 ci-checks:
 	@status=0; \
-	for stage in model lint elab mutants; do \
+	for stage in model elab mutants; do \
 	  start=$$SECONDS; \
 	  $(MAKE) --no-print-directory $$stage JOBS=$(CHECK_JOBS) || status=1; \
 	  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
