@@ -42,13 +42,13 @@ Target        In CI   What it checks
 Lane    Stages, in order                                Slots
 ======  ==============================================  ===============
 Tests   ``coverage``                                    ``TEST_JOBS``
-Proofs  ``formal-ci``                                   ``FORMAL_JOBS``
-Checks  ``model``, ``lint``, ``elab`` and ``mutants``   ``CHECK_JOBS``
+Proofs  ``formal-ci`` and ``lint``                      ``FORMAL_JOBS``
+Checks  ``model``, ``elab`` and ``mutants``             ``CHECK_JOBS``
 ======  ==============================================  ===============
 
-The tests run only once, instrumented, and that run decides both their results and the coverage report. The models open the checks lane, so that their five-minute limit is not shared with the mutants. A failing stage fails ``make ci``, but every lane and every stage of the checks lane still runs to its end, so that one run reports every failure. The checks lane prints the time of each of its stages. ``make clean`` removes ``build/``.
+The tests run only once, instrumented, and that run decides both their results and the coverage report. The models open the checks lane, so that their five-minute limit is not shared with the mutants. A failing stage fails ``make ci``, but every lane and every stage of the checks lane still runs to its end, so that one run reports every failure. The proofs and checks lanes print the time of each of their stages. ``make clean`` removes ``build/``.
 
-``.ci/run`` installs the Debian packages that CI needs and that are missing (rumur among them), fails if an EDA tool or solver that comes with the machine is not on the path (Verilator and ``verilator_coverage``, slang, Yosys, SymbiYosys, yosys-abc, Yices, Bitwuzla), and calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer. Two slots go to the proofs (``FORMAL_JOBS=2``), the tests get the rest, and the checks lane gets half as many as the tests, with at least one slot each. On eight cores that is six slots for the tests and three for the checks. The lanes overlap on purpose, because the proofs and the checks lane end long before the tests, and the tests then have every core. ``BUILD_JOBS`` is half of ``JOBS``, but no more than the slots of the tests lane or of the checks lane. The models use two threads of the checks lane (``MODEL_THREADS``), and the mutants' equivalence proofs use all of its slots (``PROOF_JOBS``). At its end the script prints the wall-clock time and the CPU time (user and system) of the whole run, every child process included.
+``.ci/run`` installs the Debian packages that CI needs and that are missing (rumur among them), fails if an EDA tool or solver that comes with the machine is not on the path (Verilator and ``verilator_coverage``, slang, Yosys, SymbiYosys, yosys-abc, Yices, Bitwuzla), and calls ``make ci`` on a clean checkout. It sets ``JOBS`` to the number of cores (``nproc``), or to one job for every 2 GB of available memory if that is fewer. Two slots go to the proofs (``FORMAL_JOBS=2``), the tests get the rest, and the checks lane gets half as many as the tests, with at least one slot each. On eight cores that is six slots for the tests and three for the checks. The lanes overlap on purpose, so that every core stays busy when the first lane ends. ``BUILD_JOBS`` is half of ``JOBS``, but no more than the slots of the tests lane or of the checks lane. The models use two threads of the checks lane (``MODEL_THREADS``), and the mutants' equivalence proofs, which come at the end of the run, use every slot (``PROOF_JOBS``). At its end the script prints the wall-clock time and the CPU time (user and system) of the whole run, every child process included.
 
 Lint waivers
 ------------
@@ -110,7 +110,7 @@ Every C++ file is compiled through ccache (``OBJCACHE=ccache``, Debian package `
 
 After the tests, the target prints the CPU time (user and system, compiler processes included) of each build and each run, their totals and the number of compiles found in the cache, and at the very end the CPU time of the whole target with its proofs.
 
-A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does but on the faulty copy that the test ran on, ``PROOF_JOBS`` proofs at a time (default 2, and every slot of the checks lane in ``.ci/run``). The target ends with one result a row and the count of each result.
+A row that survives its test and has proof settings in ``formal/equiv/`` is then proved equivalent to the unchanged sources in the same run, as ``make equiv`` does but on the faulty copy that the test ran on, ``PROOF_JOBS`` proofs at a time (default 2, and ``JOBS`` in ``.ci/run``). The target ends with one result a row and the count of each result.
 
 =====================================  ==============================================================
 Result                                 Meaning
@@ -160,7 +160,7 @@ Every row that left and whose logic is still in the design is back in the table,
    * - M028 (memory port read arbiter advance)
      - Killed by ``mport_full_random`` through ``slv_rr_bound_chk``
    * - M046 (grant-stage ``has_credit``)
-     - Killed by ``qos_full_fairness``, which the row now names. The credit compare is now signed, so the original change of ``!=`` to ``==`` is written as the negation of the new compare.
+     - Killed by ``qos_full_fairness``, which the row then named (the survey below moved it to ``qos_proof_fairness``). The credit compare is now signed, so the original change of ``!=`` to ``==`` is written as the negation of the new compare.
    * - 39 rows killed when they left: M001 to M003, M005, M006, M008, M011, M013 to M020, M025 to M027, M029, M037 to M044, M047, M050 to M053 and M055 to M061
      - Killed by their own tests, in a run of these rows alone before they came back. Where signals were renamed (M001, M002, M003 and others), the row uses the new names.
 
@@ -173,7 +173,7 @@ The survivors of the earlier runs were handled as follows:
 =====================================  ===================================================================
 Rows                                   Outcome
 =====================================  ===================================================================
-M105                                   Killed by ``dbuf_reduced_random``, which the row now names, through ``slv_rr_bound_chk``. The full-size data buffer tests pass with the fault, because none makes one requester lose its bank eleven times.
+M105                                   Killed by ``dbuf_reduced_random``, which the row then named (the survey below moved it to ``dbuf_reduced_reset``), through ``slv_rr_bound_chk``. The full-size data buffer tests pass with the fault, because none makes one requester lose its bank eleven times.
 M115                                   Killed by ``hport_smoke``, which now sends a BIRSP that waits without a credit while the port opens
 M121                                   Proved equivalent while the memory keeps the R beat order above
 M048, M054, M067, M096, M116           Proved equivalent. The settings of M067 and M116 had lost the RAM wrapper when the host port's RWD beats moved into it, and read it again.
@@ -312,7 +312,9 @@ Each line of ``dv/coverage_waivers.txt`` excludes a line or line range of a file
    rtl/sf/slv_sf_pkg.sv 73 header of a virtual class that is used only for its type and never constructed
    cover cg_sf_result.op_x_outcome.wrback_x_retry a WrBack is either legal or refused
 
-An exclusion is only for code or a bin that the design cannot reach, and its reason says why. A path that can be reached but that no test reaches needs a test, not an exclusion.
+An exclusion is for code or a bin that the design cannot reach, or for lines that run but that Verilator does not count (the opcode maps of ``slv_hport_ingress``, whose every arm the cover points show taken), and its reason says why. A path that can be reached but that no test reaches needs a test, not an exclusion.
+
+The report also fails when a file of ``rtl/`` gives no line point, unless ``scripts/coverage.py`` lists it as a file with no point and says why (a package, and two units that hold only instances and continuous assignments), when a unit other than the top has no branch point, and when a file belongs to no unit of the report.
 
 To measure some tests only, name them in ``TESTS``. The report then covers only what those tests reach, so it normally fails on the limits. The coverage builds of the top-level models are larger than those of ``make test``, so each build is allowed ``COVERAGE_BUILD_TIMEOUT`` seconds (default 5,400).
 

@@ -22,31 +22,55 @@ ports, so that a request can meet two other holders of its line.
 Running the proofs
 ------------------
 
-``make formal`` runs every task of every job in ``formal/`` as its own
-``sby -f`` process, from the repository root into
-``build/formal/<job>_<task>/``. ``FORMAL_JOBS`` tasks run at a time (default
-1), the longest first, each on one core. A task passes only when sby exits
-with status 0 and its status file reads PASS within ``FORMAL_TIMEOUT``
-(3,600 s). An undecided proof, a time-out or a missing tool fails the target.
-``make ci`` runs the target with ``FORMAL_JOBS=2`` beside the tests. To run
-one task by hand::
+Each task runs as its own ``sby -f`` process from the repository root, in its
+own folder ``build/formal/<job>_<task>/``, on one core. ``FORMAL_JOBS`` tasks
+run at a time (default 1), the longest expected first. Two targets choose the
+tasks.
 
-   sby -f --prefix build/formal/slv_trk_order formal/slv_trk_order.sby prove
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
 
-or through the target, with the same checks::
+   * - Target
+     - Tasks
+   * - ``make formal``
+     - Every task of every job in ``formal/``
+   * - ``make formal-ci``
+     - Every task except the ``abc pdr`` runs of the grant-stage ``reserve``
+       and ``progress`` tasks, whose properties it proves by k-induction in
+       ``reserve_induction`` and ``progress_induction``
+
+Every bounded proof runs at the same depth in both targets. The task table at
+the top of ``scripts/run_formal.py`` gives each task its targets, its
+wall-clock limit and its expected CPU time. A task passes only when sby exits
+with status 0 and its status file reads PASS before the limit. A task that
+reaches its limit, an undecided proof and a missing tool fail the target, and
+so does a task that the table does not list or a table row with no task. The
+script prints each task's result, wall-clock time and CPU time (user and
+system, the solvers included) as the task ends, then a summary with the total.
+
+To run one task by hand::
+
+   sby -f -d build/formal/slv_trk_order_prove formal/slv_trk_order.sby prove
+
+or through a target, with the same checks::
 
    make formal FORMAL_TASKS=slv_trk_order/prove
 
 A failing task leaves its counterexample in
-``build/formal/<job>_<task>/engine_0/trace.vcd``.
+``build/formal/<job>_<task>/engine_0/trace.vcd``. Each task has its own
+folder, and so its own status database, because two tasks of one job that
+open a shared database at the same moment can stop sby with an SQLite I/O
+error.
 
 Results
 -------
 
 A bounded proof (BMC) shows that no trace of at most the stated number of
-cycles after reset violates the property. An unbounded proof (``abc pdr``)
-holds for traces of every length. Run times are wall-clock times on one core
-of the build machine, as reported by ``make formal``.
+cycles after reset violates the property. An unbounded proof (``abc pdr``, or
+k-induction with ``smtbmc``) holds for traces of every length. Run times are
+the CPU time of the task and its solvers in the ``make formal-ci`` run given
+below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +83,7 @@ of the build machine, as reported by ``make formal``.
      - Kind
      - Depth
      - Result
-     - Run time
+     - CPU time
    * - A response goes to the link only for an outstanding tag, at most one
        per request, and a tag is freed only by its response
      - ``slv_hport``
@@ -68,7 +92,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 16
      - PASS
-     - 472 s
+     - 204 s
    * - A request is forwarded to the grant stage at most once per accepted
        tag
      - ``slv_hport``
@@ -84,11 +108,11 @@ of the build machine, as reported by ``make formal``.
      - ``slv_trk``
      - ENTRIES 4, NUM_HOSTS 2, NUM_MPORTS 1, EVICT_RESERVE 1, filter
        stand-in with every outcome the filter allows
-     - abc bmc3
+     - abc bmc3 after ``scorr`` and ``dc2``
      - bounded
      - 12
      - PASS
-     - 1,470 s
+     - 575 s
    * - A coherent read or WrBack is issued to memory only after the filter
        let it go (its ``SF_PROCEED``, its ``sf_trk_bi_done`` after
        ``SF_WAIT_BI`` or the wake of its eviction), a refused WrBack and an
@@ -134,7 +158,7 @@ of the build machine, as reported by ``make formal``.
      - unbounded
      - none
      - PASS
-     - 13 s
+     - 8 s
    * - A requester of ``slv_rr_arb``, whose pointer moves past every
        winner, is passed over at most N - 1 times before its own grant,
        counting the grants to others in cycles where it asks
@@ -144,36 +168,35 @@ of the build machine, as reported by ``make formal``.
      - unbounded
      - none
      - PASS
-     - 5 s for the four tasks
+     - about 1 s for the four tasks
    * - A REQ grant never takes an entry or slot of the RWD reserve, and an
        RWD grant never exceeds the pool
      - ``slv_qos``
      - NUM_HOSTS 2, NUM_PIPES 1, TRK_ENTRIES 4, DBUF_SLOTS 4
-     - abc pdr
+     - abc pdr, and smtbmc yices by k-induction
      - unbounded
-     - none
+     - none, and 20 for the induction
      - PASS
      - run with the row below
    * - Each arbiter credit stays between one weight of debt and two weights
        of turns, proved in the ``reserve`` task
      - ``slv_qos``
      - as above, weights 0 to 3
-     - abc pdr
+     - as above
      - unbounded
-     - none
+     - as above
      - PASS
-     - 853 s for the whole ``reserve`` task, in a separate run at a load
-       average of about 15
+     - 264 s for the whole ``reserve`` task, 2 s for
+       ``reserve_induction``
    * - An RWD head of an unregulated host is granted within 16 cycles while
        the pool has room for it, with the shared pool full of reads or not
      - ``slv_qos``
      - as above, weights 0 or 1
-     - abc pdr
+     - as above
      - unbounded
-     - none
+     - as above
      - PASS
-     - 340 s, in a run of the grant-stage tasks alone at a load average of
-       about 15
+     - 355 s for ``progress``, 3 s for ``progress_induction``
    * - A read is granted (its ``SF_PROCEED``, its ``sf_trk_bi_done`` or the
        wake of its eviction) only while no other host may hold its line in
        conflict with it: no owner for RdNC and RdS, no holder for RdE
@@ -184,7 +207,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 20
      - PASS
-     - 170 s
+     - 72 s
    * - While no back-invalidate of a line is waiting, a host that owns the
        line is its only holder
      - ``slv_sf``
@@ -226,7 +249,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 31
      - PASS
-     - 1,046 s
+     - 1,062 s
    * - A host write reaches memory only from an owner of the block's current
        tenure, and no host write reaches a block between the start of its
        sanitize and its command result
@@ -245,7 +268,7 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 24
      - PASS
-     - 86 s
+     - 34 s
    * - The two owner-set properties above, in the ``move`` task
      - as above
      - as above, with one ADD and one MOVE and every input but host 1's
@@ -254,96 +277,206 @@ of the build machine, as reported by ``make formal``.
      - bounded
      - 60
      - PASS
-     - 217 s
+     - 118 s
 
-Run times are from one run of ``make formal FORMAL_JOBS=2`` on the 8-core
-build machine while other builds ran beside it, at a load average of 14 to
-16. Each time is the wall-clock time of one task on one core, set-up
-included, as ``make formal`` prints it.
+The times below are from one run of ``make formal-ci FORMAL_JOBS=2`` on the
+8-core build machine while tests and a layout ran beside it, at a load average
+of about 19. CPU time is the user and system time of the task's sby process
+and every solver it waited for. Wall clock includes the set-up. The run used wider
+limits. The limits shown are those of the task table in
+``scripts/run_formal.py``, set after the run at about three times each task's
+CPU time, rounded up to a whole minute, and at least 120 s. Every task of the
+run ended within them.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Task
-     - Run time
+     - Result
+     - CPU time
+     - Wall clock
+     - Limit
+   * - ``slv_hport_tags``
+     - cover
+     - PASS
+     - 8 s
+     - 11 s
+     - 120 s
    * - ``slv_hport_tags``
      - prove
-     - 472 s
-   * - ``slv_hport_tags``
-     - cover
-     - 13 s
-   * - ``slv_trk_order``
-     - prove
-     - 1,470 s
+     - PASS
+     - 204 s
+     - 253 s
+     - 660 s
    * - ``slv_trk_order``
      - cover
-     - 29 s
-   * - ``slv_dbuf_slots``
+     - PASS
+     - 14 s
+     - 23 s
+     - 120 s
+   * - ``slv_trk_order``
      - prove
-     - 13 s
+     - PASS
+     - 575 s
+     - 1,051 s
+     - 1,740 s
    * - ``slv_dbuf_slots``
      - cover
-     - 6 s
+     - PASS
+     - 3 s
+     - 5 s
+     - 120 s
+   * - ``slv_dbuf_slots``
+     - prove
+     - PASS
+     - 8 s
+     - 12 s
+     - 120 s
    * - ``slv_rr_bound``
-     - n2, n3, n4 and n12
-     - 1 s, 1 s, 1 s and 2 s in ``.ci/run``
-   * - ``slv_qos_progress``
-     - reserve
-     - 118 s
-   * - ``slv_qos_progress``
-     - progress
-     - 183 s
+     - n12
+     - PASS
+     - 1 s
+     - 3 s
+     - 120 s
+   * - ``slv_rr_bound``
+     - n2
+     - PASS
+     - 0 s
+     - 1 s
+     - 120 s
+   * - ``slv_rr_bound``
+     - n3
+     - PASS
+     - 0 s
+     - 2 s
+     - 120 s
+   * - ``slv_rr_bound``
+     - n4
+     - PASS
+     - 0 s
+     - 1 s
+     - 120 s
    * - ``slv_qos_progress``
      - cover
+     - PASS
+     - 2 s
      - 4 s
+     - 120 s
+   * - ``slv_qos_progress``
+     - progress_induction
+     - PASS
+     - 3 s
+     - 6 s
+     - 120 s
+   * - ``slv_qos_progress``
+     - reserve_induction
+     - PASS
+     - 2 s
+     - 4 s
+     - 120 s
    * - ``slv_sf_inclusion``
-     - prove
-     - 170 s
+     - cover
+     - PASS
+     - 60 s
+     - 86 s
+     - 180 s
    * - ``slv_sf_inclusion``
      - narrow
-     - 86 s (46 s with one set)
-   * - ``slv_sf_inclusion``
-     - cover
-     - 101 s
+     - PASS
+     - 34 s
+     - 49 s
+     - 120 s
    * - ``slv_sf_inclusion``
      - narrow_cover
-     - 72 s (40 s with one set)
-   * - ``slv_owner``
+     - PASS
+     - 33 s
+     - 46 s
+     - 120 s
+   * - ``slv_sf_inclusion``
      - prove
-     - 1,046 s
-   * - ``slv_owner``
-     - move
-     - 217 s
-   * - ``slv_owner``
-     - move_cover
-     - 196 s
+     - PASS
+     - 72 s
+     - 104 s
+     - 240 s
    * - ``slv_owner``
      - cover
-     - 627 s
+     - PASS
+     - 265 s
+     - 352 s
+     - 840 s
+   * - ``slv_owner``
+     - move
+     - PASS
+     - 118 s
+     - 159 s
+     - 360 s
+   * - ``slv_owner``
+     - move_cover
+     - PASS
+     - 97 s
+     - 135 s
+     - 300 s
+   * - ``slv_owner``
+     - prove
+     - PASS
+     - 1,062 s
+     - 1,743 s
+     - 3,240 s
 
-Every task passed, and ``make formal`` took 2,544 s (42 minutes) of wall
-clock, against a sum of task times of 4,751 s. No task came within half of
-``FORMAL_TIMEOUT``. The script starts the tasks in the order of these times,
-longest first. After that run the ``narrow`` and ``narrow_cover`` tasks were
-given the filter's 4 sets and a depth of 24 in place of one set and 21. Their
-times in brackets are from the full run, and the others from
-``make formal FORMAL_TASKS=slv_sf_inclusion/narrow,slv_sf_inclusion/narrow_cover``.
-``make ci`` gives the proofs two slots while the tests run with the rest. The
-Known issues give the times of the last runs of ``.ci/run``.
+Every task passed. The run took 2,660 s of wall clock and 3,487 s of CPU time
+in all, of which the tracker and owner-set ``prove`` tasks took 2,562 s. The
+tracker ``prove`` task then had ``scorr`` and ``dc2`` applied before
+``abc bmc3``. Its row gives a later run of that task with ``sby`` alone, beside
+one other proof task at a load average of 12 to 14, which took 575 s of CPU
+time in place of the 1,500 s and 2,323 s of wall clock of the run. A later
+``make formal-ci FORMAL_TASKS=slv_trk_order/prove`` at a load average of about
+6 took 487 s of CPU time and 492 s of wall clock. With the new settings, the
+tasks of ``make formal-ci`` take about 2,560 s of CPU time. Their
+last step costs the most, because the run time of ``abc bmc3`` grows two to
+four times with every step near their depths. Of their wall-clock times in
+the run, the tracker task had finished step 10 after 421 s of 2,323 s, and the
+owner-set task step 29 after 1,009 s of 1,743 s. Every task of the run that
+used more than 10 s of CPU time ended within 1.7 times that time of wall
+clock.
+
+``make formal`` runs the same tasks and the ``abc pdr`` tasks ``reserve`` and
+``progress``. Run after the tasks above with
+``make formal FORMAL_JOBS=2 FORMAL_TASKS=slv_qos_progress/progress,slv_qos_progress/reserve``,
+``progress`` took 355 s of CPU time and 461 s of wall clock, and ``reserve``
+264 s and 333 s. In earlier runs of ``.ci/run``, ``progress`` took 512 s to
+3,515 s and ``reserve`` 44 s to 539 s of wall clock (see `Induction`_). The
+two induction tasks that replace them in ``make formal-ci`` took 3 s and 2 s
+of CPU time.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof, when its filter still answered every lookup with
 ``SF_PROCEED``, was stopped after about 8 minutes without a result. The host
-port depth keeps its task well inside 10 minutes on a shared machine. The
-tracker proof with the filter stand-in uses ``abc bmc3``, whose run time grows
+port depth keeps its task well inside 10 minutes on a shared machine. Its AIG
+under ``abc bmc3`` had used 118 s of CPU time and was still in step 14 (of
+steps 0 to 15) when it was stopped, against 204 s for the whole task with
+``smtbmc bitwuzla``, so the task keeps bitwuzla. The tracker proof with the filter stand-in uses ``abc bmc3``, whose run time grows
 about threefold with every step (steps 9 to 11 ended after 61 s, 319 s and
-1,461 s of the run above), so 12 is the depth that ends in about 25 minutes
-on the shared machine. With ``smtbmc yices`` step 8 alone took 10 minutes. The
-cover statements below show that these depths reach a full tracker, an entry
-issued after an older entry of its line has woken, an eviction's lookup, a
-read granted by ``sf_trk_bi_done``, a refused WrBack and a tag answered and
-accepted again.
+1,461 s of an earlier run of ``make formal``), so 12 is the depth that ends in
+about 25 minutes on the shared machine. With ``smtbmc yices`` step 8 alone took
+10 minutes.
+
+Other settings of ``abc bmc3`` were tried on the tracker task's AIG, each run
+to frame 9 (``bmc3 -F 10``) on the same loaded machine and compared by CPU
+time. The default solver took 79 s, Glucose (``-g``) 82 s, and ``scorr`` and
+``dc2`` applied before ``bmc3`` 59 s. CaDiCaL (``-c``) was stopped after frame
+7, which it reached after 41 s of wall clock against 23 s for the default
+solver at the same load. To the task's full depth, ``scorr`` and ``dc2`` cut
+the conflicts of the last step from 2,025,362 to 1,200,097 and the CPU time
+from 1,500 s to 575 s, so the task uses them. ``scorr`` merges latches that
+are equal in every reachable state, which keeps every property, and the
+tracker fault of `Faults the proofs catch`_ still fails at step 3 with its
+trace written.
+
+The cover statements below show that the tracker and host port depths reach
+a full tracker, an entry issued after an older entry of its line has woken, an
+eviction's lookup, a read granted by ``sf_trk_bi_done``, a refused WrBack and
+a tag answered and accepted again.
 
 The snoop filter's ``prove`` task is bounded at 20 steps. The filter clears
 its 4 sets in the first 5 of them, so the task covers the first 15 cycles in
@@ -387,7 +520,9 @@ in the same way. A copy of the harness that answers memory in the cycle after
 each request, lowest record first, and ends every sanitize and flush at once,
 with the hosts and commands still free, was no faster. Run with ``sby`` to
 depth 60, its steps 25 to 28 ended after 71 s, 130 s, 253 s and 556 s, and it
-was stopped during step 29 after 14 minutes. That copy is not kept.
+was stopped during step 29 after 14 minutes. That copy is not kept. With
+``scorr`` and ``dc2`` applied before ``abc bmc3``, the task needed 794,675
+conflicts to end step 28 against 567,432 without them, and was stopped.
 
 The ``move`` task proves the same assertions to 60 steps, past the gaining
 host's read, in a narrower environment. It scripts the ADD and the MOVE and
@@ -408,9 +543,44 @@ a request. In simulation, ``slv_owner_chk.sv`` follows such MOVEs at full size
 Induction
 ---------
 
-The data buffer and grant-stage proofs use ``abc pdr`` and are unbounded,
-without helper invariants. All three of their ``pdr`` tasks passed in the run
-above. Plain k-induction does not close the data buffer proof: with
+The data buffer proof and the grant-stage ``reserve`` and ``progress`` tasks
+use ``abc pdr`` and are unbounded, without helper invariants. The data buffer
+task passed in the run above, and the two grant-stage tasks in the runs given
+under Results.
+
+The grant-stage properties are also proved by k-induction, in the
+``reserve_induction`` and ``progress_induction`` tasks (``smtbmc yices``,
+``mode prove``, depth 20), which ``make formal-ci`` runs in place of the two
+``pdr`` tasks. sby runs ABC's PDR with its anytime schedule, which gives each
+property a share of wall-clock time in every pass and starts it again when
+the share runs out. The work done before a proof closes therefore shrinks on
+a loaded machine, and ``progress`` took from 512 s to 3,515 s in four runs of
+``.ci/run``. PDR with the schedule turned off (``abc pdr -l``) had reached
+frame 16 of ``progress`` after 566 s at a load average of about 20, with the
+reserve and credit properties taken as assumptions, and was stopped. Plain k-induction of ``progress`` at depth
+24, with the reserve and credit properties assumed, failed from account states
+that no trace reaches, in which a host's ``used_q`` in ``slv_qos_account``
+differed from the entries the harness counts for it.
+
+With ``SLV_FORMAL_INDUCTION`` the harness asserts these invariants beside the
+task's own properties, so the induction proves them together:
+
+* Each host's ``used_q`` in the entry and slot accounts equals the harness's
+  count of what the host holds plus the frees the account has registered but
+  not yet applied (``free_q``).
+* Each host holds at most 3 entries and 4 slots, and all hosts together hold
+  no more.
+* From the second cycle after reset, ``charge_sum_q`` equals the sum of the
+  hosts' ``used_q`` one cycle earlier, ``grant_cost_q`` equals a grant one
+  cycle earlier, ``min_q`` is 0 and ``settle_q`` is low.
+
+The induction step, which smtbmc tries from the depth of 20 downwards, succeeded at
+step 18 in ``reserve_induction`` and at step 4 in ``progress_induction``.
+Neither task depends on the machine's load, because smtbmc and yices have no
+time-based schedule. ``progress_induction`` keeps the weights of 0 and 1 of
+the ``progress`` task.
+
+Plain k-induction does not close the data buffer proof: with
 ``smtbmc yices`` in ``mode prove`` at depth 10, the base case passes and the
 induction step fails on the free count reported to the grant stage. The slot
 proof therefore stays on ``abc pdr``, which needs no helper invariant for it.
@@ -979,6 +1149,13 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_qos_progress`` reserve
      - ``slv_qos_account``: REQ uses the RWD limit
      - FAIL at step 4, a REQ is granted into the RWD reserve
+   * - ``slv_qos_progress`` reserve_induction
+     - ``slv_qos_account``: REQ uses the RWD limit
+     - FAIL at step 4 of the base case, a REQ is granted into the RWD reserve
+   * - ``slv_qos_progress`` progress_induction
+     - ``slv_qos``: a host's REQ head is always picked before its RWD head
+     - FAIL at step 17 of the base case, an RWD head waits 16 cycles while
+       the pool has room
    * - ``slv_sf_inclusion`` prove
      - ``slv_sf`` behind a wrapper (not kept) that reports a read's
        ``SF_WAIT_BI`` as ``SF_PROCEED`` and drops its ``sf_trk_bi_done``

@@ -35,12 +35,20 @@ Features not built
        makes one requester lose its bank eleven times. The memory port write
        arbiter carries the same check, but no mutant changes it.
        ``slv_qos_wrr_chk`` cannot see a grant stage that never refills its
-       credits, so only the share tests catch M046. That M121's proof
+       credits, so only the fairness tests catch M046. That M121's proof
        still catches a fault under its R beat order was shown once, with
        trial faults outside the table, and no run repeats it. ``hport_smoke``
        checks that a BIRSP overrun is logged once over two waiting cycles
        only, because the port returns its first credit one cycle after it
-       opens. The equivalence proofs sample ``rst_n`` once a cycle.
+       opens. The equivalence proofs sample ``rst_n`` once a cycle. The rows
+       of a shared faulty copy are judged against that copy with no fault
+       selected, not against the unchanged sources, so a fault in the
+       selection itself would show only as a baseline failure. The survey
+       tries only the unit tests of a row's unit, so no row names a top-level
+       test, and it ranks tests by one CPU measurement each on a loaded
+       machine, so a row may name a test that is not the very cheapest. A
+       shared copy that fails to build reports every one of its rows as
+       no-build rather than retrying them one by one.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) covers the gaining
        host's reads after a MOVE only in its ``move`` task, to depth 60, which
@@ -66,14 +74,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``sanitize_full_block``
-     - Not run to completion at the top level. A 256 MB block needs at least
-       2,097,152 cycles of sanitize writes, and the full-size top-level model
-       simulates 28 to 160 cycles a second, so the test list caps the run at
-       30,000 cycles (``+max_cycles``). The unit tests
-       ``ras_sanitize_full_block`` and ``ras_sanitize_full_block_1way``
-       sanitize a whole 256 MB block and check every line from the memory
-       port side.
    * - ``port_rate_drs_reduced``, ``port_rate_rwd_reduced``,
        ``port_rate_ndr_reduced``
      - The reduced build's 64 tracker entries and 64 slots cannot cover the
@@ -100,20 +100,19 @@ Failing tests
        a copy of the arbiter, host 2 (weight 3) is the worst at 90.8%, so the
        credit loop leaves little room for any order of service. The test
        stops after 20 errors, so the figure is the worst up to that point.
+   * - ``trk_proof_wrback_pair``
+     - Tracker unit test at proof size. Its first case needs two reads and
+       two WrBacks of one line live together, and the proof-size tracker
+       keeps one of its 4 entries for evictions, so the testbench never sends
+       the second WrBack and reports that it waits behind older requests. The
+       same test passes at full size (``trk_full_wrback_pair``).
    * - ``load_class_random_reduced_s22``
      - At a memory latency of 250 cycles the test's twelve rounds, which have
        a fixed length in cycles, carry 4,573 to 5,826 transactions, under the
        test's own floor of 8,000 (5,766 in the last run). Every load class check passes.
-   * - ``coherent_hit_rate``
-     - Pipeline 0 counts 4,996 RdS hits in 10,000 cycles against the 4,999
-       that the test needs for one every two cycles, and pipeline 1 counts
-       5,000. The test counts a read as its host sends it, and the count moves
-       with the backlog ahead of the filter at the window's edges (see
-       Top-level checks below). The full-size ``coherent_hit_rate_4way``
-       passes with 5,001 and 5,000.
    * - ``coherent_hit_rate_4way_reduced``
      - With the shared block on both memory ports, RdS hits are accepted at
-       0.243 and 0.242 a cycle against 0.5, for the entry-pool reason given
+       0.242 and 0.243 a cycle against 0.5, for the entry-pool reason given
        for ``coherent_hit_rate_reduced``.
    * - ``coherent_private_mix``
      - Beside RdS hits at 0.665 a cycle, the private delivery of four hosts
@@ -145,52 +144,16 @@ Missed targets
    * - Ten minutes for lint, elaboration and tests on a clean checkout
        (``.ci/run``)
      - Best figure 876 seconds, after the builds were shared between tests
-       and short runs compiled without optimisation. The top-level testbench
-       takes 5 to 12 minutes to compile with Verilator, and the suite has
-       grown since. Missed after two attempts. With the proofs, models and
-       mutants added to ``make ci``, the last ``.ci/run`` on a clean checkout
-       took 3,967 s on eight cores: 2,216 s of tests beside 2,274 s of
-       proofs, then 214 s of models and about 1,480 s of mutants (129 rows
-       and the equivalence proofs of ten). Each mutant's model folder keeps
-       only its executable once linked and loses it after its test, so the
-       build folder ended at 6.4 GB. Earlier runs took 3,093 s, 3,691 s and
-       6,431 s, the last because the grant-stage progress proof took 3,515 s
-       (see Proof run time).
-   * - 90% of lines and of branches in every unit and every cover point hit
-       (``make coverage``)
-     - Missed after two attempts, because no run has reached the end of the
-       test list. The last run measured the RTL of f25386f
-       (``rtl/`` last changed in 0781b34) with the testbench of 3e8e3f5, apart
-       from an earlier version of ``edge_birsp_overrun`` that failed.
-       ``make coverage`` built
-       every model, and its remaining tests were then run on those models
-       with the runner's own ``run_one`` in two queues, edge tests first, until
-       the run was stopped. 292 of the 339 tests left coverage data. 279
-       passed, 10 known issues failed as listed, and three failed that are
-       not listed: both ``edge_birsp_overrun`` tests in that earlier version,
-       and ``edge_error_rows_reduced``, which stops on its watchdog with
-       requests of both hosts outstanding and memory idle at cycle 26,453,
-       and failed the same way without coverage on f25386f. That was a slot
-       that a REQ of unknown opcode held for good, and it has since been fixed. The 47 tests not
-       measured are ``sanitize_full_block`` (left out), the two
-       ``edge_sf_marked_way`` tests, ``ras_sanitize_full_block`` and
-       ``ras_sanitize_full_block_1way`` (stopped), and 42 full-size top-level
-       tests: every ``qos_``, ``ras_``, ``load_class_`` and ``port_rate_``
-       test of ``dv/tb/tb_full_small.f``, ``port_reset_register_traffic``,
-       ``port_error_counts``, ``capacity_random_coherent_s3``,
-       ``coherent_hit_rate``, ``coherent_hit_rate_4way``,
-       ``coherent_private_mix`` and ``coherent_private_split``. On the tests
-       measured, every unit reached 90% of its lines and branches (lowest:
-       data buffer branches, 38 of 42), and the cover points hit 216 of 222
-       bins. The missed bins are ``cg_error_case.cp_row.birsp_overrun``,
-       ``cg_sf_lookup.cp_way.hit_marked`` with its three crosses, and
-       ``cg_sf_result.op_x_outcome.rdnc_x_retry``. The present
-       ``edge_birsp_overrun`` and ``edge_sf_marked_way`` are aimed at the
-       first five and pass in ``make test``. Measured on their own
-       afterwards with the same flow, ``edge_birsp_overrun_reduced`` hits
-       the first, and ``edge_sf_marked_way_reduced`` hits none of the four
-       marked-way bins. ``rdnc_x_retry`` was hit in the earlier partial run and
-       has no test aimed at it.
+       and short runs compiled without optimisation. Missed after two
+       attempts. The aim is now half an hour for the whole of ``make ci``,
+       with coverage, proofs, models and mutants.
+   * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
+       about 200 CPU-minutes (``.ci/run``)
+     - Missed after two attempts. Best figure 1,780 s of wall clock and
+       11,843 s of CPU time, with lint in the checks lane. With lint after
+       the proofs the last run took 2,166 s and 15,797 s, because the proofs
+       took 2,067 s against 1,524 s in the best run, on the same tasks. The
+       proofs' time follows the machine's load.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
        at 450 MHz at the slow corner and hold at the fast corner
        (``make pnr``)
@@ -288,12 +251,8 @@ Weaknesses found by reading
        through the lookup register's refill in the same cycle. This path has
        not been timed.
    * - ``slv_trk``
-     - Tracker unit test ``trk_proof_wrback_pair`` fails. Its first case
-       needs two reads and two WrBacks of one line live together, and the
-       proof-size tracker keeps one of its 4 entries for evictions, so the
-       testbench never sends the second WrBack and reports that it waits
-       behind older requests. The same test passes at full size
-       (``trk_full_wrback_pair``).
+     - No unit test sends two reads and two WrBacks of one line at proof
+       size, because ``trk_proof_wrback_pair`` cannot (see Failing tests).
    * - ``slv_trk``
      - In the link stage a WrBack selects the successor of the issued entry
        of its line through a 128-way select and decodes it into the count of
@@ -342,9 +301,10 @@ Weaknesses found by reading
        PDR under sby's anytime schedule, which times out each property by the
        clock, so their run time follows the machine's load: ``progress`` took
        564 s, 3,515 s, 759 s and 512 s in four runs of ``.ci/run``, against the 3,600 s
-       limit of ``make formal``, and ``reserve`` 539 s and 44 s. A run over
-       the limit fails CI. ``make formal`` starts both first, so that a long
-       run does not also push CI past its time. PDR with the anytime schedule
+       limit of ``make formal``, and ``reserve`` 539 s and 44 s. They run in
+       ``make formal`` only. CI runs their k-induction forms
+       (``progress_induction`` and ``reserve_induction``), which prove the same
+       properties with proved account invariants in a few seconds. PDR with the anytime schedule
        turned off (``abc pdr -l``, which toggles sby's ``-l`` back off) had
        not finished ``progress`` after 8 minutes, with or without the reserve
        and credit properties taken as assumptions, and was stopped.
@@ -359,14 +319,26 @@ Weaknesses found by reading
      - ``coherent_hit_rate`` reaches 0.500 a cycle per pipeline because its
        seed gives the shared block two interleave ways. With one way it
        measures 0.25, the limit of one memory port's data bus, so the test
-       measures the filter only when the memory side is wide enough. The test
-       counts a read in the cycle the host sends it, not when the filter
-       takes it. Each filter runs at exactly one lookup every two cycles, so
-       the count moves with the backlog of reads queued ahead of the filter
-       at the window's two edges. With seed 1 pipeline 0 counts 4,996 against
-       the 4,999 needed (``make test TESTS=coherent_hit_rate``), although
-       counters added to a copy of the filter show each pipeline taking 5,000
-       lookups in a 10,000-cycle stretch of the loop, with no idle cycle.
+       measures the filter only when the memory side is wide enough.
+       ``coherent_hit_rate_4way`` interleaves the block over every memory
+       port for that reason. The hit rate tests count an RdS as a hit when
+       its lookup ends in ``SF_PROCEED``, which an RdS miss that fills a free
+       way also gives, so that the line was held rests on the port checks (no
+       BIInv, no line found not held) and the filter inclusion checker. A
+       filter that takes a lookup every two cycles counts exactly 5,000 in
+       the 10,000-cycle window, which is what the test needs, so a filter
+       that drops one lookup in the window fails.
+   * - Top-level checks
+     - ``edge_sf_victim_read_reduced`` predicts the victim way from the
+       first-free-way and victim-pointer rules of the Design description, so
+       it fails if either rule changes. Only the coverage run shows that its
+       read met the marked way, because the ports cannot show it.
+       ``edge_slot_pool_full_reduced`` checks the RWD reserve through write
+       progress and the reference model only, and does not check that REQ
+       grants stop at the reserve, which is not visible at the ports.
+       ``edge_sf_marked_way`` sends its reads after the eviction has started,
+       so they wait behind the eviction in the tracker and never meet the
+       marked way that its name refers to.
    * - Top-level checks
      - The QoS share checks count a host's requests per pipeline as they are
        transferred at its port, not as they are granted. In any window the two
@@ -396,3 +368,24 @@ Weaknesses found by reading
        before a response (``+load_lag``), and its upper bound is loose, so it
        catches a class that is too high only on a nearly idle device. Most
        top-level tests run one seed.
+   * - Coverage
+     - ``make coverage`` merges the data of every test of the list, the
+       known issues included. It matches cover point bins by name and sums
+       them over every bound instance and both builds, and it does not read
+       a bin's kind, which is safe only while ``dv/cov`` holds no
+       ``illegal_bins`` or ``ignore_bins``. Verilator gives no point for cover
+       properties, toggles or expressions, so the figures are of lines and
+       branches only. A code waiver may cover any range of a file. The 24
+       unreached points in ``build/coverage/holes.txt`` include the data
+       buffer's branches for one pipeline or one bank (``slv_dbuf`` lines
+       101, 108, 113 and 119), default arms in ``slv_dcm`` (lines 276 and
+       491) and lines of the RAS walkers (``slv_ras_sanitize`` 61,
+       ``slv_ras_scrub`` 141), which may be unreachable but are not excluded,
+       because that has not been shown for each.
+   * - Mutant table
+     - The 129 rows hold 120 distinct faults, because M008 and M092, M022
+       and M133, M025 and M136, M026 and M138, M027 and M119, M045 and M062,
+       M021 and M063, and M039, M058 and M108 make the same change on the
+       same line. Rows with an equivalence proof still run their test first,
+       which cannot kill them (M054 on ``trk_full_random``, M048 on
+       ``mport_full_random``, M121 on ``mport_full_ras``).

@@ -101,6 +101,23 @@ leaves another host with a conflicting copy, when an owned line has a second
 holder once no BIInv for it is waiting, and when a BIInv goes out twice for
 one line, to the host whose read caused it or outside the host's ranges.
 
+The bound checkers run in every cycle of every top-level test, so they are
+written to cost little in Verilator. A check that concerns one entry, slot or
+tag compares against the table only in a cycle in which an event names it.
+The tracker checkers search the entries only for a host that takes an NDR or a
+DRS in that cycle, the filter inclusion checker compares the pending BIInvs and
+the reads in progress only for a host that takes a BIInv, and the host port
+checker looks for the oldest response inside only when a BISNP transfers.
+Entry states are decoded once into bit vectors, and counts of set bits use
+``$countones``. The round-robin checker (``dv/chk/slv_rr_arb_chk.sv``) updates
+its wait counts only on an advance or when a counted request leaves, and flags
+a count that reaches N as it is written, so the bound is still checked in every
+cycle. Verilator copies every signal that a concurrent assertion reads in every
+cycle, so an assertion reads a small signal that selects the indexed element
+(the owner set of one block, for example) rather than the whole array. When you
+add a checker, keep to these rules, and compare the run time of a random test
+before and after with ``perf record`` on the test's executable.
+
 Reference model
 ---------------
 
@@ -264,9 +281,17 @@ Test plan
 
 Status is the result of the last run of each test on the RTL as it stood at
 that run. The tests that fail on a disagreement between the design and the
-specification, or that cannot finish in a CI run, are marked ``xfail:`` in
-``dv/tests.list`` and listed under Known issues. A test and its ``_reduced``
-twin share a row, and so do the seeds of one test.
+specification are marked ``xfail:`` in ``dv/tests.list`` and listed under
+Known issues. A test and its ``_reduced`` twin share a row, and so do the
+seeds of one test.
+
+CI runs the tests of ``dv/tests.list`` (``make test``). A test that needs more
+time than CI allows is listed in ``dv/tests_long.list`` instead, which
+``make test-long`` runs and every release runs beside ``make test``. The
+tables below list the tests of both lists. Tests outside CI, at the end of
+this section, says which tests are in the long list and why, and
+Specification items in CI names the CI test that keeps each feature, target
+and directed case of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +438,54 @@ the filter or the table, illegal WrBack, a full table, an eviction whose
 victim shares its requester's hash, a marked way, the port-reset walk, the
 block flush, a flush whose last operations are still in the set pipeline
 when the table empties (``flush_drain``), the clear after reset and random
-traffic, at full size on both
-pipelines, at reduced size, with one pipeline, with 16 sets and with 64 KB
-blocks.
+traffic. Each parameter set of ``slv_sf`` is its own model, because every
+parameter below changes the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Parameters
+     - List
+     - Why it is built
+   * - ``slv_sf_tb_full``
+     - 8 hosts, 1,024 sets, 16 table entries, pipeline 0, 256 MB blocks
+     - CI
+     - The filter half of the full build. The mutant rows of the filter name
+       its tests.
+   * - ``slv_sf_tb_reduced``
+     - 2 hosts, 64 sets, 4 table entries, pipeline 0, 256 MB blocks
+     - CI
+     - The filter half of the reduced build, with a table small enough to
+       fill
+   * - ``slv_sf_tb_single``
+     - One pipeline, 2 hosts, 64 sets, 8 table entries
+     - CI
+     - The only build whose line addresses carry no pipeline bit, as in the
+       filter inclusion proof
+   * - ``slv_sf_tb_tiny``
+     - 2 hosts, 16 sets, 4 table entries, pipeline 1
+     - CI
+     - The fewest sets a way holds, and pipeline index 1, which sets the
+       pipeline bit of every line rebuilt from a way and of every
+       back-invalidate tag
+   * - ``slv_sf_tb_full_pipe1``
+     - As ``slv_sf_tb_full``, pipeline 1
+     - long
+     - Pipeline 1 is in ``slv_sf_tb_tiny``, and the full size in
+       ``slv_sf_tb_full``. Both halves at full size run in every top-level
+       test of the full build.
+   * - ``slv_sf_tb_reduced_block16``
+     - As ``slv_sf_tb_reduced``, 64 KB blocks
+     - CI
+     - Its evictions reach the case of an eviction that finds no record
+       (``OP_EVICT`` in ``slv_sf_decide``), which no other filter unit build
+       reaches.
+   * - ``slv_sf_tb_block16``
+     - As ``slv_sf_tb_full``, 64 KB blocks
+     - long
+     - The filter half of ``dv/tb/tb_full_small.f``, which most top-level
+       tests run
 
 Dynamic capacity
 ~~~~~~~~~~~~~~~~
@@ -533,7 +603,9 @@ the result.
        ``ras_sanitize_full_block_1way`` in ``dv/unit/ras`` write a whole
        256 MB block at the unit's own ports and check that every line is
        written once.
-     - fails (known issue 1); the unit tests pass
+     - passes in ``make test-long`` (the ADD took 2,097,189 cycles against a
+       floor of 2,097,152, and the run ended at cycle 2,100,029), and the
+       unit tests pass
 
 QoS and load class
 ~~~~~~~~~~~~~~~~~~
@@ -582,7 +654,7 @@ to hosts by block owner.
        that writes, the 4 RWD credits of its port. Each host reaches at least
        half of its rate.
      - passes reduced (worst excess at the memory ports 16.75 against 20.50),
-       fails at full size (known issue 6). With the expected rate halved in
+       fails at full size (see Known issues). With the expected rate halved in
        a copy of the test, the reduced run failed on every regulated host.
    * - ``qos_min_reserve``, ``_reduced``
      - Host 0, and later half of the hosts, stop taking responses and hold
@@ -802,7 +874,7 @@ Host port rates and error counts
        (NDR)
      - At least one beat or message a cycle over 4,000 cycles after 2,000
        cycles of warm-up
-     - passes at full size, fails reduced (known issue 2)
+     - passes at full size, fails reduced (see Known issues)
    * - ``port_error_counts``, ``_reduced``
      - Duplicate tags, bad BIRSPs and REQ and RWD overruns on hosts 0 and 1,
        300 REQ duplicates on host 0, single counters cleared, a link port
@@ -818,6 +890,18 @@ In these tests hosts loop RdS over their own shared lines, each held by that
 host and one other and dropped silently before the read, so that every read
 is a filter hit without a back-invalidate.
 
+The hit rate tests count an RdS hit where its pipeline accepts it, at the
+filter port (Design description, Snoop filter, Tracker interface). A monitor
+bound into each ``slv_sf`` (``slv_tb_lookup_monitor``) counts the RdS lookups
+that transfer inside the window, with ``trk_sf_lookup_valid`` and
+``sf_trk_read_ready`` high, and whose outcome is ``SF_PROCEED``. It also
+counts every lookup taken and every cycle in which ``sf_trk_read_ready`` was
+high but no lookup transferred, and the test prints both. The tests used to
+count a read when its host sent it. That count moves with the backlog of reads
+queued ahead of the filter at the window's two edges, and with seed 1 it gives
+4,996 in pipeline 0 while the filter takes 5,000 lookups. The host-side count
+is still printed beside the filter's.
+
 .. list-table::
    :header-rows: 1
 
@@ -827,23 +911,22 @@ is a filter hit without a back-invalidate.
      - Status
    * - ``coherent_hit_rate``, ``_reduced``
      - RdS hits from every host, half of the lines in each pipeline
-     - Each pipeline accepts at least one RdS hit every two cycles over
-       10,000 cycles, with no BIInv and no line found not held
-     - passes at full size, fails reduced (known issue 3)
+     - Each pipeline's filter takes at least 5,000 RdS hits in a window of
+       10,000 cycles (one every two cycles). Every RdS of the window gets
+       ``SF_PROCEED``, no BIInv is sent and no line is found not held
+     - passes at full size, fails reduced (see Known issues)
    * - ``coherent_private_mix``, ``_reduced``
      - Half of the hosts send private traffic below the memory ports' rate,
        first alone and then beside RdS hits of the other half
      - Private delivery beside the hits is at least 97% of that alone, each
        pipeline takes at least one coherent read every 16 cycles, no BIInv
-     - fails at full size (known issue 4), passes reduced
+     - fails at full size (see Known issues), passes reduced
    * - ``coherent_hit_rate_4way``, ``_reduced``
      - As ``coherent_hit_rate``, with the shared block interleaved over every
        memory port at a 256 B granule, so that no single memory port limits
        the rate
-     - Each pipeline accepts at least one RdS hit every two cycles over
-       10,000 cycles (Design description, Snoop filter), with no BIInv and
-       no line found not held
-     - passes at full size, fails reduced (known issue 3)
+     - As ``coherent_hit_rate``, counted at the filter port in the same way
+     - passes at full size, fails reduced (see Known issues)
    * - ``coherent_private_split``, ``_reduced``
      - Half of the hosts send private traffic to lines of pipeline 0 only, at
        an issue rate of 8%, first alone and then beside RdS hits of the other
@@ -1039,6 +1122,27 @@ error records by host and tag.
      - No read answered while host 0 holds its BIInvs, every read returns
        host 0's data once it answers, the lines read back afterwards
      - passes
+   * - ``edge_sf_victim_read_reduced``
+     - Host 0 owns the eight lines of a filter set, filled in way order, and
+       host 1 sends a ninth line's RdS and right behind it a read of the line
+       that the victim pointer picks (RdNC, RdS or RdE, one a round), so that
+       the read looks up while its way is marked. A first eviction in the
+       same half gives the pointer.
+     - The victim's read is not answered while host 0 holds the eviction's
+       BIInv and then returns host 0's data. Host 0 gets BIInvs for the
+       victim alone after an RdNC, and for the victim and the next way after
+       an RdS or RdE, whose retried lookup misses in the full set. The lines
+       read back afterwards.
+     - passes
+   * - ``edge_slot_pool_full_reduced``
+     - Host 0 sends 40 RdNC to lines of one pipeline and holds DRS ready
+       low, so that reads back from memory keep their slots and fill the shared
+       slot pool. Host 1 then sends 16 WrNC to lines of the same pipeline.
+       Pipeline 0 first, then pipeline 1.
+     - Every write is answered within 20,000 cycles through the RWD reserve
+       while the reads wait for DRS ready, and every read is answered once
+       DRS ready returns
+     - passes
 
 These behaviours of the Interface specification still have no top-level test:
 outputs held at their reset values while ``rst_n`` is low, ready held low
@@ -1046,11 +1150,207 @@ during initialisation, a REQ and an RWD that carry the same new tag in one
 cycle, requests that reach the device while a range commit is in progress,
 and a port reset during a RELEASE or MOVE of the host's block.
 
+Tests outside CI
+~~~~~~~~~~~~~~~~
+
+The tests below are in ``dv/tests_long.list`` and run with ``make test-long``.
+A random test finds bugs in proportion to its length, so the runs in CI keep
+their full length and the further seeds of a test run outside CI instead. CI
+keeps the first seed of each build and every seed that sets its own memory
+latency or order. A test that measures a target runs for the length that the
+target needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Why they run outside CI
+     - What CI keeps
+   * - ``private_random_s2``, ``_s4``, ``private_random_reduced_s2``
+     - Further seeds
+     - ``private_random_s1``, ``_s3`` (memory in order), ``_s21`` (latency
+       4), ``private_random_reduced_s1``, ``_s22`` (latency 250)
+   * - ``coherent_random_s2``, ``_s3``, ``coherent_random_reduced_s2``
+     - Further seeds
+     - ``coherent_random_s1``, ``coherent_random_reduced_s1``, ``_s23``
+       (memory in order)
+   * - ``capacity_random_s2``, ``_s3``, ``capacity_random_reduced_s2``
+     - Further seeds. At full size each seed of the three capacity tests
+       costs more than any directed test.
+     - ``capacity_random_s1``, ``capacity_random_reduced_s1``, ``_s22``
+       (latency 250)
+   * - ``capacity_random_refusals_s2``, ``_s3``,
+       ``capacity_random_refusals_reduced_s2``
+     - Further seeds, as above
+     - ``capacity_random_refusals_s1``, ``capacity_random_refusals_reduced_s1``
+   * - ``capacity_random_coherent_s2``, ``_s3``,
+       ``capacity_random_coherent_reduced_s2``
+     - Further seeds, as above
+     - ``capacity_random_coherent_s1``, ``capacity_random_coherent_reduced_s1``
+   * - ``qos_weighted_share_s2`` to ``_s8``, ``qos_weighted_share_reduced_s2``
+       to ``_s4``
+     - Further seeds. Every run judges the share in every 8,192-cycle window
+       of its 40,960 cycles, so one seed of each build checks the target at
+       its full length.
+     - ``qos_weighted_share``, ``qos_weighted_share_reduced``
+   * - ``load_class_random_s2``, ``load_class_random_reduced_s2``, ``_s30``
+     - Further seeds
+     - ``load_class_random``, ``load_class_random_reduced``, ``_s22``
+       (latency 250, see Known issues)
+   * - ``ras_poison_read_s2``, ``ras_poison_read_reduced_s2``
+     - Further seeds
+     - ``ras_poison_read``, ``ras_poison_read_reduced``
+   * - ``sanitize_full_block``
+     - The ADD writes 4,194,304 lines at two lines a cycle, so the run lasts
+       about 2,100,000 cycles of the full-size model with 256 MB blocks
+       (``dv/tb/tb_full.f``), which no other test uses. The list caps the run
+       at 2,200,000 cycles, about 5% above the 2,100,029 cycles of its last
+       run.
+     - ``ras_sanitize_full_block`` and ``ras_sanitize_full_block_1way``, which
+       write every line of a 256 MB block at the RAS unit's ports, and the
+       sanitize of every ADD at the top level, for example ``add_after_reset``
+       and ``ras_sanitize_write_error``
+   * - ``coherent_private_split_reduced``
+     - Each of its two phases lasts 1,536,000 cycles, which its limit on the
+       standard error of the ratio needs at the reduced build's rate.
+     - ``coherent_private_split``, which measures the same figure at full
+       size
+   * - ``trk_full_random_seed2``, ``trk_full_coherent_seed4``, ``_seed6``
+     - Further seeds
+     - ``trk_full_random``, ``trk_full_coherent``, ``trk_proof_random``,
+       ``_seed2``, ``trk_proof_coherent``
+   * - ``qos_full_random_seed2``
+     - Further seed
+     - ``qos_full_random``, ``qos_proof_random``, ``_seed2``
+   * - ``mport_full_random_seed2``
+     - Further seed
+     - ``mport_full_random``, ``mport_single_random``
+   * - ``sf_pipe1_evict``, ``sf_pipe1_wrback``, ``sf_pipe1_random``,
+       ``sf_full_block16_random``
+     - Their two snoop filter models hold parameter sets that other builds
+       already run (see the table under Coherent traffic), and each costs
+       more to compile than its tests take to run.
+     - The other filter unit builds, and every top-level test of the full
+       build
+
+The other unit testbenches are built once for each parameter set, and every
+one of these stays in CI, because each parameter changes the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Parameter sets
+     - Why each stays
+   * - ``dv/unit/trk``, ``dv/unit/qos``
+     - Full size, proof size
+     - The proof size has 4 entries and 2 hosts, as in the tracker and
+       grant-stage proofs, so that the sizes proved are also simulated.
+   * - ``dv/unit/dbuf``, ``dv/unit/csr``
+     - Full size, reduced size
+     - The two shipped builds. The reduced data buffer has 2 banks, and the
+       mutant row M105 names its test.
+   * - ``dv/unit/mport``
+     - Two pipelines, one pipeline
+     - The one-pipeline build arbitrates between two request sources (one
+       pipeline and RAS) instead of three.
+   * - ``dv/unit/ras``
+     - 64 KB blocks, 256 MB blocks
+     - The 256 MB build walks a whole full-size block in each lane.
+   * - Top level
+     - ``tb_full_small.f``, ``tb_reduced_small.f``
+     - The two shipped builds with 64 KB blocks. ``tb_full.f`` (256 MB
+       blocks) is built only by ``make test-long``.
+
+Specification items in CI
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each feature, target and directed case of the specification keeps at least
+one test in ``dv/tests.list``. The proofs and models that the specification
+asks for are listed in Formal proofs and in Coherence models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item of the specification
+     - CI tests
+   * - Eight hosts, fixed-seed 2:1 read and write mix at an 80-cycle memory
+       latency with random backpressure, every response against the model
+     - ``private_accept``, ``private_random_s1``
+   * - Aggregate delivery of at least 1.8 lines a cycle
+     - ``private_accept``
+   * - Idle added latency of at most 14 cycles
+     - ``private_accept``
+   * - MOVE under traffic: in-flight requests of the losing host complete or
+       get an access error, its later requests are refused, the gaining host
+       reads zeros
+     - ``move_mid_traffic``, ``move_mid_traffic_reduced``
+   * - ADD, RELEASE, MOVE and SET_INTERLEAVE under traffic, quiesce and
+       sanitize before reassignment
+     - ``capacity_random_s1``, ``capacity_random_refusals_s1``,
+       ``capacity_random_coherent_s1``, ``release_add_private``,
+       ``release_add_coherent``, ``cmd_quiesce``, ``cmd_queue_full``,
+       ``add_after_reset``, ``ras_sanitize_full_block``
+   * - Interleave of 1, 2 and 4 ways at every granule
+     - ``interleave_traffic_1way``, ``_2way``, ``_4way``,
+       ``edge_interleave_edges``
+   * - Write-back crossing a back-invalidate, as a directed test
+     - ``coherent_cross_wrback``
+   * - Filter eviction during an ownership request, as a directed test
+     - ``coherent_evict_rde``, ``coherent_evict_rde_reduced``
+   * - Coherent sharing of a region, random
+     - ``coherent_random_s1``, ``coherent_random_reduced_s1``
+   * - Each host at least 90% of its weighted share in every 8,192-cycle
+       window
+     - ``qos_weighted_share``, ``qos_weighted_share_reduced``
+   * - A regulated host never exceeds its rate by more than one burst
+     - ``qos_rate_limit_reduced``, and ``qos_rate_limit`` (see Known issues)
+   * - A line poisoned in memory reaches only its reader, marked poisoned,
+       and is logged once
+     - ``ras_poison_read``, ``ras_poison_coherent``,
+       ``ras_inject_mem_errors``
+   * - Patrol scrub reports a poisoned line
+     - ``ras_scrub_find``
+   * - Port reset with 64 tags outstanding drains them, with no leaked
+       tracker entry, buffer slot or filter entry
+     - ``port_reset_64``, ``coherent_port_reset_64``
+   * - Back-invalidates pending to a host in reset complete
+     - ``coherent_bi_port_reset``, ``edge_reset_bisnp_waiting``
+   * - Directed: an interleave change is refused while its block is active
+     - ``interleave_refused``
+   * - Directed: a back-invalidate is sent to a host whose port is in reset
+     - ``coherent_bi_port_reset``
+   * - Directed: a tag is reused in the cycle after its response
+     - ``tag_reuse``, ``edge_tag_reuse_errors``
+   * - Global reset alone, in mid-traffic, and an access in the first cycle
+       after it ends
+     - ``edge_init_credits``, ``reset_mid_traffic``
+   * - Port reset alone, in mid-traffic, and an access in the first cycle
+       after it ends
+     - ``port_reset_first_access``, ``port_reset_register_traffic``,
+       ``edge_port_reset_stages``
+   * - Credited channels, tag checks, error counters
+     - ``edge_credit_return``, ``edge_credit_single``, ``ras_inject_dup_tag``,
+       ``ras_inject_overrun``, ``port_error_counts``
+   * - Minimum entries and slots per host, load class
+     - ``qos_min_reserve``, ``qos_min_within_share``, ``qos_min_light_host``,
+       ``load_class_random``, ``load_class_held``
+   * - Error record queue, event log, interrupt, register map and C header
+     - ``ras_record_queue``, ``regs_event_overflow``, ``regs_irq``,
+       ``regs_readback``, ``regs_header``
+   * - One transfer a cycle on DRS, RWD and NDR of a host port
+     - ``port_rate_drs``, ``port_rate_rwd``, ``port_rate_ndr``,
+       ``hport_rate_drs``, ``hport_rate_rwd``, ``hport_rate_ndr``
+   * - One RdS hit accepted every two cycles in each pipeline
+     - ``coherent_hit_rate_4way``
+   * - AXI4 memory ports with responses in any order
+     - ``edge_axi_order``, ``edge_axi_r_gap``, ``mport_full_random``
+
 Measured figures
 ----------------
 
-Each figure below is printed by the test named beside it every time
-``make test`` runs it.
+Each figure below is printed by the test named beside it every time the
+make target beside it runs the test.
 
 .. list-table::
    :header-rows: 1
@@ -1061,7 +1361,7 @@ Each figure below is printed by the test named beside it every time
      - Measured by
    * - Aggregate delivery
      - at least 1.8 lines a cycle
-     - 1.867 lines a cycle
+     - 1.863 lines a cycle
      - ``make test TESTS=private_accept``
    * - Idle added latency
      - at most 14 cycles
@@ -1069,53 +1369,63 @@ Each figure below is printed by the test named beside it every time
      - ``make test TESTS=private_accept``
    * - DRS channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.975 (known issue 2)
+     - 1.000 beats a cycle, reduced build 0.975 (see Known issues)
      - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
    * - RWD channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.980 (known issue 2)
+     - 1.000 beats a cycle, reduced build 0.980 (see Known issues)
      - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
    * - NDR channel of one host port
      - one message a cycle
-     - 1.000 messages a cycle, reduced build 0.636 (known issue 2)
+     - 1.000 messages a cycle, reduced build 0.636 (see Known issues)
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
      - at most its burst plus one token
-     - at the memory ports 6.88 over the rate for a burst of 3 (known issue
-       6), reduced build 16.75 for a burst of 16 (20.50 allowed with the
+     - at the memory ports 7.44 over the rate for a burst of 3 (see Known
+       issues), reduced build 16.75 for a burst of 16 (20.50 allowed with the
        path delay)
      - ``make test TESTS=qos_rate_limit,qos_rate_limit_reduced``
    * - Coherent RdS hits accepted per pipeline
      - 0.5 lookups a cycle
-     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 3)
-     - ``make test TESTS=coherent_hit_rate``
+     - 0.500 a cycle in each pipeline (5,000 in 10,000 cycles at the filter
+       port), reduced build 0.241 (see Known issues)
+     - ``make test TESTS=coherent_hit_rate,coherent_hit_rate_reduced``
    * - Private delivery of four hosts beside coherent RdS hits of the other
        four
      - none in the specification (the test requires 97% of the delivery
        alone)
-     - 0.655 lines a cycle beside hits at 0.668 a cycle, 0.719 alone
-       (known issue 4)
+     - 0.647 lines a cycle beside hits at 0.665 a cycle, 0.728 alone
+       (see Known issues)
      - ``make test TESTS=coherent_private_mix``
    * - Coherent RdS hits accepted per pipeline, shared block on every memory
        port
      - 0.5 lookups a cycle
-     - 0.500 a cycle in each pipeline, reduced build 0.241 (known issue 3)
-     - ``make test TESTS=coherent_hit_rate_4way``
+     - 0.500 a cycle in each pipeline (5,000 in 10,000 cycles at the filter
+       port), reduced build 0.242 and 0.243 (see Known issues)
+     - ``make test TESTS=coherent_hit_rate_4way,coherent_hit_rate_4way_reduced``
    * - Private delivery in pipeline 0 beside coherent RdS hits in pipeline 1
      - none in the specification (the test requires 97% of the delivery
        alone)
-     - 99.95% (0.4759 lines a cycle beside hits at 0.500 a cycle, 0.4761
-       alone, standard error 0.65%), reduced build 99.45% (standard error
+     - 99.07% (0.4755 lines a cycle beside hits at 0.500 a cycle, 0.4800
+       alone, standard error 0.80%), reduced build 99.45% (standard error
        0.39%)
-     - ``make test TESTS=coherent_private_split``
+     - ``make test TESTS=coherent_private_split``, reduced build
+       ``make test-long TESTS=coherent_private_split_reduced``
 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of every unit over the
-whole test list and samples the cover points below (Build flow, Coverage).
-The target is 90% of the lines and 90% of the branches of each unit. Every
-exclusion is a line of ``dv/coverage_waivers.txt`` with its reason.
+Coverage is measured in the same run that decides the tests' results. In
+``make ci`` the tests are built and run once with Verilator's line, branch and
+user coverage (``make coverage``, Build flow, Coverage), and the data of every
+test of ``dv/tests.list`` is merged, whether the test passed or is a known
+issue. The tests of ``make test-long`` are not part of it. Each unit must have
+at least 90% of its lines and 90% of its branches covered, and every cover
+point bin must be hit. A unit under either figure, a missed bin or a test that
+left no data fails ``make ci``. Every exclusion is a line of
+``dv/coverage_waivers.txt`` with its reason. Only code or a bin that the
+design cannot reach is excluded, and lines that run but that Verilator does
+not count, which the cover points show taken.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1123,7 +1433,8 @@ Cover points
 The cover points are covergroups with plain crosses in ``dv/cov/``, bound
 into the units by ``dv/cov/slv_cov_binds.sv``. They watch unit ports only
 (and, for the snoop filter, the ports of its decision stage), and they are
-compiled into the top-level builds of ``make coverage`` only. Each bin's hit
+compiled into the top-level builds of ``make coverage`` only, so the bins are
+hit by the top-level tests alone. Each bin's hit
 count is read from the merged coverage data, because ``get_coverage()``
 returns 0 in Verilator. Bins of a cross that the specification rules out are
 listed in the waiver file with the rule and are left out of the count.
@@ -1199,15 +1510,10 @@ listed in the waiver file with the rule and are left out of the count.
 Coverage result
 ~~~~~~~~~~~~~~~
 
-The figures below were measured with the ``make coverage`` flow on the RTL of
-revision f25386f (``rtl/`` last changed in 0781b34), with the testbench of
-3e8e3f5 apart from an earlier version of ``edge_birsp_overrun``. The run did
-not finish. ``make coverage`` built every model, and the remaining tests were
-then run on those models with the runner's own ``run_one`` in two queues until
-the run was stopped, after which ``scripts/coverage.py`` made the report. 292 of
-the 339 tests of ``dv/tests.list`` left coverage data. Known issues, under
-``make coverage``, lists the tests that failed and the 47 that were not
-measured, so these figures are a lower bound for the whole list.
+The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
+a clean checkout of this revision's RTL and testbench, over the 302 tests of
+``dv/tests.list``. Every test left its data file, and the 10 known issues
+failed as listed, with their data included.
 
 .. list-table::
    :header-rows: 1
@@ -1217,12 +1523,12 @@ measured, so these figures are a lower bound for the whole list.
      - Branches
      - Excluded points
    * - hport
-     - 99.5% (437)
+     - 100.0% (431)
      - 100.0% (156)
-     - 5
+     - 7
    * - qos
-     - 99.5% (185)
-     - 97.6% (42)
+     - 99.5% (195)
+     - 97.5% (40)
      - 0
    * - decode
      - 100.0% (64)
@@ -1233,8 +1539,8 @@ measured, so these figures are a lower bound for the whole list.
      - 97.7% (88)
      - 0
    * - trk
-     - 99.5% (621)
-     - 99.5% (184)
+     - 99.5% (618)
+     - 99.5% (182)
      - 0
    * - sf
      - 99.3% (540)
@@ -1257,46 +1563,28 @@ measured, so these figures are a lower bound for the whole list.
      - 100.0% (94)
      - 0
    * - common
-     - 97.7% (132)
+     - 99.2% (130)
      - 96.6% (58)
-     - 68
+     - 70
    * - top
-     - 100.0% (14)
+     - 100.0% (13)
      - no branch points
      - 0
 
-Every unit meets the 90% target for lines and for branches. The numbers in
-parentheses are the points counted after the exclusions. The exclusions are
-the macro choice functions of the RAM wrappers, which run only during
-elaboration, the case arms of the host port's opcode functions, which
-Verilator does not count when the function is called from a continuous
-assignment, and the header of a class that is never constructed. The 28
-points still unreached are listed in ``build/coverage/holes.txt``. The
-largest are four data buffer branches and four snoop filter lines of the
-back-invalidate table and the port-reset walker.
+Every unit meets the 90% target for lines and for branches. The data buffer's
+branches are closest to the limit, at 38 of 42. The numbers in parentheses are
+the points counted after the exclusions. The exclusions are the macro choice
+functions of the RAM wrappers, which run only during elaboration, the case
+arms of the host port's opcode functions, which Verilator does not count when
+the function is called from a continuous assignment, and the header of a class
+that is never constructed. The 24 points still unreached are listed in
+``build/coverage/holes.txt``. Four of them are the data buffer's branches for
+a build with one pipeline or one bank, and the others include default arms of
+case statements in ``slv_dcm`` and the RAS walkers. None of them is excluded,
+although some may be unreachable, because that has not been shown for each.
 
-The cover points hit 216 of their 222 bins. 44 bins of crosses that the
+The cover points hit all 222 of their bins. 44 bins of crosses that the
 specification rules out are left out, each with its rule in the waiver file.
-These 6 bins were missed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bin
-     - Why it was missed
-   * - ``cg_error_case.cp_row.birsp_overrun``
-     - A BIRSP credit is returned as soon as the response is taken, so a
-       host that sends one BIRSP a cycle never runs out. The version of
-       ``edge_birsp_overrun`` that was measured tried that and failed. The
-       present version offers the BIRSP as the port leaves a reset, before
-       its credits come back. ``edge_birsp_overrun_reduced`` in that form,
-       measured on its own afterwards with the same flow, hits this bin.
-   * - ``cg_sf_lookup.cp_way.hit_marked`` and its three crosses
-     - ``edge_sf_marked_way`` is aimed at them and passes in ``make test``,
-       but ``edge_sf_marked_way_reduced``, measured on its own afterwards,
-       does not hit them, so no top-level test is known to reach them.
-   * - ``cg_sf_result.op_x_outcome.rdnc_x_retry``
-     - Hit in the earlier partial run. No test is aimed at it.
 
 Gate-level check
 ----------------
@@ -1450,48 +1738,13 @@ this result does not rest on the macros holding their output.
 Known issues
 ------------
 
-Each item matches an ``xfail:`` line of ``dv/tests.list`` and the reason
-given there.
-
-#. ``sanitize_full_block`` writes 4,194,304 lines, which takes at least
-   2,097,152 cycles. To fit the run limit the full-size model would have to
-   simulate about 1,750 cycles a second, and it simulates 28 to 160. The
-   test list therefore caps the run at 30,000 cycles (``+max_cycles``), so
-   the cycle watchdog ends it. The unit tests ``ras_sanitize_full_block`` and
-   ``ras_sanitize_full_block_1way`` sanitize a whole block instead.
-#. In the reduced build one host port moves 0.971 DRS beats, 0.960 RWD beats
-   and 0.582 NDR messages a cycle, because 64 slots and 64 entries cannot
-   cover the memory model's 80-cycle latency at one line every two cycles.
-   With ``+latency=40`` all three channels reach 1.000.
-#. The reduced build accepts RdS hits at 0.239 a cycle per pipeline
-   (``coherent_hit_rate_reduced``) and at 0.241 with the shared block on both
-   memory ports (``coherent_hit_rate_4way_reduced``). The full build accepts
-   0.500 a cycle in each pipeline. In the reduced build the grant stage
-   refuses every REQ head in 76% of cycles, because a REQ head is granted only
-   while fewer than 26 of a pipeline's 32 entries are charged (eviction
-   reserve 2, RWD reserve 4), and each hit holds its entry about 105 to 108
-   cycles at the 80-cycle memory latency. One hit every two cycles would need
-   about 54 entries.
-#. In ``coherent_private_mix`` at full size, beside RdS hits at 0.668 a cycle,
-   private delivery falls to 0.655 from 0.719 lines a cycle alone (91%,
-   against the test's own 97%). The hits run in both pipelines, fill both
-   entry pools and keep the data buses of memory ports 0 and 1 busy 97% of
-   the time. ``coherent_private_split``, with the hits in the other pipeline,
-   measures 99.95%.
-#. ``load_class_random_reduced_s22`` runs at a 250-cycle memory latency
-   (``+latency=250``). Its twelve rounds have a fixed length in cycles, so
-   they carry only 5,735 transactions, under the test's floor of 8,000.
-   Every load class check passes and each class is seen.
-#. In ``qos_rate_limit`` at full size, hosts 3 and 5, which read and write,
-   send 5.56 and 6.88 bursts to memory over their rate in their worst
-   intervals, against 4.31 and 5.53 allowed, and host 2 at a rate of 4/256
-   sends 2.62 against 2.22. The grant-stage checker's bound on their grants
-   did not fire.
+Every test marked ``xfail:`` in the test lists is listed with its reason and
+its last figures in the Known issues document, under Failing tests.
 
 The following are not covered by the top-level tests: decoder range writes
 while requests are in flight (requests right after a commit are covered),
 scrub reads and sanitize writes sharing a memory port,
-ERROR_OVERFLOW and EVENT_OVERFLOW saturation, BIRSP overrun, the order of
+ERROR_OVERFLOW and EVENT_OVERFLOW saturation, the order of
 error records raised in the same cycle (they are matched by host and tag),
 a port reset during a RELEASE or MOVE, a REQ and an RWD with the same new tag
 in one cycle, and seeds other than 1 for most

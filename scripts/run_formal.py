@@ -16,9 +16,9 @@ import time
 # "full" is make formal and "ci" is make formal-ci. The expected time is the CPU seconds of the
 # task and its solvers, measured two tasks at a time on the 8-core build machine at a load
 # average of about 19 (the tracker prove task at 12 to 14), and orders the tasks longest first.
-# The limit is wall-clock seconds, three times the expected time and at least 120 s, and a task
-# that reaches it fails. The two PDR tasks keep the hour they had before, because their time
-# follows the machine's load.
+# The limit is wall-clock seconds, about three times the expected time rounded up to a minute and
+# at least 120 s, and a task that reaches it fails. The two PDR tasks keep the hour they had
+# before, because their time follows the machine's load.
 TASKS = {
     # task                                 forms            limit  expected
     "slv_qos_progress/progress":           (("full",),       3600,   355),

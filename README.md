@@ -60,24 +60,28 @@ The documents in `doc/` are reStructuredText. Start with `doc/index.rst`.
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what
-it needs. It runs lint, elaboration, the unit and top-level tests and the
-proofs side by side, then the Murphi models and the mutant table. It needs
-Verilator 5, slang, Yosys with read_slang, SymbiYosys with its solvers,
-rumur and Python 3.
+it needs. It runs three lanes side by side: the unit and top-level tests,
+built once with coverage, and the coverage report; the proofs in their CI
+form, then lint; and the Murphi models, elaboration and the mutant table in
+turn.
+It needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with its
+solvers, rumur, ccache and Python 3.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | Unit and top-level tests from `dv/tests.list` |
-| `make formal` | SymbiYosys proofs in `formal/` |
+| `make test-long` | Tests from `dv/tests_long.list` that are too long for CI: further seeds of random tests, two snoop filter unit builds, the full 256 MB block sanitize and the reduced build's private delivery beside coherent hits. Every release runs it beside `make test` |
+| `make formal` | SymbiYosys proofs in `formal/`, every task |
+| `make formal-ci` | The proofs as CI runs them: the grant-stage proofs by k-induction in place of their `abc pdr` tasks, every other task as in `make formal`, each within its time limit |
 | `make model` | rumur on the Murphi models in `model/` |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, with the equivalence proof of each row that survives its test |
 | `make equiv` | The equivalence proofs of `formal/equiv/` alone |
-| `make coverage` | Line, branch and functional coverage over the test list |
+| `make coverage` | The tests of `dv/tests.list` built with coverage, then line and branch coverage of each unit and the cover points, which fail under 90% or on a missed bin |
 | `make area` | Unit table of both builds from a light Yosys synthesis, and the flip-flop limit |
 | `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and timing report |
-| `make pnr` | Layout of the reduced build as one block, then `make gate` on its netlist |
+| `make pnr` | Synthesis of the reduced build, `make gate` on its netlist, then its layout as one block |
 
 ## Results
 
@@ -96,15 +100,16 @@ its target is listed in Known issues.
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port | at least 1.8 lines a cycle | 1.863 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
-| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 99.3% of its share of one pipeline, seeds 1 to 8 | `make test` (`qos_weighted_share`, `qos_weighted_share_s2` to `_s8`) |
-| Coherent RdS hits accepted per pipeline, full build, shared block on every memory port | one per two cycles | 0.500 a cycle in each pipeline | `make test` (`coherent_hit_rate_4way`) |
+| Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 99.3% of its share of one pipeline, seeds 1 to 8 | `make test` (`qos_weighted_share`) and `make test-long` (`qos_weighted_share_s2` to `_s8`) |
+| Coherent RdS hits accepted per pipeline, full build, shared block on every memory port | one per two cycles | 0.500 a cycle in each pipeline (5,000 in 10,000 cycles, counted as the filter takes each lookup) | `make test` (`coherent_hit_rate_4way`) |
 | Private delivery in one pipeline beside RdS hits in the other, full build | none (the test asks 97% of the rate alone) | 99.07% | `make test` (`coherent_private_split`) |
-| Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) |
+| Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way, at the RAS unit's ports, and at the top level | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) and `make test-long` (`sanitize_full_block`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 116 s on two threads | `make model` |
 | Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 120 s on two threads | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, round-robin bound, filter inclusion, owner sets | all pass | 21 of 21 tasks pass in one run of 2,274 s beside the tests, two tasks at a time. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31), the filter's narrow task reaches depth 24, and the rest, including the arbiter credit bounds, are unbounded | `make formal` |
-| Mutant table, 129 deliberate test bugs | each killed or proved equivalent, at most two waived | 119 killed by their tests and the other 10 proved equivalent in the same run (1,246 s of builds and tests, then the proofs), none waived | `make mutants` |
-| Line and branch coverage of each unit, and cover point bins, over 292 of the 339 tests (RTL before the arbiter credits, RWD beat regfiles and NDR tie change) | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches 90.5%), 216 of 222 bins hit (partial run, see Known issues) | `make coverage` |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, round-robin bound, filter inclusion, owner sets | all pass, each task within its limit | 21 of 21 tasks pass in the CI run, two at a time, in 2,067 s of wall clock and 3,679 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here and by `abc pdr` in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
+| Mutant table, 129 deliberate test bugs (120 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and the other 10 proved equivalent in the CI run, in 1,419 s of wall clock with the proofs, none waived | `make mutants` (in `make ci`) |
+| Line and branch coverage of each unit, and cover point bins, over the 302 tests of `dv/tests.list` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 38 of 42, 90.5%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
+| `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | missed in the last run: 2,166 s of wall clock and 15,797 s of CPU time (263 CPU-minutes). Best run 1,780 s and 11,843 s (197 CPU-minutes), with lint in the checks lane (see Known issues) | `.ci/run` (`make ci`) |
 | Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of `make pnr` before the NDR tie and grant-stage changes | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
@@ -143,25 +148,25 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
 - `make synth` has not run on the current RTL, so the 450 MHz clock is not
   shown at full size and the per-unit worst paths are not known. `make area`
   counts 72,246 flip-flops, within the limit of 100,000.
-- `make coverage` has measured 292 of the 339 tests, on an earlier RTL. Every
-  unit reached 90% of its lines and branches there, and 6 of the 222 cover
-  point bins were missed.
 - The tracker, host port, filter inclusion and owner-set proofs are bounded.
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
 - Mutant M071 survived one run and left the table before its fault was
   recorded, so it could not be brought back. Ten mutants survive their tests
   and are proved equivalent in every run.
-- The grant-stage progress proof's run time follows the machine's load
-  (from 512 s to 3,515 s in four CI runs, against its limit of 3,600 s).
-- `.ci/run` took 3,967 s in its last run on eight cores with the proofs,
-  models and mutants, and between 3,093 s and 6,431 s in earlier runs,
-  longer than the ten minutes aimed at.
-- Some tests are listed as known issues (`xfail:` in the test lists): the
-  top-level full-block sanitize, which cannot finish in its time limit (unit
-  tests sanitize a whole block instead), three port-rate tests and the
-  coherent hit rates of the reduced build, the full-size coherent hit rate,
-  which counts reads as hosts send them, the regulated rate at full size,
-  a grant-stage case with a long credit loop, a load-class seed whose rounds
-  carry too few transactions at a 250-cycle latency, and private delivery
-  beside coherent hits in both pipelines.
+- The grant-stage `progress` and `reserve` proofs on `abc pdr` run in
+  `make formal` only, because their run time follows the machine's load
+  (`progress` from 512 s to 3,515 s in four runs, against its limit of
+  3,600 s). CI proves the same properties by k-induction in seconds.
+- Some tests are listed as known issues (`xfail:` in the test lists): three
+  port-rate tests and the coherent hit rates of the reduced build, the
+  regulated rate at full size, a grant-stage case with a long credit loop, a
+  tracker case that the proof-size tracker cannot hold, a load-class seed
+  whose rounds carry too few transactions at a 250-cycle latency, and private
+  delivery beside coherent hits in both pipelines.
+- `make ci` took 2,166 s on eight cores in its last clean-checkout run,
+  over the half hour aimed at, and 1,780 s in its best.
+- The 41 tests of `dv/tests_long.list` run in `make test-long`, not in CI:
+  further seeds of random tests, two filter unit builds, the top-level
+  full-block sanitize and a reduced-build rate test. Every feature, target
+  and directed case keeps a test in `dv/tests.list`, as the test plan lists.
