@@ -41,24 +41,23 @@ BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 ci:
 	$(MAKE) --no-print-directory --keep-going --jobs=3 coverage ci-proofs ci-checks
 
+# Run the stages of one lane in turn with its share of the jobs, timing each, and fail at the end
+define lane_stages
+status=0; \
+for stage in $(1); do \
+  start=$$SECONDS; \
+  $(MAKE) --no-print-directory $$stage JOBS=$(2) || status=1; \
+  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
+done; \
+exit $$status
+endef
+
 ci-proofs:
-	@status=0; \
-	for stage in formal-ci lint; do \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$stage JOBS=$(FORMAL_JOBS) || status=1; \
-	  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
-	done; \
-	exit $$status
+	@$(call lane_stages,formal-ci lint,$(FORMAL_JOBS))
 
 # Run the models first, before the mutants fill the lane's share of the cores
 ci-checks:
-	@status=0; \
-	for stage in model elab mutants; do \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$stage JOBS=$(CHECK_JOBS) || status=1; \
-	  echo "ci: $$stage took $$(( SECONDS - start )) s"; \
-	done; \
-	exit $$status
+	@$(call lane_stages,model elab mutants,$(CHECK_JOBS))
 
 # Static checks
 lint:
