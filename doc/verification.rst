@@ -37,7 +37,8 @@ fabric manager tasks and the final verdict.
        overrun message waits for the credit that the device returns for it
        and spends that credit. Can send a different header on RWD beat 1,
        which the device must ignore. Counts DRS beats, RWD beats and NDR
-       messages for the rate figures.
+       messages for the rate figures. A test can hold back the link's grants
+       of one channel until a chosen cycle.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
@@ -49,7 +50,12 @@ fabric manager tasks and the final verdict.
        can place lines in storage before it starts traffic (``preload``), for
        example old data that a sanitize must overwrite. Read data is taken at
        the AR handshake and a write takes effect at its B handshake, which is
-       the widest window that AXI4 allows.
+       the widest window that AXI4 allows. A test can hold every R and B
+       response of chosen ports and release them so that the B handshake and
+       the last R beat of each port fall in one chosen cycle. A test can also
+       fail every host AR or AW of a channel line while a host write of that
+       line, or for an AW a host read of it, is outstanding, because the
+       memory may complete the two in either order.
    * - Error injection
      - ``dv/tb/slv_tb_mem.sv``
      - SLVERR on one or both R beats for a set of channel lines, BRESP SLVERR
@@ -327,6 +333,19 @@ and directed case of the specification.
        NDR is held back, from the writer and from a second owner
      - Read returns the new data while the NDR is still held
      - passes
+   * - ``completion_burst``, ``_reduced``
+     - Every memory port hands over a write response and a last read beat
+       for lines of one pipeline in the same cycle. A WrNC of one of those
+       lines waits behind the held write, and a read of the line, or a third
+       WrNC and then a read, reaches the host port 8 cycles before to 2 cycles
+       after the burst. Each port in turn carries the line, in both
+       pipelines.
+     - The burst happened on every port in every round, and the same-line
+       request met it at every offset of the window. No host AR or AW of a
+       line goes out while a write of that line is outstanding at memory.
+       Every read matches the reference model, every tag is answered once,
+       and the last write of the line in allocation order is read back.
+     - passes
    * - ``one_token_two_pipes``
      - One token and requests in both pipelines, a host streaming into one
        pipeline at a quarter token a cycle
@@ -510,6 +529,22 @@ the result.
        refused, and its requests after the result are refused. Every host
        completes requests while the MOVE runs. Host 1 reads zeros from every
        line and then its own data, and host 0 is refused.
+     - passes
+   * - ``move_drain_all``, ``_reduced``
+     - MOVE from host 0 to host 1 with every host sending, on a block
+       interleaved over every memory port. When the command is written, host
+       0 has requests of the block in both pipelines on every port in each
+       place where one can wait: writes at 3,000 cycles of memory latency,
+       writes whose NDR it does not take, reads whose data has no DRS credit,
+       and a write and a read sent behind a write of the same line. Its later
+       requests wait at the grant stage behind a slow token rate. The held places are let go
+       while the drain runs.
+     - The checks of ``move_mid_traffic``. Each of the four directed places
+       held requests in both pipelines at the command, and each directed
+       request completes or is refused.
+       No host write lands on a line after its sanitize write, no host AR or
+       AW of a line goes out while a write of it is outstanding, and host 1
+       reads zeros from every line.
      - passes
    * - ``add_after_reset``
      - Block written, global reset with memory kept, ADD to another host

@@ -20,6 +20,7 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
       "capacity_random": test_capacity_random();
       "capacity_random_refusals": test_capacity_random_refusals();
       "capacity_random_coherent": test_capacity_random_coherent();
+      "move_drain_all": test_move_drain_all();
       default: super.run_test(name);
     endcase
   endtask
@@ -1112,4 +1113,203 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
     record_cache_counts();
     check_logs();
   endtask
+
+  // MOVE while the losing host has requests of the block in every place where one can wait
+  task test_move_drain_all();
+    localparam int LONG_LATENCY = 3000;
+    int result;
+    int block;
+    int first_new;
+    int places;
+    longint written_cycle;
+    longint result_cycle;
+    longint offsets[2][MAX_MPORTS][$];
+    int used[2][MAX_MPORTS];
+    int held[string];
+    int held_pipe[string][2];
+    int completed[string];
+    int refused[string];
+    string place_names[$];
+    slv_model_txn placed[string][$];
+    slv_model_txn txn;
+    slv_model_txn reads[$];
+    required = '{"read data checked", "write completions checked", "refusals checked",
+                 "sanitized blocks checked", "memory writes matched", "directed checks"};
+    min_transactions = 3_000;
+    place_names = '{"write waiting for memory", "write waiting for its NDR",
+                    "read waiting for DRS credit", "behind a write of its line"};
+    setup_private(2, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 64);
+    block = host_first_block[0];
+    mem_ctl.check_line_overlap = 1'b1;
+
+    // Host 1 reads the block through range 1 and is refused until the move ends
+    set_range(1, 1, 1'b1, hpa_block(1, 1), hpa_block(1, 1), block, result);
+    first_new = gens[1].good_lines.size();
+    gens[1].add_block(hpa_block(1, 1), block_shift, 64);
+    for (int index = first_new; index < gens[1].good_lines.size(); index++)
+      gens[1].read_only[gens[1].good_lines[index]] = 1'b1;
+    for (longint offset = 64; offset < (longint'(1) << lines_shift); offset++) begin
+      int port;
+      longint channel_addr;
+      channel_of(0, line_addr(hpa_block(0, 0), offset), port, channel_addr);
+      offsets[pipe_of(offset)][port].push_back(offset);
+    end
+    host_ctl[0].keep_finished = 1'b1;
+    host_ctl[1].keep_finished = 1'b1;
+    start_traffic();
+    repeat (2000) @(posedge vif.clk);
+
+    // Stop host 0's traffic, hold its NDR and DRS credits, then write lines and wait for their
+    // memory responses. Its generator would otherwise spend every tag on requests that wait here.
+    gens[0].limit = gens[0].reads_issued + gens[0].writes_issued;
+    host_ctl[0].ndr_ready_percent = 0;
+    host_ctl[0].link_hold_until[slv_tb_host_ctl::LINK_DRS] = 64'h7fff_ffff_ffff_ffff;
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      for (int port = 0; port < num_mports; port++) begin
+        placed["write waiting for its NDR"].push_back(
+            host_ctl[0].send(1'b1, RWD_WRNC, HPA_LINE_W'(line_addr(hpa_block(0, 0),
+                                                                   offsets[pipe][port][used[pipe][port]++])),
+                             rng.line()));
+      end
+    end
+    wait_written(placed["write waiting for its NDR"], 20_000);
+
+    // Reads whose data finds no DRS credit, more than the link held
+    for (int index = 0; index < 48 / (2 * num_mports); index++) begin
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        for (int port = 0; port < num_mports; port++) begin
+          placed["read waiting for DRS credit"].push_back(
+              host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(0, 0),
+                                                                     offsets[pipe][port][used[pipe][port]++]))));
+        end
+      end
+    end
+    repeat (600) @(posedge vif.clk);
+
+    // Writes at a long memory latency, each with a write and a read of its line behind it
+    mem_ctl.latency = LONG_LATENCY;
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      for (int port = 0; port < num_mports; port++) begin
+        longint addr;
+        addr = line_addr(hpa_block(0, 0), offsets[pipe][port][used[pipe][port]++]);
+        placed["write waiting for memory"].push_back(host_ctl[0].send(1'b1, RWD_WRNC, HPA_LINE_W'(addr),
+                                                                      rng.line()));
+        placed["behind a write of its line"].push_back(host_ctl[0].send(1'b1, RWD_WRNC, HPA_LINE_W'(addr),
+                                                                        rng.line()));
+        placed["behind a write of its line"].push_back(host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(addr)));
+      end
+    end
+    repeat (400) @(posedge vif.clk);
+    mem_ctl.latency = 80;
+
+    // Host 0's later requests queue at the grant stage behind a slow token rate
+    set_qos(0, 1, 8, 2, 0, 0);
+    gens[0].limit = -1;
+    repeat (200) @(posedge vif.clk);
+    places = 0;
+
+    // Note where each directed request waits as the command is written
+    foreach (place_names[i]) begin
+      string name;
+      name = place_names[i];
+      held[name] = 0;
+      held_pipe[name] = '{0, 0};
+      foreach (placed[name][j]) begin
+        txn = placed[name][j];
+        if (!txn.issued || txn.done) continue;
+        if (name == "write waiting for memory" && (txn.record == null || txn.record.mem_written))
+          continue;
+        if (name == "write waiting for its NDR" && (txn.record == null || !txn.record.mem_written))
+          continue;
+        held[name]++;
+        places++;
+        held_pipe[name][pipe_of(longint'(txn.addr))]++;
+      end
+      $display("cycle %0d: %0d requests of host 0 %0s (%0d in pipeline 0, %0d in pipeline 1)", cycle,
+               held[name], name, held_pipe[name][0], held_pipe[name][1]);
+    end
+    $display("cycle %0d: host 0 has %0d requests outstanding, %0d of them directed and waiting",
+             cycle, host_ctl[0].outstanding.size(), places);
+    notes.push_back($sformatf("host 0 had %0d requests outstanding at the MOVE, %0d of them directed and held",
+                              host_ctl[0].outstanding.size(), places));
+
+    // Let the held places go while the drain runs
+    fork
+      begin
+        repeat (1500) @(posedge vif.clk);
+        host_ctl[0].ndr_ready_percent = 5;
+        host_ctl[0].link_hold_until[slv_tb_host_ctl::LINK_DRS] = 0;
+        repeat (1500) @(posedge vif.clk);
+        host_ctl[0].ndr_ready_percent = -1;
+        set_qos(0, 1, 0, 16, 0, 0);
+      end
+    join_none
+
+    // Move under traffic and keep every host sending
+    written_cycle = cycle;
+    fm_command(CMD_MOVE, block, 8'b10, 1'b0, WAYS_1, 0, result);
+    result_cycle = cycle;
+    model.bump("directed checks");
+    if (result != CMD_DONE) model.error($sformatf("MOVE gave result %0d", result));
+    $display("cycle %0d: MOVE took %0d cycles", cycle, result_cycle - written_cycle);
+    repeat (2000) @(posedge vif.clk);
+    stop_generators();
+    wait fork;
+    wait_idle(100_000);
+
+    // Each directed request completed or was refused, and every place was filled in both pipelines
+    foreach (place_names[i]) begin
+      string name;
+      name = place_names[i];
+      completed[name] = 0;
+      refused[name] = 0;
+      foreach (placed[name][j]) begin
+        txn = placed[name][j];
+        model.bump("directed checks");
+        if (txn.done && (txn.resp_drs || txn.resp_status == STATUS_OK)) completed[name]++;
+        else if (txn.done && txn.resp_status == STATUS_ACCESS_ERR) refused[name]++;
+        else model.error($sformatf("%0s %0s ended neither completed nor refused", txn.describe(), name));
+      end
+      $display("%0s: %0d held at the command, %0d completed, %0d refused", name, held[name],
+               completed[name], refused[name]);
+      notes.push_back($sformatf("%0s: %0d held at the MOVE (%0d and %0d by pipeline), %0d completed, %0d refused",
+                                name, held[name], held_pipe[name][0], held_pipe[name][1],
+                                completed[name], refused[name]));
+      model.bump("directed checks");
+      if (held_pipe[name][0] == 0 || held_pipe[name][1] == 0)
+        model.error($sformatf("no request %0s in pipeline %0d when the MOVE was written", name,
+                              held_pipe[name][0] == 0 ? 0 : 1));
+    end
+    tally_command(0, block, written_cycle, result_cycle, "MOVE");
+
+    // The gaining host reads zeros from every line, then its own data, and the losing host is refused
+    host_ctl[0].keep_finished = 1'b0;
+    host_ctl[1].keep_finished = 1'b0;
+    host_ctl[0].finished.delete();
+    host_ctl[1].finished.delete();
+    read_zeros(1, hpa_block(1, 1), "gaining host reads a moved line");
+    write_read(1, hpa_block(1, 1), 48);
+    for (int index = 0; index < 16; index++) begin
+      do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), longint'(index * 37)), '0, txn);
+      expect_status(txn, STATUS_ACCESS_ERR, "losing host reads a moved line");
+      do_request(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 0), longint'(index * 37)), rng.line(), txn);
+      expect_status(txn, STATUS_ACCESS_ERR, "losing host writes a moved line");
+    end
+    check_logs();
+  endtask
+
+  // Wait until the memory has answered each write
+  task wait_written(input slv_model_txn txns[$], input longint limit);
+    longint started;
+    started = cycle;
+    foreach (txns[i]) begin
+      while (!txns[i].issued || txns[i].record == null || !txns[i].record.mem_written) begin
+        @(posedge vif.clk);
+        if (cycle - started > limit)
+          fail_now($sformatf("%0s has no memory write response after %0d cycles", txns[i].describe(),
+                             limit));
+      end
+    end
+  endtask
+
 endclass

@@ -42,6 +42,7 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_sf_marked_way": test_edge_sf_marked_way();
       "edge_sf_victim_read": test_edge_sf_victim_read();
       "edge_slot_pool_full": test_edge_slot_pool_full();
+      "completion_burst": test_completion_burst();
       default: super.run_test(name);
     endcase
   endtask
@@ -2025,6 +2026,188 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       $display("cycle %0d: every read of pipeline %0d answered", cycle, pipe);
     end
     check_logs();
+  endtask
+
+  // Memory completions of every port in one cycle while a request to one of their lines is allocated
+  task test_completion_burst();
+    localparam int EARLIEST = -12;
+    localparam int LATEST = 5;
+    localparam int WINDOW_LOW = -8;
+    localparam int WINDOW_HIGH = 2;
+    int result;
+    int block;
+    int rounds;
+    int full_bursts;
+    bit [MAX_MPORTS-1:0] all_ports;
+    longint offsets[2][MAX_MPORTS][$];
+    int next_offset[2][MAX_MPORTS];
+    int hits[2][int];
+    required = '{"read data checked", "write completions checked", "memory writes matched",
+                 "memory reads matched", "directed checks"};
+    min_transactions = 1_000;
+    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 16);
+
+    // A block of hosts 0 and 1 striped over every memory port
+    block = free_block;
+    set_interleave(block, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0);
+    fm_command(CMD_ADD, block, 8'b11, 1'b0, WAYS_1, 0, result);
+    set_range(0, 1, 1'b1, hpa_block(0, 1), hpa_block(0, 1), block, result);
+    set_range(1, 1, 1'b1, hpa_block(1, 1), hpa_block(1, 1), block, result);
+    for (longint offset = 0; offset < (longint'(1) << lines_shift); offset++) begin
+      int port;
+      longint channel_addr;
+      channel_of(0, line_addr(hpa_block(0, 1), offset), port, channel_addr);
+      offsets[pipe_of(offset)][port].push_back(offset);
+    end
+    all_ports = MAX_MPORTS'((1 << num_mports) - 1);
+    mem_ctl.quiet();
+    mem_ctl.latency = 16;
+    mem_ctl.check_line_overlap = 1'b1;
+    for (int host = 0; host < 2; host++) host_ctl[host].quiet();
+
+    rounds = 0;
+    full_bursts = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        for (int port = 0; port < num_mports; port++) begin
+          for (int delay = EARLIEST; delay <= LATEST; delay++) begin
+            longint target;
+            longint release_cycle;
+            longint wanted;
+            int reader;
+            int offset;
+            int b_ports;
+            int r_ports;
+            slv_line_t last_data;
+            string seen;
+            slv_model_txn txns[$];
+            slv_model_txn second;
+            slv_model_txn racer;
+            slv_model_txn final_read;
+            reader = (delay + port) & 1;
+
+            // Hold every response, then load one write or read of this pipeline on each port
+            mem_ctl.hold(all_ports);
+            target = next_line(offsets[pipe][port], next_offset[pipe][port]);
+            for (int other = 0; other < num_mports; other++) begin
+              longint write_offset;
+              longint read_offset;
+              if (other == port) write_offset = target;
+              else write_offset = next_line(offsets[pipe][other], next_offset[pipe][other]);
+              read_offset = next_line(offsets[pipe][other], next_offset[pipe][other]);
+              txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 1), write_offset),
+                                   rng.line()));
+              txns.push_back(queue(1, 1'b0, REQ_RDNC, line_addr(hpa_block(1, 1), read_offset)));
+            end
+            wait_held(2_000);
+
+            // A second write of the line waits behind the held one
+            last_data = rng.line();
+            second = queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 1), target), last_data);
+            txns.push_back(second);
+            while (!second.issued) @(posedge vif.clk);
+            repeat (30) @(posedge vif.clk);
+            model.bump("directed checks");
+            if (mem_ctl.outstanding[port] != 2)
+              model.error($sformatf("port %0d has %0d bursts outstanding while its responses are held, expected 2",
+                                    port, mem_ctl.outstanding[port]));
+
+            // Release every port in one cycle and send the same-line request around it
+            release_cycle = cycle + 30;
+            mem_ctl.release_at(all_ports, release_cycle);
+            while (cycle < release_cycle + delay) @(posedge vif.clk);
+            if (kind == 1) begin
+              last_data = rng.line();
+              txns.push_back(queue(0, 1'b1, RWD_WRNC, line_addr(hpa_block(0, 1), target), last_data));
+            end
+            racer = queue(reader, 1'b0, REQ_RDNC, line_addr(hpa_block(reader, 1), target));
+            txns.push_back(racer);
+            wait_list(txns, 5_000);
+
+            // Count the ports that handed over their completion in the release cycle
+            b_ports = 0;
+            r_ports = 0;
+            seen = "";
+            for (int other = 0; other < num_mports; other++) begin
+              if (mem_ctl.first_b_cycle[other] == release_cycle) b_ports++;
+              if (mem_ctl.first_r_done_cycle[other] == release_cycle) r_ports++;
+              seen = {seen, $sformatf(" port %0d B %0d R %0d;", other,
+                                      mem_ctl.first_b_cycle[other] - release_cycle,
+                                      mem_ctl.first_r_done_cycle[other] - release_cycle)};
+            end
+            rounds++;
+            model.bump("directed checks");
+            if (b_ports == num_mports && r_ports == num_mports) begin
+              full_bursts++;
+              wanted = racer.issue_cycle - release_cycle;
+              hits[kind][int'(wanted)] = hits[kind].exists(int'(wanted)) ? hits[kind][int'(wanted)] + 1 : 1;
+            end else begin
+              model.error($sformatf("round %0d: %0d ports gave B and %0d gave their last R beat in release cycle %0d, expected %0d each (cycles after it:%0s)",
+                                    rounds, b_ports, r_ports, release_cycle, num_mports, seen));
+            end
+            mem_ctl.release_at(all_ports, 0);
+            if (verbose)
+              $display("cycle %0d: round %0d, %0s, pipeline %0d, line on port %0d, request %0d cycles from the burst",
+                       cycle, rounds, kind ? "write and read" : "read", pipe, port,
+                       racer.issue_cycle - release_cycle);
+
+            // Every write answered, and the last write in allocation order is read back
+            foreach (txns[i]) begin
+              if (txns[i].rwd) expect_status(txns[i], STATUS_OK, "write around the burst");
+            end
+            final_read = queue(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 1), target));
+            wait_txn(final_read, 5_000);
+            expect_data(final_read, last_data, "read after every write of the line was answered");
+          end
+        end
+      end
+    end
+
+    // The burst met the same-line request at every offset of the window
+    for (int kind = 0; kind < 2; kind++) begin
+      string text;
+      int missing;
+      text = "";
+      missing = 0;
+      for (int wanted = WINDOW_LOW; wanted <= WINDOW_HIGH; wanted++) begin
+        text = {text, $sformatf(" %0d:%0d", wanted, hits[kind].exists(wanted) ? hits[kind][wanted] : 0)};
+        if (!hits[kind].exists(wanted)) missing++;
+      end
+      $display("%0s: rounds by request cycle minus burst cycle%0s", kind ? "write and read" : "read",
+               text);
+      notes.push_back($sformatf("%0s: rounds by request cycle minus burst cycle%0s",
+                                kind ? "write and read" : "read", text));
+      model.bump("directed checks");
+      if (missing > 0)
+        model.error($sformatf("%0s: %0d offsets from %0d to %0d cycles around the burst never met it",
+                              kind ? "write and read" : "read", missing, WINDOW_LOW, WINDOW_HIGH));
+    end
+    $display("%0d of %0d rounds had B on all %0d ports and the last R beat on all of them in one cycle, %0d same-line overlaps at memory",
+             full_bursts, rounds, num_mports, mem_ctl.line_overlaps);
+    notes.push_back($sformatf("%0d of %0d rounds with B and last R beats on all %0d ports in one cycle",
+                              full_bursts, rounds, num_mports));
+    check_logs();
+  endtask
+
+  function longint next_line(ref longint lines[$], ref int index);
+    next_line = lines[index % lines.size()];
+    index++;
+  endfunction
+
+  // Wait until every port holds one write response and one read
+  task wait_held(input longint limit);
+    longint started;
+    bit ready;
+    started = cycle;
+    do begin
+      @(posedge vif.clk);
+      ready = 1'b1;
+      for (int port = 0; port < num_mports; port++)
+        if (mem_ctl.responses_waiting[port] != 1 || mem_ctl.reads_waiting[port] != 1) ready = 1'b0;
+      if (cycle - started > limit)
+        fail_now($sformatf("the memory ports did not each hold one write and one read within %0d cycles",
+                           limit));
+    end while (!ready);
   endtask
 
 endclass

@@ -250,6 +250,7 @@ module slv_tb_host
   function automatic bit link_grant(int channel);
     if (link_to_grant[channel] == 0) return 1'b0;
     if (withhold_until[channel] > cycle) return 1'b0;
+    if (ctl.link_hold_until[channel] > cycle) return 1'b0;
     if (ctl.withhold_per_mille > 0 && rng.below(1000) < ctl.withhold_per_mille) begin
       withhold_until[channel] = cycle + rng.range(1, ctl.withhold_max);
       return 1'b0;

@@ -57,6 +57,8 @@ module slv_tb_mem
   bit w_last[$];
   int read_ids[bit [AXI_ID_W-1:0]];
   int write_ids[bit [AXI_ID_W-1:0]];
+  int lines_reading[longint];
+  int lines_writing[longint];
 
   read_t burst;
   bit burst_second;
@@ -90,6 +92,7 @@ module slv_tb_mem
 
   function automatic int pick_ready_read();
     int choices[$];
+    if (cycle + 2 < mem_ctl.r_hold_until[PORT]) return -1;
     foreach (reads[i]) begin
       if (reads[i].due <= cycle) begin
         bit older;
@@ -106,6 +109,7 @@ module slv_tb_mem
 
   function automatic int pick_ready_write();
     int choices[$];
+    if (cycle + 1 < mem_ctl.b_hold_until[PORT]) return -1;
     foreach (responses[i]) begin
       if (responses[i].due <= cycle) begin
         bit older;
@@ -139,12 +143,16 @@ module slv_tb_mem
       w_last.delete();
       read_ids.delete();
       write_ids.delete();
+      lines_reading.delete();
+      lines_writing.delete();
       burst_second = 1'b0;
       ar_was_waiting = 1'b0;
       aw_was_waiting = 1'b0;
       w_was_waiting = 1'b0;
       bus_to_w = 1'b0;
       mem_ctl.outstanding[PORT] = 0;
+      mem_ctl.responses_waiting[PORT] = 0;
+      mem_ctl.reads_waiting[PORT] = 0;
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
       ar_ready <= 1'b0;
@@ -200,6 +208,14 @@ module slv_tb_mem
         model.on_mem_read(PORT, entry.addr, ar.id[ID_RAS_BIT], cycle);
         if (ar.id[ID_RAS_BIT]) model.ras.on_scrub_read(PORT, entry.addr, entry.error_beats != 0, cycle);
         model.load.on_issue(PORT, ar.id, entry.addr, ar.id[ID_RAS_BIT], 1'b0, cycle);
+        if (!ar.id[ID_RAS_BIT]) begin
+          if (mem_ctl.check_line_overlap && lines_writing.exists(line)) begin
+            mem_ctl.line_overlaps++;
+            fail($sformatf("AR of channel address 0x%0h while a write of that line is outstanding",
+                           ar.addr));
+          end
+          lines_reading[line] = lines_reading.exists(line) ? lines_reading[line] + 1 : 1;
+        end
         reads.push_back(entry);
       end
 
@@ -214,6 +230,15 @@ module slv_tb_mem
         entry.addr = longint'(aw.addr);
         entry.poison = aw.user[0];
         entry.have_data = 1'b0;
+        line = entry.addr >> LINE_SHIFT;
+        if (!aw.id[ID_RAS_BIT]) begin
+          if (mem_ctl.check_line_overlap && (lines_writing.exists(line) || lines_reading.exists(line))) begin
+            mem_ctl.line_overlaps++;
+            fail($sformatf("AW of channel address 0x%0h while a %0s of that line is outstanding",
+                           aw.addr, lines_writing.exists(line) ? "write" : "read"));
+          end
+          lines_writing[line] = lines_writing.exists(line) ? lines_writing[line] + 1 : 1;
+        end
         mem_ctl.outstanding[PORT]++;
         model.load.on_issue(PORT, aw.id, entry.addr, aw.id[ID_RAS_BIT], 1'b1, cycle);
         writes.push_back(entry);
@@ -254,6 +279,8 @@ module slv_tb_mem
         else mem_ctl.writes[PORT]++;
         if (response.id[ID_RAS_BIT] && error) model.ras.on_sanitize_error(PORT, response.addr, cycle);
         if (--write_ids[response.id] == 0) write_ids.delete(response.id);
+        if (!response.id[ID_RAS_BIT] && --lines_writing[line] == 0) lines_writing.delete(line);
+        if (mem_ctl.first_b_cycle[PORT] < 0) mem_ctl.first_b_cycle[PORT] = cycle;
         mem_ctl.outstanding[PORT]--;
         model.on_mem_write(PORT, response.addr, response.data, response.poison, error,
                            response.id[ID_RAS_BIT], cycle);
@@ -279,6 +306,9 @@ module slv_tb_mem
         if (burst_second) begin
           burst_second = 1'b0;
           if (--read_ids[burst.id] == 0) read_ids.delete(burst.id);
+          line = burst.addr >> LINE_SHIFT;
+          if (!burst.id[ID_RAS_BIT] && --lines_reading[line] == 0) lines_reading.delete(line);
+          if (mem_ctl.first_r_done_cycle[PORT] < 0) mem_ctl.first_r_done_cycle[PORT] = cycle;
           if (burst.id[ID_RAS_BIT]) model.ras.on_scrub_done(PORT, cycle);
           model.load.on_complete(PORT, burst.id, 1'b0, cycle);
           mem_ctl.outstanding[PORT]--;
@@ -330,6 +360,8 @@ module slv_tb_mem
       // Random backpressure
       ar_ready <= rng.percent(mem_ctl.ar_ready_percent);
       aw_ready <= rng.percent(mem_ctl.aw_ready_percent);
+      mem_ctl.responses_waiting[PORT] = responses.size();
+      mem_ctl.reads_waiting[PORT] = reads.size();
     end
   end
 

@@ -12,6 +12,15 @@ class slv_tb_mem_ctl;
   int error_beats;
   int r_gap_percent;
 
+  // Responses of a port held back to a chosen cycle: the B handshake, or the last R beat, falls in
+  // that cycle at the earliest
+  longint b_hold_until[MAX_MPORTS];
+  longint r_hold_until[MAX_MPORTS];
+
+  // Fail a host AR or AW to a channel line while a host write of that line, or for an AW a host
+  // read of it, is still outstanding, because the memory may complete the two in either order
+  bit check_line_overlap;
+
   // Record of every port
   int reads[MAX_MPORTS];
   int writes[MAX_MPORTS];
@@ -22,6 +31,11 @@ class slv_tb_mem_ctl;
   longint last_ar_cycle;
   longint last_r_cycle;
   int outstanding[MAX_MPORTS];
+  int responses_waiting[MAX_MPORTS];
+  int reads_waiting[MAX_MPORTS];
+  longint first_b_cycle[MAX_MPORTS];
+  longint first_r_done_cycle[MAX_MPORTS];
+  int line_overlaps;
 
   // Lines a test places in memory, by channel key, taken by the port at its next cycle
   slv_line_t preload[longint];
@@ -37,6 +51,8 @@ class slv_tb_mem_ctl;
     error_resp = AXI_RESP_SLVERR;
     error_beats = 0;
     r_gap_percent = 0;
+    check_line_overlap = 1'b0;
+    line_overlaps = 0;
     read_errors = 0;
     write_errors = 0;
     scrub_reads = 0;
@@ -45,6 +61,31 @@ class slv_tb_mem_ctl;
       reads[port] = 0;
       writes[port] = 0;
       outstanding[port] = 0;
+      responses_waiting[port] = 0;
+      reads_waiting[port] = 0;
+      b_hold_until[port] = 0;
+      r_hold_until[port] = 0;
+      first_b_cycle[port] = -1;
+      first_r_done_cycle[port] = -1;
+    end
+  endfunction
+
+  // Hold every response of the given ports until released
+  function void hold(bit [MAX_MPORTS-1:0] ports);
+    for (int port = 0; port < MAX_MPORTS; port++) begin
+      if (!ports[port]) continue;
+      b_hold_until[port] = 64'h7fff_ffff_ffff_ffff;
+      r_hold_until[port] = 64'h7fff_ffff_ffff_ffff;
+    end
+  endfunction
+
+  function void release_at(bit [MAX_MPORTS-1:0] ports, longint at_cycle);
+    for (int port = 0; port < MAX_MPORTS; port++) begin
+      if (!ports[port]) continue;
+      b_hold_until[port] = at_cycle;
+      r_hold_until[port] = at_cycle;
+      first_b_cycle[port] = -1;
+      first_r_done_cycle[port] = -1;
     end
   endfunction
 
