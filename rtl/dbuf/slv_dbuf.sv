@@ -153,7 +153,7 @@ module slv_dbuf
   logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_written;
   logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_poison;
   logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_deferred_free;
-  logic          [  DBUF_BANKS-1:0][          ROWS-1:0][      HOST_W-1:0] bank_host;
+  logic          [  DBUF_BANKS-1:0][        HOST_W-1:0][        ROWS-1:0] bank_host;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_written_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant_b0;
@@ -173,13 +173,13 @@ module slv_dbuf
 
   // Read return
   logic          [       PORTS-1:0]                                       rdata_valid_b1;
-  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   rdata_bank_b1;
+  logic          [       PORTS-1:0][    DBUF_BANKS-1:0]                   rdata_bank_b1;
   logic          [  DBUF_BANKS-1:0]                                       bank_rd_poison_b1;
 
   // Slot state
   slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_q;
   slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_next;
-  logic          [  DBUF_SLOTS-1:0][         TAG_W-1:0]                   slot_tag_q;
+  logic          [       TAG_W-1:0][    DBUF_SLOTS-1:0]                   slot_tag_q;
   logic          [  DBUF_SLOTS-1:0]                                       slot_enable;
   logic          [  DBUF_SLOTS-1:0]                                       slot_alloc_hit;
   slot_alloc_t   [  DBUF_SLOTS-1:0]                                       slot_alloc_record;
@@ -196,6 +196,8 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0]                                       slot_allocated;
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_written;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_pending;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_poison;
+  logic          [      HOST_W-1:0][    DBUF_SLOTS-1:0]                   slot_host;
 
   // DRS pick lanes, one per pool, and offers
   logic          [   NUM_PIPES-1:0]                                       lane_pick_valid_c;
@@ -282,7 +284,9 @@ module slv_dbuf
         phys = (row * DBUF_BANKS + bank) >> 1;
         bank_poison[bank][row] = slot_q[phys].poison;
         bank_deferred_free[bank][row] = slot_deferred_free[phys];
-        bank_host[bank][row] = slot_q[phys].host;
+        for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+          bank_host[bank][bit_index][row] = slot_q[phys].host[bit_index];
+        end
       end
     end
   end
@@ -350,7 +354,9 @@ module slv_dbuf
     end
   end
 
-  // Return read data the cycle after the grant, with the poison of the bank's read slot
+  // Return read data the cycle after the grant, with the poison of the bank's read slot.
+  // Keep each port's bank one-hot, because an and-or select of 256 bits maps to far fewer cells
+  // than a mux tree on the bank index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdata_valid_b1 <= '0;
@@ -365,7 +371,9 @@ module slv_dbuf
     end else begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (port_rd_ready_b0[port]) begin
-          rdata_bank_b1[port] <= port_rd_bank_b0[port];
+          for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+            rdata_bank_b1[port][bank] <= bank_rd_grant_b0[bank][port];
+          end
         end
       end
     end
@@ -385,8 +393,11 @@ module slv_dbuf
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_rdata_b1[port].poison = bank_rd_poison_b1[rdata_bank_b1[port]];
-      port_rdata_b1[port].data   = bank_rdata_b1[rdata_bank_b1[port]];
+      port_rdata_b1[port] = '0;
+      for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+        port_rdata_b1[port].poison |= bank_rd_poison_b1[bank] && rdata_bank_b1[port][bank];
+        port_rdata_b1[port].data |= bank_rdata_b1[bank] & {BEAT_W{rdata_bank_b1[port][bank]}};
+      end
     end
   end
 
@@ -486,7 +497,9 @@ module slv_dbuf
   always_ff @(posedge clk) begin
     for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
       if (slot_alloc_hit[phys]) begin
-        slot_tag_q[phys] <= slot_alloc_record[phys].tag;
+        for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+          slot_tag_q[bit_index][phys] <= slot_alloc_record[phys].tag[bit_index];
+        end
       end
     end
   end
@@ -495,9 +508,13 @@ module slv_dbuf
   // A read line is a DRS candidate once complete, untaken and its poison record sent.
   always_comb begin
     for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
-      slot_allocated[phys] = slot_q[phys].allocated;
-      slot_written[phys] = slot_q[phys].written;
+      slot_allocated[phys]     = slot_q[phys].allocated;
+      slot_written[phys]       = slot_q[phys].written;
       slot_error_pending[phys] = slot_q[phys].error_pending;
+      slot_poison[phys]        = slot_q[phys].poison;
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        slot_host[bit_index][phys] = slot_q[phys].host[bit_index];
+      end
       slot_candidate_c[phys] = slot_q[phys].allocated && slot_q[phys].read &&
           (&slot_q[phys].written) && !slot_q[phys].taken && !slot_q[phys].error_pending;
     end
@@ -568,10 +585,14 @@ module slv_dbuf
     // Read the picked slot's host, tag and poison through the lane's own read path
     always_comb begin
       lane_phys_c[pipe]         = PHYS_W'(pipe * POOL_SLOTS) | PHYS_W'(lane_idx_c);
-      lane_host_c[pipe]         = slot_q[lane_phys_c[pipe]].host;
       lane_offer_c[pipe].slot   = global_of(lane_phys_c[pipe]);
-      lane_offer_c[pipe].tag    = slot_tag_q[lane_phys_c[pipe]];
-      lane_offer_c[pipe].poison = slot_q[lane_phys_c[pipe]].poison;
+      lane_offer_c[pipe].poison = slot_poison[lane_phys_c[pipe]];
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        lane_host_c[pipe][bit_index] = slot_host[bit_index][lane_phys_c[pipe]];
+      end
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        lane_offer_c[pipe].tag[bit_index] = slot_tag_q[bit_index][lane_phys_c[pipe]];
+      end
     end
   end
 
@@ -664,9 +685,13 @@ module slv_dbuf
     if (!rst_n) begin
       error_o <= '0;
     end else if (error_pick_valid) begin
-      error_o.code     <= ERR_POISON_READ;
-      error_o.host     <= slot_q[error_pick_phys].host;
-      error_o.tag      <= slot_tag_q[error_pick_phys];
+      error_o.code <= ERR_POISON_READ;
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        error_o.host[bit_index] <= slot_host[bit_index][error_pick_phys];
+      end
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        error_o.tag[bit_index] <= slot_tag_q[bit_index][error_pick_phys];
+      end
       error_o.mport    <= '0;
       error_o.mem_line <= '0;
     end
@@ -684,17 +709,23 @@ module slv_dbuf
       free_valid_f0[pipe] = trk_dbuf_release_valid[pipe] &&
           !(|slot_release_defer[pipe*POOL_SLOTS+:POOL_SLOTS]);
       free_pipe_f0[pipe] = 1'(pipe);
-      free_host_f0[pipe] = slot_q[PHYS_W'(pipe*POOL_SLOTS)|PHYS_W'(index)].host;
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        free_host_f0[pipe][bit_index] = slot_host[bit_index][PHYS_W'(pipe*POOL_SLOTS)|PHYS_W'(index)];
+      end
     end
     for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
       free_valid_f0[NUM_PIPES+bank] = bank_rd_event_valid_b0[bank] &&
           bank_rd_event_release_b0[bank];
       free_pipe_f0[NUM_PIPES+bank] = pipe_at(bank_rd_event_row_b0[bank]);
-      free_host_f0[NUM_PIPES+bank] = bank_host[bank][bank_rd_event_row_b0[bank]];
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        free_host_f0[NUM_PIPES+bank][bit_index] =
+            bank_host[bank][bit_index][bank_rd_event_row_b0[bank]];
+        free_host_f0[NUM_PIPES+DBUF_BANKS+bank][bit_index] =
+            bank_host[bank][bit_index][bank_wr_event_row_b0[bank]];
+      end
       free_valid_f0[NUM_PIPES+DBUF_BANKS+bank] = bank_wr_event_valid_b0[bank] &&
           bank_deferred_free[bank][bank_wr_event_row_b0[bank]];
       free_pipe_f0[NUM_PIPES+DBUF_BANKS+bank] = pipe_at(bank_wr_event_row_b0[bank]);
-      free_host_f0[NUM_PIPES+DBUF_BANKS+bank] = bank_host[bank][bank_wr_event_row_b0[bank]];
     end
   end
 
