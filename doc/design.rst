@@ -914,8 +914,8 @@ in the cycle after the take. A host is therefore offered one new line every two
 cycles while its pool's lane has no other host to serve, which matches the
 port's rate of one DRS beat a cycle. Together the lanes load up to two offers
 a cycle, more than the read lines that 1.8 lines a cycle at 2:1 read/write
-bring. A line can wait a few cycles longer than that when several hosts
-have complete lines in the same pool. A poisoned read line first sends one
+bring. A line waits longer than that when several hosts have complete lines
+in the same pool. A poisoned read line first sends one
 ``ERR_POISON_READ`` record, lowest slot first, and becomes a candidate after
 that.
 
