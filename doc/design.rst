@@ -894,8 +894,10 @@ ports and memory ports. A read is eligible only when its beat has been written,
 and its data comes back in the next cycle with the poison of its slot, which
 the bank looks up by its granted row. A read with release frees the slot.
 
-Slot state changes only through the banks' event lanes, the tracker releases
-and the allocations, never through a decode of each requester's slot. Each bank
+Slot state changes only through fixed lanes, never through a decode of each
+requester's slot. The lanes are the banks' events, one allocation and one
+tracker release for each pipeline, the DRS pick lanes and the poison record's
+pick. Each bank
 hands its granted write (row and poison) and its granted read (row and release)
 to the slot state, and each row is decoded once to a one-hot over the bank's
 rows, which the slots whose beats live in that bank share. A read's poison
