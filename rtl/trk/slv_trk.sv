@@ -146,6 +146,7 @@ module slv_trk
   rwd_move_t  [     ENTRIES-1:0]                 entry_move;
 
   // Retire coherent reads at their DRS take, and refused WrBacks
+  logic       [     ENTRIES-1:0]                 alloc_set_a;
   logic       [     ENTRIES-1:0]                 take_hit_e;
   logic       [RETIRE_LANES-1:0]                 retire_valid_e;
   logic       [RETIRE_LANES-1:0][   LOCAL_W-1:0] retire_index_e;
@@ -160,7 +161,8 @@ module slv_trk
       .rst_n             (rst_n),
       .entry_drs         (entry_drs),
       .entry_retire      (entry_retire),
-      .entry_slot        (entry_slot),
+      .alloc_set         (alloc_set_a),
+      .alloc_slot        (dec_trk_req.slot),
       .hport_trk_drs_take(hport_trk_drs_take),
       .hport_trk_drs_slot(hport_trk_drs_slot),
       .take_hit          (take_hit_e),
@@ -239,7 +241,6 @@ module slv_trk
   logic alloc_found_a;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LOCAL_W-1:0] alloc_index_a;
-  logic [ENTRIES-1:0] alloc_set_a;
   order_key_t request_key_a;
   logic request_ok_a;
   logic request_wrback_a;
@@ -338,9 +339,10 @@ module slv_trk
   logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b;
 
   slv_trk_order #(
-      .ENTRIES   (ENTRIES),
-      .READ_LANES(NUM_MPORTS),
-      .LANES     (LANES)
+      .ENTRIES     (ENTRIES),
+      .READ_LANES  (NUM_MPORTS),
+      .LANES       (LANES),
+      .RETIRE_LANES(RETIRE_LANES)
   ) u_order (
       .clk               (clk),
       .rst_n             (rst_n),

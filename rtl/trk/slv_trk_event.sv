@@ -44,7 +44,10 @@ module slv_trk_event
 
     // Retirements of coherent reads and refused WrBacks
     input logic [RETIRE_LANES-1:0]              retire_valid_e,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The low index bits of a retirement are its lane.
     input logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index_e,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [     ENTRIES-1:0]              retire_set_e,
 
     // Memory completions per entry
@@ -74,6 +77,8 @@ module slv_trk_event
     output logic [FREES-1:0][HOST_W-1:0] free_host_e
 );
 
+  localparam int unsigned RETIRE_W = (RETIRE_LANES > 1) ? $clog2(RETIRE_LANES) : 1;
+
   logic [MPORT_LANES-1:0] lane_valid_e;
   logic [MPORT_LANES-1:0][LOCAL_W-1:0] lane_entry_e;
   logic [MPORT_LANES-1:0] lane_error_e;
@@ -92,19 +97,27 @@ module slv_trk_event
     end
   end
 
+  // Decode each completion lane to one-hot once
+  logic [MPORT_LANES-1:0][ENTRIES-1:0] lane_hit_e;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
+      lane_hit_e[lane] = '0;
+      lane_hit_e[lane][lane_entry_e[lane]] = lane_valid_e[lane];
+    end
+  end
+
   // Spread the lanes over the entries
   always_comb begin
     read_done_e   = '0;
     write_done_e  = '0;
     write_error_e = '0;
     for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      if (lane_valid_e[lane]) begin
-        if (lane < NUM_MPORTS) begin
-          read_done_e[lane_entry_e[lane]] = 1'b1;
-        end else begin
-          write_done_e[lane_entry_e[lane]]  = 1'b1;
-          write_error_e[lane_entry_e[lane]] = lane_error_e[lane];
-        end
+      if (lane < NUM_MPORTS) begin
+        read_done_e |= lane_hit_e[lane];
+      end else begin
+        write_done_e |= lane_hit_e[lane];
+        write_error_e |= lane_hit_e[lane] & {ENTRIES{lane_error_e[lane]}};
       end
     end
   end
@@ -136,6 +149,16 @@ module slv_trk_event
   assign wake_now_e = (read_done_e & ~entry_coherent_read) | write_done_e | retire_set_e |
       evict_retire_e;
 
+  // Rebuild each retirement's entry from its lane, because retire lane n serves only the entries
+  // whose low index bits are n, which halves the muxes below
+  logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_entry_e;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
+      retire_entry_e[lane] = {retire_index_e[lane][LOCAL_W-1:RETIRE_W], RETIRE_W'(lane)};
+    end
+  end
+
   // Collect the wakes that lower blocker counts
   always_comb begin
     for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
@@ -144,7 +167,7 @@ module slv_trk_event
           !((lane < NUM_MPORTS) && entry_coherent_read[lane_entry_e[lane]]);
     end
     for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      lane_wake_entry_e[MPORT_LANES+lane] = retire_index_e[lane];
+      lane_wake_entry_e[MPORT_LANES+lane] = retire_entry_e[lane];
       lane_wake_e[MPORT_LANES+lane] = retire_valid_e[lane];
     end
   end
@@ -156,8 +179,8 @@ module slv_trk_event
       free_host_e[port]  = entry_host[lane_entry_e[port]];
     end
     for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      free_valid_e[NUM_MPORTS+lane] = retire_valid_e[lane] && !entry_write[retire_index_e[lane]];
-      free_host_e[NUM_MPORTS+lane]  = entry_host[retire_index_e[lane]];
+      free_valid_e[NUM_MPORTS+lane] = retire_valid_e[lane] && !entry_write[retire_entry_e[lane]];
+      free_host_e[NUM_MPORTS+lane]  = entry_host[retire_entry_e[lane]];
     end
   end
 

@@ -3,13 +3,14 @@
 module slv_trk_order
   import slv_pkg::*;
 #(
-    parameter  int unsigned ENTRIES    = 128,
-    parameter  int unsigned READ_LANES = 4,
-    parameter  int unsigned LANES      = 10,
-    localparam int unsigned LOCAL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned ORDER_W    = LOCAL_W,
-    localparam int unsigned KEY_W      = LINE_HASH_W + 1,
-    localparam int unsigned LOWER_W    = $clog2(LANES - READ_LANES + 1)
+    parameter  int unsigned ENTRIES      = 128,
+    parameter  int unsigned READ_LANES   = 4,
+    parameter  int unsigned LANES        = 10,
+    parameter  int unsigned RETIRE_LANES = 2,
+    localparam int unsigned LOCAL_W      = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned ORDER_W      = LOCAL_W,
+    localparam int unsigned KEY_W        = LINE_HASH_W + 1,
+    localparam int unsigned LOWER_W      = $clog2(LANES - READ_LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +48,10 @@ module slv_trk_order
 
     // Wakes, one per lane, reads first
     input logic [LANES-1:0]              lane_wake,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The low index bits of a retire lane are the lane.
     input logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [ENTRIES-1:0]              link_clear,
     output logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum
@@ -162,7 +166,11 @@ module slv_trk_order
       {ENTRIES{alloc_valid_c && alloc_wrback_c}};
 
   // Send each wake to its successor in the next cycle, after the links of the allocate cycle
-  // are written
+  // are written. Retire lane n serves only the entries whose low index bits are n, so its low
+  // bits are not stored.
+  localparam int unsigned RETIRE_W = (RETIRE_LANES > 1) ? $clog2(RETIRE_LANES) : 1;
+  localparam int unsigned FIRST_RETIRE = LANES - RETIRE_LANES;
+
   logic [LANES-1:0] lane_valid_b;
   logic [LANES-1:0][LOCAL_W-1:0] lane_entry_b;
 
@@ -175,10 +183,22 @@ module slv_trk_order
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    always_ff @(posedge clk) begin
-      if (lane_wake[lane]) begin
-        lane_entry_b[lane] <= lane_wake_entry[lane];
+    if (lane < FIRST_RETIRE) begin : g_event
+      always_ff @(posedge clk) begin
+        if (lane_wake[lane]) begin
+          lane_entry_b[lane] <= lane_wake_entry[lane];
+        end
       end
+    end else begin : g_retire
+      logic [LOCAL_W-RETIRE_W-1:0] group_entry_b;
+
+      always_ff @(posedge clk) begin
+        if (lane_wake[lane]) begin
+          group_entry_b <= lane_wake_entry[lane][LOCAL_W-1:RETIRE_W];
+        end
+      end
+
+      assign lane_entry_b[lane] = {group_entry_b, RETIRE_W'(lane - FIRST_RETIRE)};
     end
   end
 
@@ -198,12 +218,22 @@ module slv_trk_order
     end
   end
 
+  // Decode each lane's successor to one-hot once, shared by every entry
+  logic [LANES-1:0][ENTRIES-1:0] lane_succ_hit_b;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_succ_hit_b[lane] = '0;
+      lane_succ_hit_b[lane][lane_succ_b[lane]] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       link_clear[entry] = 1'b0;
       entry_lower_sum[entry] = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (lane_succ_b[lane] == LOCAL_W'(entry)) begin
+        if (lane_succ_hit_b[lane][entry]) begin
           link_clear[entry] |= lane_link_b[lane];
           if (lane >= READ_LANES) begin
             entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(lane_lower_b[lane]);

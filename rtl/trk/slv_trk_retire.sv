@@ -12,9 +12,12 @@ module slv_trk_retire
     input logic rst_n,
 
     // Entry table view
-    input logic [ENTRIES-1:0]                 entry_drs,
-    input logic [ENTRIES-1:0]                 entry_retire,
-    input logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+    input logic [ENTRIES-1:0] entry_drs,
+    input logic [ENTRIES-1:0] entry_retire,
+
+    // Slot of each allocated request
+    input logic [   ENTRIES-1:0] alloc_set,
+    input logic [SLOT_IDX_W-1:0] alloc_slot,
 
     // DRS lines handed to the host ports
     input logic [NUM_HOSTS-1:0]                 hport_trk_drs_take,
@@ -54,12 +57,23 @@ module slv_trk_retire
     end
   end
 
+  // Keep the slot of each request, compared by every entry at each take
+  logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (alloc_set[entry]) begin
+        entry_slot_q[entry] <= alloc_slot;
+      end
+    end
+  end
+
   // Match each take with the coherent read waiting on its slot
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       take_hit[entry] = 1'b0;
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (take_valid_e[host] && (take_slot_e[host] == entry_slot[entry])) begin
+        if (take_valid_e[host] && (take_slot_e[host] == entry_slot_q[entry])) begin
           take_hit[entry] = entry_drs[entry];
         end
       end
