@@ -13,58 +13,71 @@ module slv_ffs #(
   localparam int unsigned LEVELS = (N > 1) ? $clog2(N) : 0;
   localparam int unsigned LEAVES = 1 << LEVELS;
 
-  // Pad leaves to a power of two
-  logic [LEAVES-1:0] leaf_valid;
+  if (LEVELS == 0) begin : g_single
+    assign ffs_valid  = ffs_in[0];
+    assign ffs_idx    = '0;
+    assign ffs_onehot = ffs_in;
+  end else begin : g_tree
+    // Pad leaves to a power of two
+    logic [LEAVES-1:0] leaf_valid;
 
-  always_comb begin
-    leaf_valid = '0;
-    leaf_valid[N-1:0] = ffs_in;
-  end
+    always_comb begin
+      leaf_valid = '0;
+      leaf_valid[N-1:0] = ffs_in;
+    end
 
-  // Reduce pairs, lower half first
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int unsigned NODES = LEAVES >> level;
-    localparam int unsigned NODE_IDX_W = (level > 0) ? level : 1;
+    // Reduce pairs upward
+    for (genvar level = 0; level <= LEVELS; level++) begin : g_up
+      localparam int unsigned NODES = LEAVES >> level;
 
-    logic [NODES-1:0] node_valid;
+      logic [NODES-1:0] node_valid;
 
-    if (level == 0) begin : g_pair
-      assign node_valid = leaf_valid;
-    end else begin : g_pair
-      logic [NODES-1:0][NODE_IDX_W-1:0] node_idx;
-
-      for (genvar node = 0; node < NODES; node++) begin : g_node
-        logic low_valid;
-        logic high_valid;
-
-        assign low_valid = g_level[level-1].node_valid[2*node];
-        assign high_valid = g_level[level-1].node_valid[2*node+1];
-        assign node_valid[node] = low_valid || high_valid;
-
-        if (level == 1) begin : g_bit
-          assign node_idx[node] = !low_valid;
-        end else begin : g_word
-          assign node_idx[node] = low_valid ?
-              {1'b0, g_level[level-1].g_pair.node_idx[2*node][level-2:0]} :
-              {1'b1, g_level[level-1].g_pair.node_idx[2*node+1][level-2:0]};
+      if (level == 0) begin : g_leaf
+        assign node_valid = leaf_valid;
+      end else begin : g_node
+        for (genvar node = 0; node < NODES; node++) begin : g_pair
+          assign node_valid[node] = g_up[level-1].node_valid[2*node] ||
+              g_up[level-1].node_valid[2*node+1];
         end
       end
     end
-  end
 
-  assign ffs_valid = g_level[LEVELS].node_valid[0];
+    assign ffs_valid = g_up[LEVELS].node_valid[0];
 
-  if (LEVELS == 0) begin : g_single
-    assign ffs_idx = '0;
-  end else begin : g_tree
-    assign ffs_idx = g_level[LEVELS].g_pair.node_idx[0];
-  end
+    // Pass the hit down, to the lower half when it has a request
+    for (genvar depth = 0; depth <= LEVELS; depth++) begin : g_down
+      localparam int unsigned NODES = 1 << depth;
+      localparam int unsigned LEVEL = LEVELS - depth;
 
-  // Decode the index
-  always_comb begin
-    ffs_onehot = '0;
-    for (int unsigned bit_index = 0; bit_index < N; bit_index++) begin
-      ffs_onehot[bit_index] = ffs_valid && (ffs_idx == IDX_W'(bit_index));
+      logic [NODES-1:0] node_hit;
+
+      if (depth == 0) begin : g_root
+        assign node_hit = g_up[LEVELS].node_valid;
+      end else begin : g_node
+        for (genvar node = 0; node < NODES / 2; node++) begin : g_pair
+          assign node_hit[2*node] = g_down[depth-1].node_hit[node] &&
+              g_up[LEVEL].node_valid[2*node];
+          assign node_hit[2*node+1] = g_down[depth-1].node_hit[node] &&
+              !g_up[LEVEL].node_valid[2*node];
+        end
+      end
+    end
+
+    assign ffs_onehot = g_down[LEVELS].node_hit[N-1:0];
+
+    // Encode the index from the upper halves that hold the hit
+    // Give all ones for an empty input, because the round-robin arbiter's idle index is built on
+    // that value.
+    for (genvar level = 0; level < LEVELS; level++) begin : g_index
+      localparam int unsigned NODES = LEAVES >> level;
+
+      logic [NODES/2-1:0] upper_hit;
+
+      for (genvar node = 0; node < NODES / 2; node++) begin : g_pair
+        assign upper_hit[node] = g_down[LEVELS-level].node_hit[2*node+1];
+      end
+
+      assign ffs_idx[level] = (|upper_hit) || !ffs_valid;
     end
   end
 

@@ -14,8 +14,13 @@ module slv_rr_arb #(
 );
 
   localparam int unsigned DOUBLE_IDX_W = $clog2(2 * N);
+  localparam int unsigned MASK_W = 1 << IDX_W;
 
   logic [IDX_W-1:0] last_winner_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Pointer values past N - 1 never occur, so the top of the mask is unused.
+  logic [MASK_W-1:0] padded_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [N-1:0] priority_mask;
   logic [2*N-1:0] double_req;
   logic double_valid;
@@ -24,11 +29,24 @@ module slv_rr_arb #(
   logic pointer_enable;
 
   // Mask requests at or below the last winner
-  always_comb begin
-    for (int unsigned req_index = 0; req_index < N; req_index++) begin
-      priority_mask[req_index] = (IDX_W'(req_index) > last_winner_q);
+  // Build the mask one pointer bit at a time, each step from the one below, rather than with a
+  // comparator per request.
+  for (genvar bit_index = 0; bit_index <= IDX_W; bit_index++) begin : g_mask
+    logic [(1<<bit_index)-1:0] above;
+
+    if (bit_index == 0) begin : g_base
+      assign above = 1'b0;
+    end else begin : g_step
+      localparam int unsigned HALF = 1 << (bit_index - 1);
+
+      assign above[HALF-1:0] = g_mask[bit_index-1].above & {HALF{!last_winner_q[bit_index-1]}};
+      assign above[2*HALF-1:HALF] = g_mask[bit_index-1].above |
+          {HALF{!last_winner_q[bit_index-1]}};
     end
   end
+
+  assign padded_mask   = g_mask[IDX_W].above;
+  assign priority_mask = padded_mask[N-1:0];
 
   // Pick the lowest set bit of masked then unmasked requests
   assign double_req = {arb_req, arb_req & priority_mask};

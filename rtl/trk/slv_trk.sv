@@ -105,8 +105,9 @@ module slv_trk
 
   // Entry table
   /* verilator lint_off UNUSEDSIGNAL */
-  // The bound checker reads the raw state, the blocker counts and the filter decisions.
+  // The bound checker reads the raw state, opcodes, blocker counts and filter decisions.
   logic       [     ENTRIES-1:0][           2:0] entry_state;
+  op_e        [     ENTRIES-1:0]                 entry_op;
   logic       [     ENTRIES-1:0][   ORDER_W-1:0] entry_count;
   logic       [     ENTRIES-1:0]                 entry_passed;
   logic       [     ENTRIES-1:0]                 entry_blocked;
@@ -138,7 +139,6 @@ module slv_trk
   logic       [     ENTRIES-1:0]                 issue_set_r;
   logic       [     ENTRIES-1:0][    HOST_W-1:0] entry_host;
   logic       [     ENTRIES-1:0][     TAG_W-1:0] entry_tag;
-  op_e        [     ENTRIES-1:0]                 entry_op;
   logic       [     ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
   logic       [     ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
   logic       [     ENTRIES-1:0]                 entry_generation;
@@ -303,6 +303,10 @@ module slv_trk
   logic [LOCAL_W-1:0] lookup_ram_raddr_p;
   logic [DPA_LINE_W-1:0] ram_dpa_line_r;
   logic [MEM_LINE_W-1:0] ram_mem_line_r;
+  logic [SLOT_IDX_W-1:0] ram_slot_r;
+  logic [MPORT_W-1:0] ram_mport_r;
+  logic [HOST_W-1:0] ram_host_r;
+  op_e ram_op_r;
 
   slv_trk_payload #(
       .ENTRIES(ENTRIES)
@@ -313,6 +317,10 @@ module slv_trk
       .ram_waddr_a       (alloc_index_a),
       .ram_dpa_line_a    (dec_trk_req.dpa_line),
       .ram_mem_line_a    (dec_trk_req.mem_line),
+      .ram_slot_a        (dec_trk_req.slot),
+      .ram_mport_a       (dec_trk_req.mport),
+      .ram_host_a        (dec_trk_req.host),
+      .ram_op_a          (dec_trk_req.op),
       .error_ram_want_p  (error_ram_want_p),
       .error_ram_grant_p (error_ram_grant_p),
       .error_ram_raddr_p (error_ram_raddr_p),
@@ -323,7 +331,11 @@ module slv_trk
       .lookup_ram_grant_p(lookup_ram_grant_p),
       .lookup_ram_raddr_p(lookup_ram_raddr_p),
       .ram_dpa_line_r    (ram_dpa_line_r),
-      .ram_mem_line_r    (ram_mem_line_r)
+      .ram_mem_line_r    (ram_mem_line_r),
+      .ram_slot_r        (ram_slot_r),
+      .ram_mport_r       (ram_mport_r),
+      .ram_host_r        (ram_host_r),
+      .ram_op_r          (ram_op_r)
   );
 
   // Order requests of one line
@@ -453,13 +465,14 @@ module slv_trk
       .rst_n          (rst_n),
       .entry_candidate(entry_candidate),
       .entry_hold     (wrback_pick_hold_c | evict_raise_c),
-      .entry_write    (entry_write),
       .entry_mport    (entry_mport),
-      .entry_slot     (entry_slot),
       .issue_ram_want (issue_ram_want_p),
       .issue_ram_grant(issue_ram_grant_p),
       .issue_ram_raddr(issue_ram_raddr_p),
       .ram_mem_line   (ram_mem_line_r),
+      .ram_slot       (ram_slot_r),
+      .ram_mport      (ram_mport_r),
+      .ram_op         (ram_op_r),
       .fresh_valid    (fresh_valid_a),
       .fresh_mport    (dec_trk_req.mport),
       .fresh_req      (fresh_req_a),
@@ -510,7 +523,6 @@ module slv_trk
       .entry_read_candidate  (entry_read_candidate),
       .entry_evict           (entry_evict),
       .entry_host            (entry_host),
-      .entry_op              (entry_op),
       .lookup_set            (lookup_set_r),
       .record_valid          (record_valid),
       .record_entry          (record_entry),
@@ -519,6 +531,8 @@ module slv_trk
       .lookup_ram_grant      (lookup_ram_grant_p),
       .lookup_ram_raddr      (lookup_ram_raddr_p),
       .ram_dpa_line          (ram_dpa_line_r),
+      .ram_host              (ram_host_r),
+      .ram_op                (ram_op_r),
       .fresh_valid           (lookup_fresh_valid_a),
       .fresh_wrback          (request_wrback_a),
       .fresh_lookup          (lookup_fresh_a),

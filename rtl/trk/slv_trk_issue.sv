@@ -12,17 +12,18 @@ module slv_trk_issue
     input logic rst_n,
 
     // Entry table view
-    input logic [ENTRIES-1:0]                 entry_candidate,
-    input logic [ENTRIES-1:0]                 entry_hold,
-    input logic [ENTRIES-1:0]                 entry_write,
-    input logic [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
-    input logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+    input logic [ENTRIES-1:0]              entry_candidate,
+    input logic [ENTRIES-1:0]              entry_hold,
+    input logic [ENTRIES-1:0][MPORT_W-1:0] entry_mport,
 
     // Payload read
     output logic                  issue_ram_want,
     input  logic                  issue_ram_grant,
     output logic [   LOCAL_W-1:0] issue_ram_raddr,
     input  logic [MEM_LINE_W-1:0] ram_mem_line,
+    input  logic [SLOT_IDX_W-1:0] ram_slot,
+    input  logic [   MPORT_W-1:0] ram_mport,
+    input  op_e                   ram_op,
 
     // Request from the allocate stage
     input  logic                   fresh_valid,
@@ -136,7 +137,8 @@ module slv_trk_issue
   logic release_port_open_r;
   logic fresh_port_released_a;
 
-  assign release_port_r = entry_mport[release_index_r];
+  // Take the port and request fields of a released entry from its payload read
+  assign release_port_r = ram_mport;
 
   always_comb begin
     fresh_port_open_a = 1'b0;
@@ -161,9 +163,9 @@ module slv_trk_issue
   assign fresh_issue = fresh_valid && !release_valid_r && issue_free_i && fresh_port_open_a &&
       !fresh_port_released_a;
 
-  assign release_req_r.write = entry_write[release_index_r];
+  assign release_req_r.write = (ram_op == OP_WRNC) || (ram_op == OP_WRBACK);
   assign release_req_r.entry = global_entry(release_index_r);
-  assign release_req_r.slot = entry_slot[release_index_r];
+  assign release_req_r.slot = ram_slot;
   assign release_req_r.mem_line = ram_mem_line;
 
   assign issue_set = release_onehot_r & {ENTRIES{release_load_r}};

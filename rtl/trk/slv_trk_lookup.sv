@@ -16,7 +16,6 @@ module slv_trk_lookup
     input  logic [ENTRIES-1:0]             entry_read_candidate,
     input  logic [ENTRIES-1:0]             entry_evict,
     input  logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
-    input  op_e  [ENTRIES-1:0]             entry_op,
     output logic [ENTRIES-1:0]             lookup_set,
 
     // Victim lines of eviction entries
@@ -29,6 +28,8 @@ module slv_trk_lookup
     input  logic                  lookup_ram_grant,
     output logic [   LOCAL_W-1:0] lookup_ram_raddr,
     input  logic [DPA_LINE_W-1:0] ram_dpa_line,
+    input  logic [    HOST_W-1:0] ram_host,
+    input  op_e                   ram_op,
 
     // Request from the allocate stage
     input  logic       fresh_valid,
@@ -186,19 +187,20 @@ module slv_trk_lookup
     end
   end
 
+  // Take the fields of a pick from its payload read, and an eviction's host from its entry
   always_ff @(posedge clk) begin
     if (wrback_loading_r) begin
       wrback_lookup_l.entry    <= global_entry(wrback_index_r);
-      wrback_lookup_l.host     <= entry_host[wrback_index_r];
-      wrback_lookup_l.op       <= entry_op[wrback_index_r];
+      wrback_lookup_l.host     <= wrback_from_ram_r ? ram_host : entry_host[wrback_index_r];
+      wrback_lookup_l.op       <= wrback_from_ram_r ? ram_op : OP_EVICT;
       wrback_lookup_l.dpa_line <= wrback_from_ram_r ? ram_dpa_line : victim_line_r;
     end else if (fresh_take && fresh_wrback) begin
       wrback_lookup_l <= fresh_lookup;
     end
     if (read_loading_r) begin
       read_lookup_l.entry    <= global_entry(read_index_r);
-      read_lookup_l.host     <= entry_host[read_index_r];
-      read_lookup_l.op       <= entry_op[read_index_r];
+      read_lookup_l.host     <= ram_host;
+      read_lookup_l.op       <= ram_op;
       read_lookup_l.dpa_line <= ram_dpa_line;
     end else if (fresh_take && !fresh_wrback) begin
       read_lookup_l <= fresh_lookup;

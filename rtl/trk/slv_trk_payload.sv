@@ -14,6 +14,10 @@ module slv_trk_payload
     input logic [   LOCAL_W-1:0] ram_waddr_a,
     input logic [DPA_LINE_W-1:0] ram_dpa_line_a,
     input logic [MEM_LINE_W-1:0] ram_mem_line_a,
+    input logic [SLOT_IDX_W-1:0] ram_slot_a,
+    input logic [   MPORT_W-1:0] ram_mport_a,
+    input logic [    HOST_W-1:0] ram_host_a,
+    input op_e                   ram_op_a,
 
     // Reads of the error records, the issue stage and the lookups
     input  logic               error_ram_want_p,
@@ -28,7 +32,11 @@ module slv_trk_payload
 
     // Data the cycle after the grant
     output logic [DPA_LINE_W-1:0] ram_dpa_line_r,
-    output logic [MEM_LINE_W-1:0] ram_mem_line_r
+    output logic [MEM_LINE_W-1:0] ram_mem_line_r,
+    output logic [SLOT_IDX_W-1:0] ram_slot_r,
+    output logic [   MPORT_W-1:0] ram_mport_r,
+    output logic [    HOST_W-1:0] ram_host_r,
+    output op_e                   ram_op_r
 );
 
   localparam int unsigned RAM_ERROR = 0;
@@ -38,6 +46,10 @@ module slv_trk_payload
   typedef struct packed {
     logic [DPA_LINE_W-1:0] dpa_line;
     logic [MEM_LINE_W-1:0] mem_line;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [MPORT_W-1:0]    mport;
+    logic [HOST_W-1:0]     host;
+    op_e                   op;
   } payload_t;
 
   logic [2:0] ram_want_p;
@@ -84,9 +96,13 @@ module slv_trk_payload
     end
   end
 
-  // Keep the lines of each entry
+  // Keep the lines and the picked fields of each entry
   assign ram_wdata_a.dpa_line = ram_dpa_line_a;
   assign ram_wdata_a.mem_line = ram_mem_line_a;
+  assign ram_wdata_a.slot     = ram_slot_a;
+  assign ram_wdata_a.mport    = ram_mport_a;
+  assign ram_wdata_a.host     = ram_host_a;
+  assign ram_wdata_a.op       = ram_op_a;
 
   slv_ram_1r1w #(
       .WORDS(ENTRIES),
@@ -103,5 +119,9 @@ module slv_trk_payload
 
   assign ram_dpa_line_r = ram_rdata_r.dpa_line;
   assign ram_mem_line_r = ram_rdata_r.mem_line;
+  assign ram_slot_r     = ram_rdata_r.slot;
+  assign ram_mport_r    = ram_rdata_r.mport;
+  assign ram_host_r     = ram_rdata_r.host;
+  assign ram_op_r       = ram_rdata_r.op;
 
 endmodule
