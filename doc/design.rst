@@ -268,9 +268,10 @@ Units
    * - ``slv_trk``
      - Entry table (state, host, tag, generation, line key, successor
        pointer and links) and the eviction records' per-entry bits in flops,
-       channel line of each entry in the payload RAM
-     - 2 halves of 128 entries, payload 128 x 67 in two regfile macros
-     - 2 halves of 32 entries, payload 32 x 67 in two 64 x 64 regfile macros
+       lines, slot, memory port, host and opcode of each entry in the payload
+       RAM
+     - 2 halves of 128 entries, payload 128 x 83 in two regfile macros
+     - 2 halves of 32 entries, payload 32 x 83 in two 64 x 64 regfile macros
    * - ``slv_dbuf``
      - Line data in banks, slot state (18 bits per slot) and DRS offer
        registers in flops
@@ -785,9 +786,11 @@ Each pipeline has one tracker half. An entry of a private request is FREE,
 WAIT (allocated, not yet issued), ISSUED (in memory) or NDR (waiting for its
 NDR to be taken). Shared-coherent requests also pass the snoop filter, as
 described in `Coherent requests in the tracker`_. The entry
-fields that are compared or updated in parallel are flops. Only the channel
-line, which is needed at issue and for a write error record, is kept in the
-payload RAM.
+fields that are compared or updated in parallel are flops. The payload RAM
+keeps the channel and device lines, and copies of the slot, memory port, host
+and opcode. The issue stage takes a released entry's request, and the filter
+lookup a read's host and opcode, from the one payload read of the pick rather
+than from the flops of every entry.
 
 In the allocate cycle the tracker takes the lowest free entry, keeps the slot
 that the request took at grant and writes the payload. A refused request goes

@@ -49,7 +49,10 @@ module slv_ffs #(
       localparam int unsigned NODES = 1 << depth;
       localparam int unsigned LEVEL = LEVELS - depth;
 
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Leaves past N are padding, so their hits are never read.
       logic [NODES-1:0] node_hit;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       if (depth == 0) begin : g_root
         assign node_hit = g_up[LEVELS].node_valid;
