@@ -785,9 +785,10 @@ Each pipeline has one tracker half. An entry of a private request is FREE,
 WAIT (allocated, not yet issued), ISSUED (in memory) or NDR (waiting for its
 NDR to be taken). Shared-coherent requests also pass the snoop filter, as
 described in `Coherent requests in the tracker`_. The entry
-fields that are compared or updated in parallel are flops. Only the channel
+fields that are compared or updated in parallel are flops. The channel
 line, which is needed at issue and for a write error record, is kept in the
-payload RAM.
+payload RAM. The tag, host, memory port and slot that the response stage reads
+for one entry at a time are written at allocation into a field RAM of their own.
 
 In the allocate cycle the tracker takes the lowest free entry, keeps the slot
 that the request took at grant and writes the payload. A refused request goes
@@ -809,9 +810,20 @@ In each cycle the tracker takes the completions of all memory ports for its half
 A private read's completion frees the entry, because the data is in the slot. A write
 completion moves the entry to NDR with ``STATUS_OK`` or ``STATUS_WRITE_ERR``.
 A failed write first has its channel line read from the payload RAM for its
-``ERR_WRITE`` record, and its NDR is offered after that. For each host, one
-pending NDR is held in an offer register, and the entry is freed when the host
-port takes it.
+``ERR_WRITE`` record, and its NDR is offered after that. A refused request's NDR
+waits for its slot release in the same way.
+
+One round-robin pick per half chooses, in each cycle, an entry whose NDR is
+ready and whose host has room in its queue. The pick reads the entry's tag from
+the field RAM and its status from the entry, and the NDR is offered to the host
+port in the next cycle. Each host has a queue of two NDRs, and the NDR being
+read counts against that room, so the pick never waits for the take and a host
+that takes an NDR in every cycle is offered one in every cycle. When the queue
+is empty, the NDR just read is offered at once. An entry stays marked as
+offered until the host port takes its NDR, so that no NDR is offered twice, and
+the entry is freed at the take. The error record and the slot release read the
+field RAM through the same port and come first, and the NDR pick waits in
+their cycle.
 
 The tracker waits for the memory port queue and for the host port to take
 NDRs. It cannot deadlock, because allocation never waits, a private read entry
@@ -839,10 +851,11 @@ frees without host credit, and the oldest request of a line has no blocker.
    * - Pick
      - ``_p``
      - An arbiter picks an entry for a payload read, a lookup, an NDR offer,
-       a retirement, a move, a release or an error record
+       a retirement, a release or an error record
    * - Read
      - ``_r``
-     - Payload data arrives and loads the issue or lookup register
+     - Payload or field RAM data arrives and loads the issue or lookup
+       register, or goes to an NDR offer queue
    * - Issue
      - ``_i``
      - Issue register drives one memory port
@@ -851,7 +864,7 @@ frees without host credit, and the oldest request of a line has no blocker.
      - Lookup registers offered to the filter
    * - Offer
      - ``_o``
-     - NDR offer, error record, move and release registers
+     - NDR offer queues, error record and release registers
    * - Event
      - ``_e``
      - Completions, outcomes, takes and retirements update the entries

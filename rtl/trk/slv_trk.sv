@@ -115,7 +115,6 @@ module slv_trk
   logic       [     ENTRIES-1:0]                 entry_link;
   logic       [     ENTRIES-1:0]                 entry_succ_valid;
   logic       [     ENTRIES-1:0][   LOCAL_W-1:0] entry_succ;
-  logic       [     ENTRIES-1:0]                 entry_move_pending;
   logic       [     ENTRIES-1:0]                 entry_release_pending;
   status_e    [     ENTRIES-1:0]                 entry_status;
   logic       [     ENTRIES-1:0]                 entry_error_pending;
@@ -137,13 +136,11 @@ module slv_trk
   logic       [     ENTRIES-1:0]                 entry_cleared;
   logic       [     ENTRIES-1:0]                 issue_set_r;
   logic       [     ENTRIES-1:0][    HOST_W-1:0] entry_host;
-  logic       [     ENTRIES-1:0][     TAG_W-1:0] entry_tag;
   op_e        [     ENTRIES-1:0]                 entry_op;
   logic       [     ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
   logic       [     ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
   logic       [     ENTRIES-1:0]                 entry_generation;
   order_key_t [     ENTRIES-1:0]                 entry_key;
-  rwd_move_t  [     ENTRIES-1:0]                 entry_move;
 
   // Retire coherent reads at their DRS take, and refused WrBacks
   logic       [     ENTRIES-1:0]                 take_hit_e;
@@ -252,9 +249,6 @@ module slv_trk
   logic lookup_fresh_valid_a;
   logic lookup_fresh_take_a;
   sf_lookup_t lookup_fresh_a;
-  logic alloc_move_valid_a;
-  rwd_move_t alloc_move_a;
-  logic alloc_move_taken_a;
   logic alloc_release_valid_a;
   logic alloc_release_taken_a;
 
@@ -279,17 +273,6 @@ module slv_trk
       .lookup_fresh_a       (lookup_fresh_a),
       .alloc_release_valid_a(alloc_release_valid_a)
   );
-
-  // Send no move from the allocate stage, because the host port fills a write's slot from its grant
-  assign alloc_move_valid_a = 1'b0;
-  assign alloc_move_a = '0;
-
-  // The entries still raise a move on a coherent WrBack's filter outcome, and the answer waits for
-  // the move arbiter to pass it. No host port takes the move any more.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic wrback_move_valid;
-  rwd_move_t wrback_move;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Keep each entry's lines in the payload RAM
   logic error_ram_want_p;
@@ -443,6 +426,7 @@ module slv_trk
   logic [  ENTRIES-1:0] take_free_e;
   logic [NUM_HOSTS-1:0] take_valid_e;
   logic [  ENTRIES-1:0] error_clear_e;
+  logic [  ENTRIES-1:0] release_clear_e;
 
   slv_trk_issue #(
       .PIPE      (PIPE),
@@ -474,26 +458,36 @@ module slv_trk
       .ENTRIES  (ENTRIES),
       .NUM_HOSTS(NUM_HOSTS)
   ) u_resp (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .entry_ndr_ready    (entry_ndr_ready),
-      .entry_error_pending(entry_error_pending),
-      .entry_host         (entry_host),
-      .entry_tag          (entry_tag),
-      .entry_status       (entry_status),
-      .entry_mport        (entry_mport),
-      .error_ram_want     (error_ram_want_p),
-      .error_ram_grant    (error_ram_grant_p),
-      .error_ram_raddr    (error_ram_raddr_p),
-      .ram_mem_line       (ram_mem_line_r),
-      .error_clear        (error_clear_e),
-      .take_free          (take_free_e),
-      .take_valid         (take_valid_e),
-      .trk_hport_ndr_valid(trk_hport_ndr_valid),
-      .trk_hport_ndr      (trk_hport_ndr),
-      .hport_trk_ndr_take (hport_trk_ndr_take),
-      .trk_ras_error_valid(trk_ras_error_valid),
-      .trk_ras_error      (trk_ras_error)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .alloc_fire            (alloc_fire_a),
+      .alloc_index           (alloc_index_a),
+      .alloc_host            (dec_trk_req.host),
+      .alloc_tag             (dec_trk_req.tag),
+      .alloc_mport           (dec_trk_req.mport),
+      .alloc_slot            (dec_trk_req.slot),
+      .entry_ndr_ready       (entry_ndr_ready),
+      .entry_error_pending   (entry_error_pending),
+      .entry_release_pending (entry_release_pending),
+      .entry_host            (entry_host),
+      .entry_status          (entry_status),
+      .error_ram_want        (error_ram_want_p),
+      .error_ram_grant       (error_ram_grant_p),
+      .error_ram_raddr       (error_ram_raddr_p),
+      .ram_mem_line          (ram_mem_line_r),
+      .error_clear           (error_clear_e),
+      .alloc_release_valid   (alloc_release_valid_a),
+      .alloc_release_taken   (alloc_release_taken_a),
+      .release_clear         (release_clear_e),
+      .take_free             (take_free_e),
+      .take_valid            (take_valid_e),
+      .trk_hport_ndr_valid   (trk_hport_ndr_valid),
+      .trk_hport_ndr         (trk_hport_ndr),
+      .hport_trk_ndr_take    (hport_trk_ndr_take),
+      .trk_dbuf_release_valid(trk_dbuf_release_valid),
+      .trk_dbuf_release_slot (trk_dbuf_release_slot),
+      .trk_ras_error_valid   (trk_ras_error_valid),
+      .trk_ras_error         (trk_ras_error)
   );
 
   // Look up coherent entries at the filter
@@ -529,33 +523,6 @@ module slv_trk
       .sf_trk_wrback_ready   (sf_trk_wrback_ready)
   );
 
-  // Send write data moves and slot releases
-  logic [ENTRIES-1:0] move_clear_e;
-  logic [ENTRIES-1:0] release_clear_e;
-
-  slv_trk_move #(
-      .ENTRIES(ENTRIES)
-  ) u_move (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .entry_move_pending    (entry_move_pending),
-      .entry_move            (entry_move),
-      .entry_release_pending (entry_release_pending),
-      .entry_slot            (entry_slot),
-      .alloc_move_valid      (alloc_move_valid_a),
-      .alloc_move            (alloc_move_a),
-      .alloc_move_taken      (alloc_move_taken_a),
-      .alloc_release_valid   (alloc_release_valid_a),
-      .alloc_release_slot    (dec_trk_req.slot),
-      .alloc_release_taken   (alloc_release_taken_a),
-      .move_clear            (move_clear_e),
-      .release_clear         (release_clear_e),
-      .trk_hport_move_valid  (wrback_move_valid),
-      .trk_hport_move        (wrback_move),
-      .trk_dbuf_release_valid(trk_dbuf_release_valid),
-      .trk_dbuf_release_slot (trk_dbuf_release_slot)
-  );
-
   // Keep the entry table
   slv_trk_table #(
       .ENTRIES(ENTRIES),
@@ -572,8 +539,6 @@ module slv_trk
       .request_blocked_a     (request_blocked_a),
       .fresh_issue_a         (fresh_issue_a),
       .lookup_fresh_take_a   (lookup_fresh_take_a),
-      .alloc_move_valid_a    (alloc_move_valid_a),
-      .alloc_move_taken_a    (alloc_move_taken_a),
       .alloc_release_valid_a (alloc_release_valid_a),
       .alloc_release_taken_a (alloc_release_taken_a),
       .evict_alloc_set_v     (evict_alloc_set_v),
@@ -610,7 +575,6 @@ module slv_trk
       .take_free_e           (take_free_e),
       .wake_now_e            (wake_now_e),
       .error_clear_e         (error_clear_e),
-      .move_clear_e          (move_clear_e),
       .release_clear_e       (release_clear_e),
       .entry_state           (entry_state),
       .entry_valid           (entry_valid),
@@ -626,12 +590,10 @@ module slv_trk
       .entry_blocked         (entry_blocked),
       .entry_woken           (entry_woken),
       .entry_passed          (entry_passed),
-      .entry_move_pending    (entry_move_pending),
       .entry_release_pending (entry_release_pending),
       .entry_status          (entry_status),
       .entry_error_pending   (entry_error_pending),
       .entry_host            (entry_host),
-      .entry_tag             (entry_tag),
       .entry_op              (entry_op),
       .entry_mport           (entry_mport),
       .entry_slot            (entry_slot),
@@ -646,8 +608,7 @@ module slv_trk
       .entry_candidate       (entry_candidate),
       .entry_wrback_candidate(entry_wrback_candidate),
       .entry_read_candidate  (entry_read_candidate),
-      .entry_ndr_ready       (entry_ndr_ready),
-      .entry_move            (entry_move)
+      .entry_ndr_ready       (entry_ndr_ready)
   );
 
   // Report frees, occupancy and busy flags

@@ -17,7 +17,6 @@ module slv_trk_entry
     input logic    alloc_lookup,
     input status_e alloc_status,
     input logic    alloc_blocked,
-    input logic    alloc_move,
     input logic    alloc_release,
 
     // Allocation as an eviction
@@ -60,7 +59,6 @@ module slv_trk_entry
     input logic take_free,
     input logic wake_now,
     input logic error_clear,
-    input logic move_clear,
     input logic release_clear,
 
     // Entry state
@@ -80,7 +78,6 @@ module slv_trk_entry
     output logic                  entry_woken,
     output logic                  entry_passed,
     output logic                  entry_retry,
-    output logic                  entry_move_pending,
     output logic                  entry_release_pending,
     output status_e               entry_status,
     output logic                  entry_error_pending
@@ -322,21 +319,8 @@ module slv_trk_entry
 
   assign entry_retry = retry_q;
 
-  // Queue the data move and slot release that could not go out at once
-  logic move_pending_q;
-  logic move_set;
+  // Queue the slot release that could not go out at once
   logic release_pending_q;
-
-  assign move_set = result_hit && entry_wrback &&
-      (result_proceed || result_wait_bi || result_refuse);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_pending_q <= 1'b0;
-    end else if (alloc_set || move_set || move_clear) begin
-      move_pending_q <= alloc_set ? alloc_move : move_set;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,7 +330,6 @@ module slv_trk_entry
     end
   end
 
-  assign entry_move_pending = move_pending_q;
   assign entry_release_pending = release_pending_q;
 
   // Record the response status

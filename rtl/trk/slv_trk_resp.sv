@@ -1,4 +1,4 @@
-// Tracker responses and write error records
+// Tracker responses, slot releases and write error records
 
 module slv_trk_resp
   import slv_pkg::*;
@@ -10,13 +10,20 @@ module slv_trk_resp
     input logic clk,
     input logic rst_n,
 
+    // Field write at allocation
+    input logic                  alloc_fire,
+    input logic [   LOCAL_W-1:0] alloc_index,
+    input logic [    HOST_W-1:0] alloc_host,
+    input logic [     TAG_W-1:0] alloc_tag,
+    input logic [   MPORT_W-1:0] alloc_mport,
+    input logic [SLOT_IDX_W-1:0] alloc_slot,
+
     // Entry table view
-    input logic    [ENTRIES-1:0]              entry_ndr_ready,
-    input logic    [ENTRIES-1:0]              entry_error_pending,
-    input logic    [ENTRIES-1:0][ HOST_W-1:0] entry_host,
-    input logic    [ENTRIES-1:0][  TAG_W-1:0] entry_tag,
-    input status_e [ENTRIES-1:0]              entry_status,
-    input logic    [ENTRIES-1:0][MPORT_W-1:0] entry_mport,
+    input logic    [ENTRIES-1:0]             entry_ndr_ready,
+    input logic    [ENTRIES-1:0]             entry_error_pending,
+    input logic    [ENTRIES-1:0]             entry_release_pending,
+    input logic    [ENTRIES-1:0][HOST_W-1:0] entry_host,
+    input status_e [ENTRIES-1:0]             entry_status,
 
     // Payload read for the error record
     output logic                  error_ram_want,
@@ -24,6 +31,11 @@ module slv_trk_resp
     output logic [   LOCAL_W-1:0] error_ram_raddr,
     input  logic [MEM_LINE_W-1:0] ram_mem_line,
     output logic [   ENTRIES-1:0] error_clear,
+
+    // Slot release of a refused request
+    input  logic               alloc_release_valid,
+    output logic               alloc_release_taken,
+    output logic [ENTRIES-1:0] release_clear,
 
     // Frees on take
     output logic [  ENTRIES-1:0] take_free,
@@ -33,16 +45,233 @@ module slv_trk_resp
     output ndr_ready_t [NUM_HOSTS-1:0] trk_hport_ndr,
     input  logic       [NUM_HOSTS-1:0] hport_trk_ndr_take,
 
+    output logic                  trk_dbuf_release_valid,
+    output logic [SLOT_IDX_W-1:0] trk_dbuf_release_slot,
+
     output logic          trk_ras_error_valid,
     output error_record_t trk_ras_error
 );
 
-  // Accept takes of offered entries
-  logic [NUM_HOSTS-1:0] offer_valid_o;
+  localparam int unsigned HOST_IDS = 1 << HOST_W;
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] index;
+    ndr_ready_t         ndr;
+  } offer_t;
+
+  typedef struct packed {
+    logic [HOST_W-1:0] host;
+    logic [TAG_W-1:0] tag;
+    logic [MPORT_W-1:0] mport;
+    logic [SLOT_IDX_W-1:0] slot;
+  } field_t;
+
+  // Pick the lowest pending failed write
+  logic error_busy_r;
+  logic [LOCAL_W-1:0] error_index_r;
+  logic error_found_p;
+  logic [LOCAL_W-1:0] error_pick_p;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index output is used instead of the one-hot vector.
+  logic [ENTRIES-1:0] error_pick_onehot_p;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic error_ram_ren_p;
+
+  slv_ffs #(
+      .N(ENTRIES)
+  ) u_error_ffs (
+      .ffs_in    (entry_error_pending),
+      .ffs_valid (error_found_p),
+      .ffs_idx   (error_pick_p),
+      .ffs_onehot(error_pick_onehot_p)
+  );
+
+  assign error_ram_want  = error_found_p && !error_busy_r;
+  assign error_ram_ren_p = error_ram_want && error_ram_grant;
+  assign error_ram_raddr = error_pick_p;
+
+  // Release a waiting slot, or a new one at once when none waits
+  // A release follows its allocation by at least a cycle, so that the data buffer never sees an
+  // allocation and a release of one slot together.
+  logic release_found_p;
+  logic [LOCAL_W-1:0] release_pick_p;
+  logic [ENTRIES-1:0] release_onehot_p;
+  logic release_fire_p;
+  logic release_valid_o;
+  logic release_read_r;
+  logic [SLOT_IDX_W-1:0] release_slot_r;
+
+  slv_ffs #(
+      .N(ENTRIES)
+  ) u_release_ffs (
+      .ffs_in    (entry_release_pending),
+      .ffs_valid (release_found_p),
+      .ffs_idx   (release_pick_p),
+      .ffs_onehot(release_onehot_p)
+  );
+
+  assign release_fire_p = release_found_p && !error_ram_ren_p;
+  assign release_clear = release_fire_p ? release_onehot_p : '0;
+  assign alloc_release_taken = alloc_release_valid && !release_found_p;
+
+  // Pick one answer a cycle for a host with room in its queue
+  // The error record and the release read the fields first, and the pick waits for them.
+  logic [HOST_IDS-1:0] host_room_p;
+  logic [ENTRIES-1:0] offered_q;
+  logic [ENTRIES-1:0] pick_request_p;
+  logic [ENTRIES-1:0] pick_grant_p;
+  logic [LOCAL_W-1:0] pick_index_p;
+  logic pick_found_p;
+  logic pick_fire_p;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      pick_request_p[entry] = entry_ndr_ready[entry] && !offered_q[entry] &&
+          host_room_p[entry_host[entry]];
+    end
+  end
+
+  slv_rr_arb #(
+      .N(ENTRIES)
+  ) u_pick_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arb_req        (pick_request_p),
+      .arb_advance    (pick_fire_p),
+      .arb_grant      (pick_grant_p),
+      .arb_grant_idx  (pick_index_p),
+      .arb_grant_valid(pick_found_p)
+  );
+
+  assign pick_fire_p = pick_found_p && !error_ram_ren_p && !release_fire_p;
+
+  // Mark picked entries until their take frees them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= '0;
+    end else if (pick_fire_p || (take_valid != '0)) begin
+      offered_q <= (offered_q & ~take_free) | (pick_fire_p ? pick_grant_p : '0);
+    end
+  end
+
+  // Read the picked entry's fields, or those of the failed write
+  logic field_ren_p;
+  logic [LOCAL_W-1:0] field_index_p;
+  field_t field_wdata_a;
+  field_t read_field_r;
+  logic read_valid_r;
+  logic [LOCAL_W-1:0] read_index_r;
+  status_e read_status_r;
+
+  assign field_ren_p = pick_fire_p || release_fire_p || error_ram_ren_p;
+
+  always_comb begin
+    if (error_ram_ren_p) begin
+      field_index_p = error_pick_p;
+    end else if (release_fire_p) begin
+      field_index_p = release_pick_p;
+    end else begin
+      field_index_p = pick_index_p;
+    end
+  end
+
+  assign field_wdata_a.host  = alloc_host;
+  assign field_wdata_a.tag   = alloc_tag;
+  assign field_wdata_a.mport = alloc_mport;
+  assign field_wdata_a.slot  = alloc_slot;
+
+  slv_ram_1r1w #(
+      .WORDS(ENTRIES),
+      .WIDTH($bits(field_t))
+  ) u_field_ram (
+      .clk      (clk),
+      .ram_ren  (field_ren_p),
+      .ram_raddr(field_index_p),
+      .ram_rdata(read_field_r),
+      .ram_wen  (alloc_fire),
+      .ram_waddr(alloc_index),
+      .ram_wdata(field_wdata_a)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= pick_fire_p;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (field_ren_p) begin
+      read_index_r  <= field_index_p;
+      read_status_r <= entry_status[field_index_p];
+    end
+  end
+
+  offer_t read_offer_r;
+
+  assign read_offer_r.index = read_index_r;
+  assign read_offer_r.ndr.tag = read_field_r.tag;
+  assign read_offer_r.ndr.status = read_status_r;
+
+  // Queue up to two answers per host, offering the read answer at once when the queue is empty
   logic [NUM_HOSTS-1:0][LOCAL_W-1:0] offer_index_o;
 
-  assign take_valid = hport_trk_ndr_take & offer_valid_o;
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    localparam logic [HOST_W-1:0] HOST_ID = HOST_W'(host);
 
+    logic read_here_r;
+    logic [1:0] count_q;
+    offer_t [QUEUE_DEPTH-1:0] queue_q;
+    logic queue_empty;
+    logic queue_full;
+    logic push;
+    logic pop;
+    offer_t offer_o;
+
+    assign read_here_r = read_valid_r && (read_field_r.host == HOST_ID);
+    assign queue_empty = (count_q == 2'd0);
+    assign queue_full = (count_q == 2'(QUEUE_DEPTH));
+
+    // Count the answer being read against the room, so that the pick does not wait for the take
+    assign host_room_p[host] = !queue_full && !((count_q == 2'(QUEUE_DEPTH - 1)) && read_here_r);
+
+    assign offer_o = queue_empty ? read_offer_r : queue_q[0];
+    assign trk_hport_ndr_valid[host] = !queue_empty || read_here_r;
+    assign trk_hport_ndr[host] = offer_o.ndr;
+    assign offer_index_o[host] = offer_o.index;
+    assign take_valid[host] = hport_trk_ndr_take[host] && trk_hport_ndr_valid[host];
+
+    assign pop = take_valid[host] && !queue_empty;
+    assign push = read_here_r && !(queue_empty && hport_trk_ndr_take[host]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else if (push != pop) begin
+        count_q <= push ? count_q + 2'd1 : count_q - 2'd1;
+      end
+    end
+
+    // Shift the second answer up, or write the read answer behind the head
+    always_ff @(posedge clk) begin
+      if (pop && queue_full) begin
+        queue_q[0] <= queue_q[1];
+      end else if (push && (queue_empty || pop)) begin
+        queue_q[0] <= read_offer_r;
+      end
+      if (push && !pop && !queue_empty) begin
+        queue_q[1] <= read_offer_r;
+      end
+    end
+  end
+
+  for (genvar host = NUM_HOSTS; host < HOST_IDS; host++) begin : g_no_host
+    assign host_room_p[host] = 1'b0;
+  end
+
+  // Accept takes of offered entries
   always_comb begin
     take_free = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
@@ -54,85 +283,7 @@ module slv_trk_resp
     end
   end
 
-  // Offer one pending response per host
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    localparam logic [HOST_W-1:0] HOST_ID = HOST_W'(host);
-
-    logic [ENTRIES-1:0] offer_request_p;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The index output is used instead of the grant vector.
-    logic [ENTRIES-1:0] offer_grant_p;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [LOCAL_W-1:0] offer_grant_index_p;
-    logic offer_grant_valid_p;
-    logic offer_load_p;
-
-    // Skip the entry being taken, which frees at the end of this cycle
-    always_comb begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        offer_request_p[entry] = entry_ndr_ready[entry] && !take_free[entry] &&
-            (entry_host[entry] == HOST_ID);
-      end
-    end
-
-    assign offer_load_p = !offer_valid_o[host] || take_valid[host];
-
-    slv_rr_arb #(
-        .N(ENTRIES)
-    ) u_offer_arb (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .arb_req        (offer_request_p),
-        .arb_advance    (offer_load_p),
-        .arb_grant      (offer_grant_p),
-        .arb_grant_idx  (offer_grant_index_p),
-        .arb_grant_valid(offer_grant_valid_p)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        offer_valid_o[host] <= 1'b0;
-      end else if (offer_load_p) begin
-        offer_valid_o[host] <= offer_grant_valid_p;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (offer_load_p && offer_grant_valid_p) begin
-        offer_index_o[host] <= offer_grant_index_p;
-      end
-    end
-
-    assign trk_hport_ndr_valid[host] = offer_valid_o[host];
-    assign trk_hport_ndr[host].tag = entry_tag[offer_index_o[host]];
-    assign trk_hport_ndr[host].status = entry_status[offer_index_o[host]];
-  end
-
-  // Read the line of one failed write at a time
-  logic error_busy_r;
-  logic [LOCAL_W-1:0] error_index_r;
-  logic error_found_p;
-  logic [LOCAL_W-1:0] error_pick_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the one-hot vector.
-  logic [ENTRIES-1:0] error_pick_onehot_p;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  slv_ffs #(
-      .N(ENTRIES)
-  ) u_error_ffs (
-      .ffs_in    (entry_error_pending),
-      .ffs_valid (error_found_p),
-      .ffs_idx   (error_pick_p),
-      .ffs_onehot(error_pick_onehot_p)
-  );
-
-  logic error_ram_ren_p;
-
-  assign error_ram_want  = error_found_p && !error_busy_r;
-  assign error_ram_ren_p = error_ram_want && error_ram_grant;
-  assign error_ram_raddr = error_pick_p;
-
+  // Clear the failed write once its line is read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_busy_r <= 1'b0;
@@ -168,14 +319,34 @@ module slv_trk_resp
   always_ff @(posedge clk) begin
     if (error_busy_r) begin
       record_o.code <= ERR_WRITE;
-      record_o.host <= entry_host[error_index_r];
-      record_o.tag <= entry_tag[error_index_r];
-      record_o.mport <= entry_mport[error_index_r];
+      record_o.host <= read_field_r.host;
+      record_o.tag <= read_field_r.tag;
+      record_o.mport <= read_field_r.mport;
       record_o.mem_line <= ram_mem_line;
     end
   end
 
   assign trk_ras_error_valid = record_valid_o;
   assign trk_ras_error = record_o;
+
+  // Send the release from the field read or from the new request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_o <= 1'b0;
+      release_read_r  <= 1'b0;
+    end else begin
+      release_valid_o <= release_fire_p || alloc_release_taken;
+      release_read_r  <= release_fire_p;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_release_taken) begin
+      release_slot_r <= alloc_slot;
+    end
+  end
+
+  assign trk_dbuf_release_valid = release_valid_o;
+  assign trk_dbuf_release_slot  = release_read_r ? read_field_r.slot : release_slot_r;
 
 endmodule

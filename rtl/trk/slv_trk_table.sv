@@ -24,8 +24,6 @@ module slv_trk_table
     input logic                      request_blocked_a,
     input logic                      fresh_issue_a,
     input logic                      lookup_fresh_take_a,
-    input logic                      alloc_move_valid_a,
-    input logic                      alloc_move_taken_a,
     input logic                      alloc_release_valid_a,
     input logic                      alloc_release_taken_a,
 
@@ -68,7 +66,6 @@ module slv_trk_table
     input logic [ENTRIES-1:0] take_free_e,
     input logic [ENTRIES-1:0] wake_now_e,
     input logic [ENTRIES-1:0] error_clear_e,
-    input logic [ENTRIES-1:0] move_clear_e,
     input logic [ENTRIES-1:0] release_clear_e,
 
     // Entry state
@@ -86,30 +83,27 @@ module slv_trk_table
     output logic    [ENTRIES-1:0]              entry_blocked,
     output logic    [ENTRIES-1:0]              entry_woken,
     output logic    [ENTRIES-1:0]              entry_passed,
-    output logic    [ENTRIES-1:0]              entry_move_pending,
     output logic    [ENTRIES-1:0]              entry_release_pending,
     output status_e [ENTRIES-1:0]              entry_status,
     output logic    [ENTRIES-1:0]              entry_error_pending,
 
     // Entry fields and what follows from them
-    output logic      [ENTRIES-1:0][    HOST_W-1:0] entry_host,
-    output logic      [ENTRIES-1:0][     TAG_W-1:0] entry_tag,
-    output op_e       [ENTRIES-1:0]                 entry_op,
-    output logic      [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
-    output logic      [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
-    output logic      [ENTRIES-1:0]                 entry_generation,
-    output logic      [ENTRIES-1:0][     KEY_W-1:0] entry_key,
-    output logic      [ENTRIES-1:0]                 entry_wrback,
-    output logic      [ENTRIES-1:0]                 entry_coherent_read,
-    output logic      [ENTRIES-1:0]                 entry_evict,
-    output logic      [ENTRIES-1:0]                 entry_write,
-    output logic      [ENTRIES-1:0]                 entry_owned,
-    output logic      [ENTRIES-1:0]                 entry_cleared,
-    output logic      [ENTRIES-1:0]                 entry_candidate,
-    output logic      [ENTRIES-1:0]                 entry_wrback_candidate,
-    output logic      [ENTRIES-1:0]                 entry_read_candidate,
-    output logic      [ENTRIES-1:0]                 entry_ndr_ready,
-    output rwd_move_t [ENTRIES-1:0]                 entry_move
+    output logic [ENTRIES-1:0][    HOST_W-1:0] entry_host,
+    output op_e  [ENTRIES-1:0]                 entry_op,
+    output logic [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
+    output logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
+    output logic [ENTRIES-1:0]                 entry_generation,
+    output logic [ENTRIES-1:0][     KEY_W-1:0] entry_key,
+    output logic [ENTRIES-1:0]                 entry_wrback,
+    output logic [ENTRIES-1:0]                 entry_coherent_read,
+    output logic [ENTRIES-1:0]                 entry_evict,
+    output logic [ENTRIES-1:0]                 entry_write,
+    output logic [ENTRIES-1:0]                 entry_owned,
+    output logic [ENTRIES-1:0]                 entry_cleared,
+    output logic [ENTRIES-1:0]                 entry_candidate,
+    output logic [ENTRIES-1:0]                 entry_wrback_candidate,
+    output logic [ENTRIES-1:0]                 entry_read_candidate,
+    output logic [ENTRIES-1:0]                 entry_ndr_ready
 );
 
   typedef struct packed {
@@ -119,7 +113,6 @@ module slv_trk_table
 
   typedef struct packed {
     logic [HOST_W-1:0]     host;
-    logic [TAG_W-1:0]      tag;
     op_e                   op;
     logic [MPORT_W-1:0]    mport;
     logic [SLOT_IDX_W-1:0] slot;
@@ -139,7 +132,6 @@ module slv_trk_table
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       entry_op[entry] = entry_info_q[entry].op;
       entry_host[entry] = entry_info_q[entry].host;
-      entry_tag[entry] = entry_info_q[entry].tag;
       entry_mport[entry] = entry_info_q[entry].mport;
       entry_slot[entry] = entry_info_q[entry].slot;
       entry_generation[entry] = entry_info_q[entry].generation;
@@ -166,13 +158,9 @@ module slv_trk_table
       entry_read_candidate[entry] = entry_wait[entry] && !entry_passed[entry] &&
           entry_coherent_read[entry] && !entry_blocked[entry] && !entry_retry[entry];
 
-      // Answer once the slot release, data move and error record are out
+      // Answer once the slot release and error record are out
       entry_ndr_ready[entry] = entry_ndr[entry] && !entry_error_pending[entry] &&
-          !entry_move_pending[entry] && !entry_release_pending[entry];
-
-      entry_move[entry].host = entry_host[entry];
-      entry_move[entry].slot = entry_slot[entry];
-      entry_move[entry].discard = (entry_status[entry] != STATUS_OK);
+          !entry_release_pending[entry];
     end
   end
 
@@ -187,14 +175,12 @@ module slv_trk_table
 
   always_comb begin
     alloc_info_a.host = dec_trk_req.host;
-    alloc_info_a.tag = dec_trk_req.tag;
     alloc_info_a.op = dec_trk_req.op;
     alloc_info_a.mport = dec_trk_req.mport;
     alloc_info_a.slot = dbuf_trk_slot;
     alloc_info_a.generation = dec_trk_req.generation;
     alloc_info_a.key = request_key_a;
     evict_info_v.host = evict_alloc_host_v;
-    evict_info_v.tag = '0;
     evict_info_v.op = OP_EVICT;
     evict_info_v.mport = '0;
     evict_info_v.slot = '0;
@@ -228,7 +214,6 @@ module slv_trk_table
         .alloc_lookup         (lookup_fresh_take_a),
         .alloc_status         (dec_trk_req.status),
         .alloc_blocked        (request_blocked_a),
-        .alloc_move           (alloc_move_valid_a && !alloc_move_taken_a),
         .alloc_release        (alloc_release_valid_a && !alloc_release_taken_a),
         .evict_alloc_set      (evict_alloc_set_v[entry]),
         .entry_coherent_read  (entry_coherent_read[entry]),
@@ -263,7 +248,6 @@ module slv_trk_table
         .take_free            (take_free_e[entry]),
         .wake_now             (wake_now_e[entry]),
         .error_clear          (error_clear_e[entry]),
-        .move_clear           (move_clear_e[entry]),
         .release_clear        (release_clear_e[entry]),
         .entry_state          (entry_state[entry]),
         .entry_valid          (entry_valid[entry]),
@@ -281,7 +265,6 @@ module slv_trk_table
         .entry_woken          (entry_woken[entry]),
         .entry_passed         (entry_passed[entry]),
         .entry_retry          (entry_retry[entry]),
-        .entry_move_pending   (entry_move_pending[entry]),
         .entry_release_pending(entry_release_pending[entry]),
         .entry_status         (entry_status[entry]),
         .entry_error_pending  (entry_error_pending[entry])

@@ -29,12 +29,6 @@ module slv_trk_tb
   trk_req_t dec_trk_req;
   logic trk_dbuf_release_valid;
   logic [SLOT_IDX_W-1:0] trk_dbuf_release_slot;
-  logic trk_hport_move_valid;
-  rwd_move_t trk_hport_move;
-
-  // The tracker keeps a coherent WrBack's move inside, where the test still checks it
-  assign trk_hport_move_valid = u_trk.wrback_move_valid;
-  assign trk_hport_move = u_trk.wrback_move;
   logic [NUM_MPORTS-1:0] trk_mport_valid;
   mem_req_t trk_mport_req;
   logic [NUM_MPORTS-1:0] mport_trk_ready;
@@ -145,8 +139,6 @@ module slv_trk_tb
     bit woken;
     longint woken_cycle;
     bit done_error;
-    bit moved;
-    bit needs_move;
     bit released;
     bit ndr_taken;
     longint ndr_cycle;
@@ -585,8 +577,6 @@ module slv_trk_tb
         record.wrback = (record.stim.op == OP_WRBACK) && record.stim.coherent;
         record.coherent_read = is_read(record.stim.op) && record.stim.coherent;
         record.filtered = record.ok && (record.wrback || record.coherent_read);
-        // Only a coherent WrBack that reaches the filter still gets a move
-        record.needs_move = record.filtered && record.wrback;
         record.slot = dec_trk_req.slot;
         // The tracker's entry names the request at the filter and the memory ports
         record.entry = int'(global_entry(int'(u_trk.alloc_index_a)));
@@ -596,7 +586,6 @@ module slv_trk_tb
         record.woken = !record.ok;
         record.woken_cycle = cycle;
         record.done_error = 1'b0;
-        record.moved = 1'b0;
         record.released = 1'b0;
         record.ndr_taken = 1'b0;
         record.error_recorded = 1'b0;
@@ -634,31 +623,6 @@ module slv_trk_tb
           end
           records[id].released = 1'b1;
           slot_owner[trk_dbuf_release_slot] = -1;
-        end
-      end
-
-      // Moves, which only a coherent WrBack still raises on its filter outcome and which may
-      // wait behind other moves. The host port copies write data from the grant on.
-      if (trk_hport_move_valid) begin
-        id = -1;
-        for (int index = records.size() - 1; index >= 0; index--) begin
-          if ((records[index].slot == trk_hport_move.slot) && records[index].stim.rwd &&
-              !records[index].moved && (records[index].alloc_cycle < cycle) &&
-              (records[index].stim.host == int'(trk_hport_move.host))) begin
-            id = index;
-            break;
-          end
-        end
-        if (id < 0) begin
-          fail($sformatf("move for slot %0d without a request", trk_hport_move.slot));
-        end else if (!records[id].needs_move) begin
-          fail($sformatf("move for request %0d, which is not a coherent WrBack", id));
-        end else if (trk_hport_move.discard != records[id].filter_refused) begin
-          fail($sformatf("wrong move for request %0d", id));
-        end else if (!records[id].go && !records[id].filter_refused) begin
-          fail($sformatf("WrBack %0d moved before the filter's outcome", id));
-        end else begin
-          records[id].moved = 1'b1;
         end
       end
 
@@ -795,9 +759,8 @@ module slv_trk_tb
                  expected_status
                  ));
           end
-          if ((records[id].needs_move && !records[id].moved) ||
-              ((!records[id].ok || records[id].filter_refused) && !records[id].released)) begin
-            fail($sformatf("NDR for request %0d offered before its move or slot release", id));
+          if ((!records[id].ok || records[id].filter_refused) && !records[id].released) begin
+            fail($sformatf("NDR for request %0d offered before its slot release", id));
           end
           if (hport_trk_ndr_take[host]) begin
             records[id].ndr_taken = 1'b1;
@@ -1755,8 +1718,8 @@ module slv_trk_tb
     if (!records[wrback].filter_refused || records[wrback].presented) begin
       fail("refuse: refused WrBack reached memory");
     end
-    if (!records[wrback].ndr_taken || !records[wrback].released || !records[wrback].moved) begin
-      fail("refuse: refused WrBack not answered, released and discarded");
+    if (!records[wrback].ndr_taken || !records[wrback].released) begin
+      fail("refuse: refused WrBack not answered and released");
     end
     if (!records[read_after].issued) fail("refuse: read after the refused WrBack never issued");
   endtask
@@ -1902,9 +1865,6 @@ module slv_trk_tb
       end
       if (records[id].lookup_pending || records[id].bi_wait || records[id].wake_wait) begin
         fail($sformatf("request %0d still waits for the filter", id));
-      end
-      if (records[id].needs_move && !records[id].moved) begin
-        fail($sformatf("request %0d not moved", id));
       end
       if (records[id].done_error && records[id].write && !records[id].error_recorded) begin
         fail($sformatf("write %0d has no error record", id));
