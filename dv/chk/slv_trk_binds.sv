@@ -82,5 +82,8 @@ bind slv_trk slv_trk_chk #(
     .lookup_fresh_take      (lookup_fresh_take_a),
     .lookup_fresh_wrback    (request_wrback_a),
     .lookup_ram_want        (lookup_ram_want_p),
-    .lookup_ram_grant       (lookup_ram_grant_p)
+    .lookup_ram_grant       (lookup_ram_grant_p),
+    .record_valid           (record_valid),
+    .record_hold            (u_evict.hold_q),
+    .record_watch           (u_evict.watch_q)
 );

@@ -99,7 +99,12 @@ module slv_trk_chk
     input logic                                 lookup_fresh_take,
     input logic                                 lookup_fresh_wrback,
     input logic                                 lookup_ram_want,
-    input logic                                 lookup_ram_grant
+    input logic                                 lookup_ram_grant,
+
+    // Eviction records
+    input logic [EVICT_RESERVE-1:0]              record_valid,
+    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_hold,
+    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch
 );
 
   default clocking @(posedge clk);
@@ -156,6 +161,14 @@ module slv_trk_chk
   assert property (evict_alloc_valid |-> evict_alloc_found && record_found &&
                    (entry_state[evict_alloc_index] == STATE_FREE))
   else $error("eviction entry %0d allocated without a free entry or record", evict_alloc_index);
+
+  // Keep a free record's vectors empty, because a load only adds to them
+  for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_record_empty
+    record_empty_when_free :
+    assert property (!record_valid[record] |-> (record_hold[record] == '0) &&
+                     (record_watch[record] == '0))
+    else $error("eviction record %0d is free but holds or watches entries", record);
+  end
 
   evict_apart_from_request :
   assert property (evict_alloc_valid && dec_trk_valid |-> evict_alloc_index != alloc_index)

@@ -210,7 +210,11 @@ module slv_trk_entry
   // Count the WrBacks that hold the entry
   logic [ORDER_W-1:0] count_q;
   logic [ORDER_W-1:0] count_next;
+  logic [LOWER_W:0] count_step;
   logic count_enable;
+
+  // Net the raise and the lowerings first, so that one adder of the full width remains
+  assign count_step = (LOWER_W + 1)'(wrback_hold) - (LOWER_W + 1)'(lower_sum);
 
   always_comb begin
     if (start) begin
@@ -218,7 +222,7 @@ module slv_trk_entry
     end else if (build_set) begin
       count_next = build_count;
     end else begin
-      count_next = count_q + ORDER_W'(wrback_hold) - ORDER_W'(lower_sum);
+      count_next = count_q + ORDER_W'($signed(count_step));
     end
   end
 

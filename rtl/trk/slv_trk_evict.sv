@@ -93,35 +93,37 @@ module slv_trk_evict
   end
 
   // Take the highest free entry, away from the lowest one that a request takes
-  logic [ENTRIES-1:0] free_reversed_v;
-  logic [LOCAL_W-1:0] free_reversed_index_v;
-  logic [ENTRIES-1:0] free_reversed_onehot_v;
+  logic [ENTRIES-1:0] free_v;
+  logic [ENTRIES-1:0] free_above_v;
+  logic [ENTRIES-1:0] free_onehot_v;
+  logic [LOCAL_W-1:0] free_index_v;
 
+  assign free_v = ~entry_valid;
+
+  // Mark the highest free entry by a prefix OR from the top, with no index compare
   always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      free_reversed_v[entry] = !entry_valid[ENTRIES-1-entry];
+    free_above_v[ENTRIES-1] = 1'b0;
+    for (int entry = ENTRIES - 2; entry >= 0; entry--) begin
+      free_above_v[entry] = free_above_v[entry+1] || free_v[entry+1];
     end
   end
 
-  slv_ffs #(
-      .N(ENTRIES)
-  ) u_free_ffs (
-      .ffs_in    (free_reversed_v),
-      .ffs_valid (evict_alloc_found),
-      .ffs_idx   (free_reversed_index_v),
-      .ffs_onehot(free_reversed_onehot_v)
-  );
+  assign free_onehot_v = free_v & ~free_above_v;
+  assign evict_alloc_found = (free_v != '0);
+
+  always_comb begin
+    free_index_v = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      free_index_v |= LOCAL_W'(entry) & {LOCAL_W{free_onehot_v[entry]}};
+    end
+  end
 
   assign evict_alloc_valid = request_valid_v;
-  assign evict_alloc_index = ~free_reversed_index_v;
+  assign evict_alloc_index = free_index_v;
   assign evict_alloc_key   = victim_key_v;
   assign evict_alloc_host  = entry_host[requester_v];
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      evict_alloc_set[entry] = request_valid_v && free_reversed_onehot_v[ENTRIES-1-entry];
-    end
-  end
+  assign evict_alloc_set   = free_onehot_v & {ENTRIES{request_valid_v}};
 
   // Compare the victim hash with every live entry
   // Evictions neither wait for nor hold one another, because two evictions are never of one line.
@@ -254,6 +256,8 @@ module slv_trk_evict
     logic [ENTRIES-1:0] watch_next;
     logic [ENTRIES-1:0] watch_left;
     logic [ENTRIES-1:0] entry_start;
+    logic hold_alloc;
+    logic watch_alloc;
 
     assign record_load = request_valid_v && record_pick_onehot[record];
 
@@ -261,18 +265,19 @@ module slv_trk_evict
     // older entries and for WrBacks allocated before the eviction looks up
     assign entry_start = entry_alloc_set | evict_alloc_set;
 
+    // Load and extend in one term each, because both vectors are empty while the record is free
     always_comb begin
       if (record_load) begin
-        hold_next = raise_match_v |
-            (entry_alloc_set & {ENTRIES{request_held_a && request_evict_hit}});
-        watch_next = passed_match_v | (entry_alloc_set & {ENTRIES{wrback_hit_v}});
+        hold_alloc  = request_held_a && request_evict_hit;
+        watch_alloc = wrback_hit_v;
       end else begin
-        hold_next = (hold_q[record] & ~entry_start) |
-            (entry_alloc_set & {ENTRIES{request_held_a && record_hit_a[record]}});
-        watch_next = (watch_q[record] & ~entry_start) |
-            (entry_alloc_set & {ENTRIES{alloc_fire && request_ok && request_wrback &&
-                                        record_waiting_a[record]}});
+        hold_alloc  = request_held_a && record_hit_a[record];
+        watch_alloc = alloc_fire && request_ok && request_wrback && record_waiting_a[record];
       end
+      hold_next = (hold_q[record] & ~entry_start) | (raise_match_v & {ENTRIES{record_load}}) |
+          (entry_alloc_set & {ENTRIES{hold_alloc}});
+      watch_next = (watch_q[record] & ~entry_start) | (passed_match_v & {ENTRIES{record_load}}) |
+          (entry_alloc_set & {ENTRIES{watch_alloc}});
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -287,6 +292,8 @@ module slv_trk_evict
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        watch_q[record] <= '0;
+      end else if (record_retire[record]) begin
         watch_q[record] <= '0;
       end else begin
         watch_q[record] <= watch_next;

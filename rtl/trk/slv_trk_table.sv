@@ -117,10 +117,20 @@ module slv_trk_table
     logic [LINE_HASH_W-1:0] line_hash;
   } order_key_t;
 
+  // Class bits that every entry evaluates
+  typedef struct packed {
+    logic wrback;
+    logic coherent_read;
+    logic evict;
+    logic write;
+  } entry_class_t;
+
+  // The read kind is the low two bits of the opcode, and an eviction loads those of OP_EVICT
   typedef struct packed {
     logic [HOST_W-1:0]     host;
     logic [TAG_W-1:0]      tag;
-    op_e                   op;
+    entry_class_t          class_bits;
+    logic [1:0]            read_kind;
     logic [MPORT_W-1:0]    mport;
     logic [SLOT_IDX_W-1:0] slot;
     logic                  generation;
@@ -128,7 +138,6 @@ module slv_trk_table
   } entry_info_t;
 
   entry_info_t [ENTRIES-1:0] entry_info_q;
-  order_key_t  [ENTRIES-1:0] entry_order_key;
   logic        [ENTRIES-1:0] entry_wait;
   logic        [ENTRIES-1:0] entry_ndr;
   logic        [ENTRIES-1:0] entry_retry;
@@ -137,24 +146,25 @@ module slv_trk_table
   // Decode the fields of each entry
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_op[entry] = entry_info_q[entry].op;
       entry_host[entry] = entry_info_q[entry].host;
       entry_tag[entry] = entry_info_q[entry].tag;
       entry_mport[entry] = entry_info_q[entry].mport;
       entry_slot[entry] = entry_info_q[entry].slot;
       entry_generation[entry] = entry_info_q[entry].generation;
-      entry_order_key[entry] = entry_info_q[entry].key;
       entry_key[entry] = entry_info_q[entry].key;
 
-      entry_wrback[entry] = (entry_op[entry] == OP_WRBACK) && entry_order_key[entry].coherent;
-      entry_coherent_read[entry] = entry_order_key[entry].coherent &&
-          ((entry_op[entry] == OP_RDNC) || (entry_op[entry] == OP_RDS) ||
-           (entry_op[entry] == OP_RDE));
-      entry_evict[entry] = (entry_op[entry] == OP_EVICT);
+      entry_wrback[entry] = entry_info_q[entry].class_bits.wrback;
+      entry_coherent_read[entry] = entry_info_q[entry].class_bits.coherent_read;
+      entry_evict[entry] = entry_info_q[entry].class_bits.evict;
+      entry_write[entry] = entry_info_q[entry].class_bits.write;
       entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
           entry_evict[entry];
-      entry_write[entry] = (entry_op[entry] == OP_WRNC) || (entry_op[entry] == OP_WRBACK);
       entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
+
+      // Rebuild the opcode of a filtered entry, the only kind that looks up
+      entry_op[entry] = op_e'({
+        entry_wrback[entry] || entry_evict[entry], entry_info_q[entry].read_kind
+      });
 
       // Issue private requests at the head of their line, filtered ones once the filter passed them
       entry_blocked[entry] = (entry_count[entry] != '0) || entry_link[entry] ||
@@ -183,19 +193,29 @@ module slv_trk_table
   // Update each entry
   entry_info_t alloc_info_a;
   entry_info_t evict_info_v;
+  order_key_t request_order_key_a;
   logic retry_release_e;
+
+  assign request_order_key_a = request_key_a;
 
   always_comb begin
     alloc_info_a.host = dec_trk_req.host;
     alloc_info_a.tag = dec_trk_req.tag;
-    alloc_info_a.op = dec_trk_req.op;
+    alloc_info_a.class_bits.wrback = (dec_trk_req.op == OP_WRBACK) && request_order_key_a.coherent;
+    alloc_info_a.class_bits.coherent_read = request_order_key_a.coherent &&
+        ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) ||
+         (dec_trk_req.op == OP_RDE));
+    alloc_info_a.class_bits.evict = (dec_trk_req.op == OP_EVICT);
+    alloc_info_a.class_bits.write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
+    alloc_info_a.read_kind = dec_trk_req.op[1:0];
     alloc_info_a.mport = dec_trk_req.mport;
     alloc_info_a.slot = dbuf_trk_slot;
     alloc_info_a.generation = dec_trk_req.generation;
     alloc_info_a.key = request_key_a;
     evict_info_v.host = evict_alloc_host_v;
     evict_info_v.tag = '0;
-    evict_info_v.op = OP_EVICT;
+    evict_info_v.class_bits = '{wrback: 1'b0, coherent_read: 1'b0, evict: 1'b1, write: 1'b0};
+    evict_info_v.read_kind = OP_EVICT[1:0];
     evict_info_v.mport = '0;
     evict_info_v.slot = '0;
     evict_info_v.generation = 1'b0;
