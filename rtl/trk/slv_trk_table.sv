@@ -193,16 +193,16 @@ module slv_trk_table
   // Update each entry
   entry_info_t alloc_info_a;
   entry_info_t evict_info_v;
-  order_key_t request_order_key_a;
+  logic request_coherent_a;
   logic retry_release_e;
 
-  assign request_order_key_a = request_key_a;
+  assign request_coherent_a = request_key_a[KEY_W-1];
 
   always_comb begin
     alloc_info_a.host = dec_trk_req.host;
     alloc_info_a.tag = dec_trk_req.tag;
-    alloc_info_a.class_bits.wrback = (dec_trk_req.op == OP_WRBACK) && request_order_key_a.coherent;
-    alloc_info_a.class_bits.coherent_read = request_order_key_a.coherent &&
+    alloc_info_a.class_bits.wrback = (dec_trk_req.op == OP_WRBACK) && request_coherent_a;
+    alloc_info_a.class_bits.coherent_read = request_coherent_a &&
         ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) ||
          (dec_trk_req.op == OP_RDE));
     alloc_info_a.class_bits.evict = (dec_trk_req.op == OP_EVICT);
