@@ -49,57 +49,61 @@ module slv_trk_chk
     input logic       [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] hport_trk_drs_slot,
 
     // Entry table
-    input logic [  ENTRIES-1:0][           2:0] entry_state,
-    input logic [  ENTRIES-1:0][   LOCAL_W-1:0] entry_count,
-    input logic [  ENTRIES-1:0]                 entry_link,
-    input logic [  ENTRIES-1:0]                 entry_succ_valid,
-    input logic [  ENTRIES-1:0]                 entry_blocked,
-    input logic [  ENTRIES-1:0]                 entry_woken,
-    input logic [  ENTRIES-1:0]                 entry_passed,
-    input logic [  ENTRIES-1:0]                 entry_wrback,
-    input logic [  ENTRIES-1:0]                 entry_coherent_read,
-    input logic [  ENTRIES-1:0]                 entry_evict,
-    input logic [  ENTRIES-1:0]                 entry_write,
-    input op_e  [  ENTRIES-1:0]                 entry_op,
-    input logic [  ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
-    input logic [  ENTRIES-1:0][   LOWER_W-1:0] entry_lower_sum,
-    input logic [  ENTRIES-1:0]                 wrback_hold,
-    input logic [  ENTRIES-1:0]                 link_clear,
-    input logic [  ENTRIES-1:0]                 succ_set,
-    input logic [  ENTRIES-1:0]                 tail_match,
-    input logic [  ENTRIES-1:0]                 wrback_front,
-    input logic                                 link_request,
-    input logic                                 link_wrback,
-    input logic [  ENTRIES-1:0]                 build_set,
-    input logic [  ENTRIES-1:0]                 alloc_set,
-    input logic [  ENTRIES-1:0]                 evict_alloc_set,
-    input logic [  ENTRIES-1:0]                 issue_set,
-    input logic [  ENTRIES-1:0]                 lookup_set,
-    input logic [  ENTRIES-1:0]                 retire_set,
-    input logic [  ENTRIES-1:0]                 take_free,
-    input logic                                 alloc_found,
-    input logic [  LOCAL_W-1:0]                 alloc_index,
-    input logic                                 evict_alloc_valid,
-    input logic                                 evict_alloc_found,
-    input logic [  LOCAL_W-1:0]                 evict_alloc_index,
-    input logic [LINE_HASH_W:0]                 evict_alloc_key,
-    input logic                                 record_found,
-    input logic                                 fresh_issue,
-    input logic                                 request_blocked,
-    input logic                                 lookup_wrback_waiting,
-    input logic                                 lookup_wrback_go,
-    input logic [  LOCAL_W-1:0]                 lookup_wrback_pick,
-    input logic                                 lookup_read_go,
-    input logic [  LOCAL_W-1:0]                 lookup_read_pick,
-    input logic                                 lookup_wrback_loading,
-    input logic                                 lookup_wrback_fire,
-    input logic                                 lookup_read_waiting,
-    input logic                                 lookup_read_loading,
-    input logic                                 lookup_read_fire,
-    input logic                                 lookup_fresh_take,
-    input logic                                 lookup_fresh_wrback,
-    input logic                                 lookup_ram_want,
-    input logic                                 lookup_ram_grant
+    input logic [  ENTRIES-1:0][        2:0] entry_state,
+    input logic [  ENTRIES-1:0][LOCAL_W-1:0] entry_count,
+    input logic [  ENTRIES-1:0]              entry_link,
+    input logic [  ENTRIES-1:0]              entry_succ_valid,
+    input logic [  ENTRIES-1:0]              entry_blocked,
+    input logic [  ENTRIES-1:0]              entry_woken,
+    input logic [  ENTRIES-1:0]              entry_passed,
+    input logic [  ENTRIES-1:0]              entry_wrback,
+    input logic [  ENTRIES-1:0]              entry_coherent_read,
+    input logic [  ENTRIES-1:0]              entry_evict,
+    input logic [  ENTRIES-1:0]              entry_write,
+    input op_e  [  ENTRIES-1:0]              entry_op,
+    input logic [  ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum,
+    input logic [  ENTRIES-1:0]              wrback_hold,
+    input logic [  ENTRIES-1:0]              link_clear,
+    input logic [  ENTRIES-1:0]              succ_set,
+    input logic [  ENTRIES-1:0]              tail_match,
+    input logic [  ENTRIES-1:0]              wrback_front,
+    input logic                              link_request,
+    input logic                              link_wrback,
+    input logic [  ENTRIES-1:0]              build_set,
+    input logic [  ENTRIES-1:0]              alloc_set,
+    input logic [  ENTRIES-1:0]              evict_alloc_set,
+    input logic [  ENTRIES-1:0]              issue_set,
+    input logic [  ENTRIES-1:0]              lookup_set,
+    input logic [  ENTRIES-1:0]              retire_set,
+    input logic [  ENTRIES-1:0]              take_free,
+    input logic                              alloc_found,
+    input logic [  LOCAL_W-1:0]              alloc_index,
+    input logic                              evict_alloc_valid,
+    input logic                              evict_alloc_found,
+    input logic [  LOCAL_W-1:0]              evict_alloc_index,
+    input logic [LINE_HASH_W:0]              evict_alloc_key,
+    input logic                              record_found,
+    input logic                              fresh_issue,
+    input logic                              request_blocked,
+    input logic                              lookup_wrback_waiting,
+    input logic                              lookup_wrback_go,
+    input logic [  LOCAL_W-1:0]              lookup_wrback_pick,
+    input logic                              lookup_read_go,
+    input logic [  LOCAL_W-1:0]              lookup_read_pick,
+    input logic                              lookup_wrback_loading,
+    input logic                              lookup_wrback_fire,
+    input logic                              lookup_read_waiting,
+    input logic                              lookup_read_loading,
+    input logic                              lookup_read_fire,
+    input logic                              lookup_fresh_take,
+    input logic                              lookup_fresh_wrback,
+    input logic                              lookup_ram_want,
+    input logic                              lookup_ram_grant,
+
+    // Eviction records
+    input logic [EVICT_RESERVE-1:0]              record_valid,
+    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_hold,
+    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch
 );
 
   default clocking @(posedge clk);
@@ -156,6 +160,14 @@ module slv_trk_chk
   assert property (evict_alloc_valid |-> evict_alloc_found && record_found &&
                    (entry_state[evict_alloc_index] == STATE_FREE))
   else $error("eviction entry %0d allocated without a free entry or record", evict_alloc_index);
+
+  // Keep a free record's vectors empty, because a load only adds to them
+  for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_record_empty
+    record_empty_when_free :
+    assert property (!record_valid[record] |-> (record_hold[record] == '0) &&
+                     (record_watch[record] == '0))
+    else $error("eviction record %0d is free but holds or watches entries", record);
+  end
 
   evict_apart_from_request :
   assert property (evict_alloc_valid && dec_trk_valid |-> evict_alloc_index != alloc_index)
@@ -526,8 +538,17 @@ module slv_trk_chk
   else $error("eviction entries %h issued to memory", issue_set & entry_evict);
 
   // Free a coherent read only after its DRS take
-  logic [  ENTRIES-1:0] retire_early;
+  logic [ENTRIES-1:0] retire_early;
   logic [NUM_HOSTS-1:0] take_ambiguous;
+
+  // Record each request's slot for the take checks
+  logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
+
+  always_ff @(posedge clk) begin
+    if (dec_trk_valid) begin
+      entry_slot[alloc_index] <= dec_trk_req.slot;
+    end
+  end
 
   always_comb begin
     retire_early = retire_set & entry_coherent_read & ~taken_q;

@@ -106,48 +106,47 @@ module slv_trk
   // Entry table
   /* verilator lint_off UNUSEDSIGNAL */
   // The bound checker reads the raw state, opcodes, blocker counts and filter decisions.
-  logic       [     ENTRIES-1:0][           2:0] entry_state;
-  op_e        [     ENTRIES-1:0]                 entry_op;
-  logic       [     ENTRIES-1:0][   ORDER_W-1:0] entry_count;
-  logic       [     ENTRIES-1:0]                 entry_passed;
-  logic       [     ENTRIES-1:0]                 entry_blocked;
+  logic       [     ENTRIES-1:0][        2:0] entry_state;
+  op_e        [     ENTRIES-1:0]              entry_op;
+  logic       [     ENTRIES-1:0][ORDER_W-1:0] entry_count;
+  logic       [     ENTRIES-1:0]              entry_passed;
+  logic       [     ENTRIES-1:0]              entry_blocked;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     ENTRIES-1:0]                 entry_woken;
-  logic       [     ENTRIES-1:0]                 entry_link;
-  logic       [     ENTRIES-1:0]                 entry_succ_valid;
-  logic       [     ENTRIES-1:0][   LOCAL_W-1:0] entry_succ;
-  logic       [     ENTRIES-1:0]                 entry_release_pending;
-  status_e    [     ENTRIES-1:0]                 entry_status;
-  logic       [     ENTRIES-1:0]                 entry_error_pending;
-  logic       [     ENTRIES-1:0]                 entry_valid;
-  logic       [     ENTRIES-1:0]                 entry_lookup;
-  logic       [     ENTRIES-1:0]                 entry_held;
-  logic       [     ENTRIES-1:0]                 entry_drs;
-  logic       [     ENTRIES-1:0]                 entry_retire;
-  logic       [     ENTRIES-1:0]                 entry_lowerable;
-  logic       [     ENTRIES-1:0]                 entry_wrback;
-  logic       [     ENTRIES-1:0]                 entry_coherent_read;
-  logic       [     ENTRIES-1:0]                 entry_evict;
-  logic       [     ENTRIES-1:0]                 entry_write;
-  logic       [     ENTRIES-1:0]                 entry_candidate;
-  logic       [     ENTRIES-1:0]                 entry_wrback_candidate;
-  logic       [     ENTRIES-1:0]                 entry_read_candidate;
-  logic       [     ENTRIES-1:0]                 entry_ndr_ready;
-  logic       [     ENTRIES-1:0]                 entry_owned;
-  logic       [     ENTRIES-1:0]                 entry_cleared;
-  logic       [     ENTRIES-1:0]                 issue_set_r;
-  logic       [     ENTRIES-1:0][    HOST_W-1:0] entry_host;
-  logic       [     ENTRIES-1:0][   MPORT_W-1:0] entry_mport;
-  logic       [     ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
-  logic       [     ENTRIES-1:0]                 entry_generation;
-  order_key_t [     ENTRIES-1:0]                 entry_key;
+  logic       [     ENTRIES-1:0]              entry_woken;
+  logic       [     ENTRIES-1:0]              entry_link;
+  logic       [     ENTRIES-1:0]              entry_succ_valid;
+  logic       [     ENTRIES-1:0][LOCAL_W-1:0] entry_succ;
+  logic       [     ENTRIES-1:0]              entry_release_pending;
+  status_e    [     ENTRIES-1:0]              entry_status;
+  logic       [     ENTRIES-1:0]              entry_error_pending;
+  logic       [     ENTRIES-1:0]              entry_valid;
+  logic       [     ENTRIES-1:0]              entry_lookup;
+  logic       [     ENTRIES-1:0]              entry_held;
+  logic       [     ENTRIES-1:0]              entry_drs;
+  logic       [     ENTRIES-1:0]              entry_retire;
+  logic       [     ENTRIES-1:0]              entry_lowerable;
+  logic       [     ENTRIES-1:0]              entry_wrback;
+  logic       [     ENTRIES-1:0]              entry_coherent_read;
+  logic       [     ENTRIES-1:0]              entry_evict;
+  logic       [     ENTRIES-1:0]              entry_write;
+  logic       [     ENTRIES-1:0]              entry_candidate;
+  logic       [     ENTRIES-1:0]              entry_wrback_candidate;
+  logic       [     ENTRIES-1:0]              entry_read_candidate;
+  logic       [     ENTRIES-1:0]              entry_ndr_ready;
+  logic       [     ENTRIES-1:0]              entry_owned;
+  logic       [     ENTRIES-1:0]              entry_cleared;
+  logic       [     ENTRIES-1:0]              issue_set_r;
+  logic       [     ENTRIES-1:0][ HOST_W-1:0] entry_host;
+  logic       [     ENTRIES-1:0][MPORT_W-1:0] entry_mport;
+  logic       [     ENTRIES-1:0]              entry_generation;
+  order_key_t [     ENTRIES-1:0]              entry_key;
 
   // Retire coherent reads at their DRS take, and refused WrBacks
-  logic       [     ENTRIES-1:0]                 alloc_set_a;
-  logic       [     ENTRIES-1:0]                 take_hit_e;
-  logic       [RETIRE_LANES-1:0]                 retire_valid_e;
-  logic       [RETIRE_LANES-1:0][   LOCAL_W-1:0] retire_index_e;
-  logic       [     ENTRIES-1:0]                 retire_set_e;
+  logic       [     ENTRIES-1:0]              alloc_set_a;
+  logic       [     ENTRIES-1:0]              take_hit_e;
+  logic       [RETIRE_LANES-1:0]              retire_valid_e;
+  logic       [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index_e;
+  logic       [     ENTRIES-1:0]              retire_set_e;
 
   slv_trk_retire #(
       .ENTRIES  (ENTRIES),
@@ -549,7 +548,6 @@ module slv_trk
       .rst_n                 (rst_n),
       .alloc_set_a           (alloc_set_a),
       .dec_trk_req           (dec_trk_req),
-      .dbuf_trk_slot         (dec_trk_req.slot),
       .request_key_a         (request_key_a),
       .request_ok_a          (request_ok_a),
       .request_blocked_a     (request_blocked_a),
@@ -612,7 +610,6 @@ module slv_trk
       .entry_host            (entry_host),
       .entry_op              (entry_op),
       .entry_mport           (entry_mport),
-      .entry_slot            (entry_slot),
       .entry_generation      (entry_generation),
       .entry_key             (entry_key),
       .entry_wrback          (entry_wrback),

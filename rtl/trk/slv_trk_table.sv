@@ -13,19 +13,18 @@ module slv_trk_table
     input logic rst_n,
 
     // Allocation by a request
-    input logic     [   ENTRIES-1:0] alloc_set_a,
+    input logic     [ENTRIES-1:0] alloc_set_a,
     /* verilator lint_off UNUSEDSIGNAL */
     // Lines and the decode result stay with the payload and the classifier.
-    input trk_req_t                  dec_trk_req,
+    input trk_req_t               dec_trk_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [SLOT_IDX_W-1:0] dbuf_trk_slot,
-    input logic     [     KEY_W-1:0] request_key_a,
-    input logic                      request_ok_a,
-    input logic                      request_blocked_a,
-    input logic                      fresh_issue_a,
-    input logic                      lookup_fresh_take_a,
-    input logic                      alloc_release_valid_a,
-    input logic                      alloc_release_taken_a,
+    input logic     [  KEY_W-1:0] request_key_a,
+    input logic                   request_ok_a,
+    input logic                   request_blocked_a,
+    input logic                   fresh_issue_a,
+    input logic                   lookup_fresh_take_a,
+    input logic                   alloc_release_valid_a,
+    input logic                   alloc_release_taken_a,
 
     // Allocation as an eviction
     input logic [ENTRIES-1:0] evict_alloc_set_v,
@@ -88,22 +87,21 @@ module slv_trk_table
     output logic    [ENTRIES-1:0]              entry_error_pending,
 
     // Entry fields and what follows from them
-    output logic [ENTRIES-1:0][    HOST_W-1:0] entry_host,
-    output op_e  [ENTRIES-1:0]                 entry_op,
-    output logic [ENTRIES-1:0][   MPORT_W-1:0] entry_mport,
-    output logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot,
-    output logic [ENTRIES-1:0]                 entry_generation,
-    output logic [ENTRIES-1:0][     KEY_W-1:0] entry_key,
-    output logic [ENTRIES-1:0]                 entry_wrback,
-    output logic [ENTRIES-1:0]                 entry_coherent_read,
-    output logic [ENTRIES-1:0]                 entry_evict,
-    output logic [ENTRIES-1:0]                 entry_write,
-    output logic [ENTRIES-1:0]                 entry_owned,
-    output logic [ENTRIES-1:0]                 entry_cleared,
-    output logic [ENTRIES-1:0]                 entry_candidate,
-    output logic [ENTRIES-1:0]                 entry_wrback_candidate,
-    output logic [ENTRIES-1:0]                 entry_read_candidate,
-    output logic [ENTRIES-1:0]                 entry_ndr_ready
+    output logic [ENTRIES-1:0][ HOST_W-1:0] entry_host,
+    output op_e  [ENTRIES-1:0]              entry_op,
+    output logic [ENTRIES-1:0][MPORT_W-1:0] entry_mport,
+    output logic [ENTRIES-1:0]              entry_generation,
+    output logic [ENTRIES-1:0][  KEY_W-1:0] entry_key,
+    output logic [ENTRIES-1:0]              entry_wrback,
+    output logic [ENTRIES-1:0]              entry_coherent_read,
+    output logic [ENTRIES-1:0]              entry_evict,
+    output logic [ENTRIES-1:0]              entry_write,
+    output logic [ENTRIES-1:0]              entry_owned,
+    output logic [ENTRIES-1:0]              entry_cleared,
+    output logic [ENTRIES-1:0]              entry_candidate,
+    output logic [ENTRIES-1:0]              entry_wrback_candidate,
+    output logic [ENTRIES-1:0]              entry_read_candidate,
+    output logic [ENTRIES-1:0]              entry_ndr_ready
 );
 
   typedef struct packed {
@@ -111,17 +109,25 @@ module slv_trk_table
     logic [LINE_HASH_W-1:0] line_hash;
   } order_key_t;
 
+  // Class bits that every entry evaluates
   typedef struct packed {
-    logic [HOST_W-1:0]     host;
-    op_e                   op;
-    logic [MPORT_W-1:0]    mport;
-    logic [SLOT_IDX_W-1:0] slot;
-    logic                  generation;
-    order_key_t            key;
+    logic wrback;
+    logic coherent_read;
+    logic evict;
+    logic write;
+  } entry_class_t;
+
+  // The read kind is the low two bits of the opcode, and an eviction loads those of OP_EVICT
+  typedef struct packed {
+    logic [HOST_W-1:0]  host;
+    entry_class_t       class_bits;
+    logic [1:0]         read_kind;
+    logic [MPORT_W-1:0] mport;
+    logic               generation;
+    order_key_t         key;
   } entry_info_t;
 
   entry_info_t [ENTRIES-1:0] entry_info_q;
-  order_key_t  [ENTRIES-1:0] entry_order_key;
   logic        [ENTRIES-1:0] entry_wait;
   logic        [ENTRIES-1:0] entry_ndr;
   logic        [ENTRIES-1:0] entry_retry;
@@ -130,23 +136,23 @@ module slv_trk_table
   // Decode the fields of each entry
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      entry_op[entry] = entry_info_q[entry].op;
       entry_host[entry] = entry_info_q[entry].host;
       entry_mport[entry] = entry_info_q[entry].mport;
-      entry_slot[entry] = entry_info_q[entry].slot;
       entry_generation[entry] = entry_info_q[entry].generation;
-      entry_order_key[entry] = entry_info_q[entry].key;
       entry_key[entry] = entry_info_q[entry].key;
 
-      entry_wrback[entry] = (entry_op[entry] == OP_WRBACK) && entry_order_key[entry].coherent;
-      entry_coherent_read[entry] = entry_order_key[entry].coherent &&
-          ((entry_op[entry] == OP_RDNC) || (entry_op[entry] == OP_RDS) ||
-           (entry_op[entry] == OP_RDE));
-      entry_evict[entry] = (entry_op[entry] == OP_EVICT);
+      entry_wrback[entry] = entry_info_q[entry].class_bits.wrback;
+      entry_coherent_read[entry] = entry_info_q[entry].class_bits.coherent_read;
+      entry_evict[entry] = entry_info_q[entry].class_bits.evict;
+      entry_write[entry] = entry_info_q[entry].class_bits.write;
       entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
           entry_evict[entry];
-      entry_write[entry] = (entry_op[entry] == OP_WRNC) || (entry_op[entry] == OP_WRBACK);
       entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
+
+      // Rebuild the opcode of a filtered entry, the only kind that looks up
+      entry_op[entry] = op_e'({
+        entry_wrback[entry] || entry_evict[entry], entry_info_q[entry].read_kind
+      });
 
       // Issue private requests at the head of their line, filtered ones once the filter passed them
       entry_blocked[entry] = (entry_count[entry] != '0) || entry_link[entry] ||
@@ -171,19 +177,27 @@ module slv_trk_table
   // Update each entry
   entry_info_t alloc_info_a;
   entry_info_t evict_info_v;
+  logic request_coherent_a;
   logic retry_release_e;
+
+  assign request_coherent_a = request_key_a[KEY_W-1];
 
   always_comb begin
     alloc_info_a.host = dec_trk_req.host;
-    alloc_info_a.op = dec_trk_req.op;
+    alloc_info_a.class_bits.wrback = (dec_trk_req.op == OP_WRBACK) && request_coherent_a;
+    alloc_info_a.class_bits.coherent_read = request_coherent_a &&
+        ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) ||
+         (dec_trk_req.op == OP_RDE));
+    alloc_info_a.class_bits.evict = (dec_trk_req.op == OP_EVICT);
+    alloc_info_a.class_bits.write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
+    alloc_info_a.read_kind = dec_trk_req.op[1:0];
     alloc_info_a.mport = dec_trk_req.mport;
-    alloc_info_a.slot = dbuf_trk_slot;
     alloc_info_a.generation = dec_trk_req.generation;
     alloc_info_a.key = request_key_a;
     evict_info_v.host = evict_alloc_host_v;
-    evict_info_v.op = OP_EVICT;
+    evict_info_v.class_bits = '{wrback: 1'b0, coherent_read: 1'b0, evict: 1'b1, write: 1'b0};
+    evict_info_v.read_kind = OP_EVICT[1:0];
     evict_info_v.mport = '0;
-    evict_info_v.slot = '0;
     evict_info_v.generation = 1'b0;
     evict_info_v.key = evict_alloc_key_v;
   end
