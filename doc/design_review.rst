@@ -205,3 +205,81 @@ Second reading
        only after it falls.
      - Top-level tests ``port_reset_64`` and ``port_reset_first_access``,
        host port unit test ``hport_smoke``
+
+Review of the area revision
+---------------------------
+
+The Area rules and budgets were reviewed in the same way before the tracker
+and data buffer were rewritten for area. The reviewer had the requirements and
+the whole plan with its area section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Three write responses reach one tracker half in one cycle and one of
+       the wakes waits for a lane while its entry is already marked woken. A
+       read of the same line allocated in that cycle counts only the later
+       write as its blocker, and the late wake releases both, so the read can
+       pass the earlier write. A queued wake that holds only an entry index
+       also broadcasts the wrong line once the entry is reused.
+     - high
+     - An event changes an entry only in the cycle in which it wins its
+       lane. Woken, the wake broadcast and a read's free happen in that cycle,
+       a write is never freed before its wake, and a queued wake carries its
+       class and line hash. The tracker today has one wake lane for every
+       source (four read, four write and two retire lanes at full size), so
+       no wake ever waits.
+     - Top-level tests ``completion_burst`` and ``completion_burst_reduced``
+       (every memory port completes for one pipeline in the same cycle while
+       a request to the line of one of those writes arrives), and the
+       same-line order proof ``slv_trk_order``. The proof of a design with
+       fewer lanes than sources is not run, because no such design exists
+       yet (see Known issues).
+   * - A2
+     - With a slot's host moved out of flops, the DRS egress cannot see its
+       host's ready slots until a RAM read after the last beat, which takes
+       the idle latency from 13 cycles to 14 or 15 against a limit of 14.
+     - high
+     - A slot's host and ready state stay in flops, an event that finds a
+       lane free takes it in the same cycle, and reads on the idle private
+       read path add no stage.
+     - ``private_accept`` idle added latency (13 cycles)
+   * - A3
+     - One shared read per tracker half for issue, response and free gives
+       about 1.8 reads a cycle at the rate of use case 1, so the block would
+       stop near one line a cycle. Generation kept only in RAM would make the
+       revocation drain a search of the RAM.
+     - high
+     - Each kind of per-line event has its own read path in each half: the
+       issue stage and the filter lookup read the payload RAM, and the
+       response, error record and slot release read the field RAM. Host and
+       generation stay in the entry flops.
+     - ``private_accept`` at 1.8 lines a cycle, ``port_rate_ndr``, and the
+       top-level tests ``move_drain_all`` and ``move_drain_all_reduced`` (a
+       MOVE in mid-traffic with old-generation requests waiting in every
+       place reachable from the ports, in both pipelines)
+   * - A4
+     - The cell budgets did not say whether a figure covered one instance or
+       all of a unit's instances, left out four units, and set no limit per
+       instance for a layout unit by unit.
+     - low
+     - Each figure is for all of a unit's instances together, the remaining
+       units share 45,000 cells, and each instance of the reduced build is at
+       most 60,000 cells.
+     - ``make area`` unit table
+   * - A5
+     - Sizing all data staging to a handshake would cut a host port's RWD
+       buffer to one or two lines, too few for a host whose grant waits on
+       tokens or pool room.
+     - low
+     - The RWD line buffer is sized by the port's RWD credits.
+     - ``port_rate_rwd`` at one transfer a cycle, and ``qos_rate_limit_reduced``
+       (regulated hosts that read and write; its full-size form is a known
+       issue)

@@ -106,6 +106,15 @@ module slv_trk_chk
     input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch
 );
 
+  // Record each request's slot for the take checks
+  logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
+
+  always_ff @(posedge clk) begin
+    if (dec_trk_valid) begin
+      entry_slot[alloc_index] <= dec_trk_req.slot;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -538,17 +547,8 @@ module slv_trk_chk
   else $error("eviction entries %h issued to memory", issue_set & entry_evict);
 
   // Free a coherent read only after its DRS take
-  logic [ENTRIES-1:0] retire_early;
+  logic [  ENTRIES-1:0] retire_early;
   logic [NUM_HOSTS-1:0] take_ambiguous;
-
-  // Record each request's slot for the take checks
-  logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
-
-  always_ff @(posedge clk) begin
-    if (dec_trk_valid) begin
-      entry_slot[alloc_index] <= dec_trk_req.slot;
-    end
-  end
 
   always_comb begin
     retire_early = retire_set & entry_coherent_read & ~taken_q;
