@@ -201,6 +201,7 @@ module slv_dbuf
 
   // DRS pick lanes, one per pool, and offers
   logic          [   NUM_PIPES-1:0]                                       lane_pick_valid_c;
+  logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_candidates_c;
   logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_grant_c;
   logic          [   NUM_PIPES-1:0][        PHYS_W-1:0]                   lane_phys_c;
   logic          [   NUM_PIPES-1:0][        HOST_W-1:0]                   lane_host_c;
@@ -560,12 +561,11 @@ module slv_dbuf
   assign host_offer_open_c = (1 << HOST_W)'(~drs_offer_valid_o);
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_drs_lane
-    logic [POOL_SLOTS-1:0] lane_candidates_c;
-    logic [    POOL_W-1:0] lane_idx_c;
+    logic [POOL_W-1:0] lane_idx_c;
 
     always_comb begin
       for (int unsigned index = 0; index < POOL_SLOTS; index++) begin
-        lane_candidates_c[index] = slot_candidate_c[pipe*POOL_SLOTS+index] &&
+        lane_candidates_c[pipe][index] = slot_candidate_c[pipe*POOL_SLOTS+index] &&
             host_offer_open_c[slot_q[pipe*POOL_SLOTS+index].host];
       end
     end
@@ -575,7 +575,7 @@ module slv_dbuf
     ) u_drs_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (lane_candidates_c),
+        .arb_req        (lane_candidates_c[pipe]),
         .arb_advance    (lane_load_c[pipe]),
         .arb_grant      (lane_grant_c[pipe]),
         .arb_grant_idx  (lane_idx_c),
