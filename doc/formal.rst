@@ -112,7 +112,7 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - bounded
      - 12
      - PASS
-     - 575 s
+     - 1,120 s
    * - A coherent read or WrBack is issued to memory only after the filter
        let it go (its ``SF_PROCEED``, its ``sf_trk_bi_done`` after
        ``SF_WAIT_BI`` or the wake of its eviction), a refused WrBack and an
@@ -318,9 +318,9 @@ run ended within them.
    * - ``slv_trk_order``
      - prove
      - PASS
-     - 575 s
-     - 1,051 s
-     - 1,740 s
+     - 1,120 s
+     - 1,121 s
+     - 3,360 s
    * - ``slv_dbuf_slots``
      - cover
      - PASS
@@ -423,6 +423,13 @@ run ended within them.
      - 1,062 s
      - 1,743 s
      - 3,240 s
+
+The tracker ``prove`` task doubled its run time when the tracker half moved
+its response offers into two-deep host queues and its picked fields into a
+field RAM. ``make formal FORMAL_TASKS=slv_trk_order/prove`` then took 1,120 s
+of CPU time and 1,121 s of wall clock at a load average of about 7, so its
+row and its limit in ``scripts/run_formal.py`` give that run, with the limit
+at three times its time as for the other tasks.
 
 Every task passed. The run took 2,660 s of wall clock and 3,487 s of CPU time
 in all, of which the tracker and owner-set ``prove`` tasks took 2,562 s. The

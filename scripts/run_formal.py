@@ -26,7 +26,7 @@ TASKS = {
     "slv_qos_progress/progress_induction": (("full", "ci"),   120,     3),
     "slv_qos_progress/reserve_induction":  (("full", "ci"),   120,     2),
     "slv_qos_progress/cover":              (("full", "ci"),   120,     2),
-    "slv_trk_order/prove":                 (("full", "ci"),  1740,   575),
+    "slv_trk_order/prove":                 (("full", "ci"),  3360,  1121),
     "slv_trk_order/cover":                 (("full", "ci"),   120,    14),
     "slv_owner/prove":                     (("full", "ci"),  3240,  1062),
     "slv_owner/move":                      (("full", "ci"),   360,   118),
