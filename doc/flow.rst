@@ -148,7 +148,7 @@ Until the rule above, a line-gone row was removed and a new row drawn in its pla
 
 Every row that left and whose logic is still in the design is back in the table, under its own id, with its operator, its change and its test, on the line that now does the same job. M004 stays out, because the constant advance of the tracker's release arbiter that it changed is gone (that arbiter now advances on its RAM grant).
 
-When the tracker and data buffer were rewritten for area, every row on their files moved to the line that now does its job, except M083. M083 changed the move request that a coherent WrBack raised at allocation, and the whole move path of the tracker is gone, because no host port took its moves, so the row left the table (it was killed by ``trk_proof_drs`` in its last run). M141 was drawn on the rewritten tracker in its place, so that the tracker keeps its 17 rows.
+When the tracker and data buffer were rewritten for area, every row on their files moved to the line that now does its job, except M083. M083 changed the move request that a coherent WrBack raised at allocation, and the whole move path of the tracker is gone, because no host port took its moves, so the row left the table (it was killed by ``trk_proof_drs`` in its last run). M141 was drawn on the rewritten tracker in its place, so that the tracker keeps its 17 rows. In the first run of the table on the rewritten tracker, ``trk_proof_drs`` passed with the fault of M086, which now lets free entries into the single NDR pick of a half, and ``trk_proof_random`` kills it, so the row names that test. Why the shorter case no longer shows the fault has not been looked into.
 
 .. list-table::
    :header-rows: 1

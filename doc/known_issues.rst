@@ -176,6 +176,30 @@ Missed targets
        its own). The parameters that the reduced build may choose do not
        close the gap: 32 data buffer slots in place of 64 would save about 4%
        of the cells, and 6 back-invalidate entries in place of 8 less than 1%.
+   * - ``slv_trk`` at most 200,000 standard cells at full size, both halves
+       (``make area``)
+     - Missed after one attempt. Best figure TRK_FULL cells, from 403,115.
+       Each kind of per-line event now reads its fields through one path per
+       half, and the NDR offers, the slot release and the pick stages share
+       one pick each, but every completion and retirement source still has
+       its own wake lane (ten a half), and each lane reads its entry's
+       successor through its own 128-way select (about 24,000 cells of
+       ``u_order`` a half). The rule that lanes are set by throughput, with
+       queued wakes that carry their class and line hash, is not built yet.
+       DRS takes are still matched against every entry's slot copy in
+       ``u_retire`` (about 24,000 cells a half).
+   * - ``slv_dbuf`` at most 130,000 standard cells at full size
+       (``make area``)
+     - Missed after one attempt. Best figure DBUF_FULL cells, the data
+       buffer as it was before. A rewrite with slot events on the bank lanes
+       and one DRS pick lane per pool mapped to 140,623 cells in a run of the
+       same mapping on the data buffer alone, and passed the data buffer's
+       unit tests, proofs and the top-level rate tests, but it lowered the
+       reduced build's private delivery beside coherent reads
+       (``coherent_private_mix_reduced``) from 97.2% to 96.6% of its rate
+       alone, under the test's floor of 97%, because two hosts that both
+       have ready lines in both pools can be picked by both lanes in one
+       cycle, and one pick is then lost. It is not part of the design.
 
 Not run
 -------
@@ -284,6 +308,29 @@ Weaknesses found by reading
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
+   * - ``slv_trk``
+     - Each tracker half has a field RAM (tag, host, memory port and slot)
+       beside its payload RAM, so that the response stage has a read path of
+       its own. At full size it maps to one ``fakeregfile_128x64`` a half, two
+       more macros than the macro budget of the architecture lists for the
+       tracker. In the reduced build it is 640 flip-flops a half.
+   * - ``slv_trk``
+     - Each half offers at most one new NDR a cycle over all hosts, into a
+       queue of two offers per host. No checker asserts the queue's limit or
+       that an entry is offered once; the unit testbench checks both through
+       the tags. The slot release of refused requests picks the lowest entry
+       first, so a steady stream of refusals on lower entries could hold
+       back a higher entry's release and its NDR.
+   * - ``slv_trk``
+     - The entries keep class bits in place of the opcode. The opcode that
+       the bound checker reads is rebuilt from them and is exact only for
+       entries that pass the filter (coherent reads, coherent WrBacks and
+       evictions), which are the only ones it is read for.
+   * - ``slv_trk``
+     - The issue stage now takes a released entry's memory port, slot and
+       write flag from the payload RAM's read data, a regfile output about
+       220 ps after the clock, where they came from flops. That path has not
+       been timed.
    * - Formal proofs
      - The tracker proof is bounded at depth 12, the host port proof at depth
        16, the filter inclusion proof at depth 20 and the owner-set proof at
