@@ -307,13 +307,73 @@ Flip-flops and area
 ~~~~~~~~~~~~~~~~~~~
 
 The full build must hold at most 100,000 flip-flops, and ``make area``
-counts 72,246. The tables below give each unit's flip-flops, standard cells
+counts 71,554. The tables below give each unit's flip-flops, standard cells
 and macros as measured by ``make area`` on this RTL. That target maps every
-module on its own with the ABC area script, so no logic is optimized across module boundaries, and its counts run higher
-than those of a flattened synthesis. On the reduced build before the RWD
-buffer moved into regfiles, it counted 28,646 flip-flops and 262,622 cells,
-where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
-27,592 flip-flops and 206,496 cells.
+module on its own with the ABC area script, so no logic is optimized across
+module boundaries, and its counts run higher than those of a flattened
+synthesis. On the reduced build before the RWD buffer moved into regfiles, it
+counted 28,646 flip-flops and 262,622 cells, where the flattened synthesis of
+``make pnr`` with ``ABC_AREA=1`` counted 27,592 flip-flops and 206,496 cells.
+
+The tracker was rewritten for area. The table below gives its submodules,
+both halves together, from ``make area`` before and after. ``slv_trk_move``
+is gone, because the host ports copy write data into their slots from the
+grant and took none of its moves. The data buffer is unchanged, at 266,219
+cells before and 263,825 after, the difference being the mapping of the
+shared arbiter and find-first modules. In the reduced build the tracker went
+from 77,838 to 71,783 cells and from 5,396 to 6,524 flip-flops, because its
+field RAM is too small for a macro there and the retirement stage keeps its
+own copy of each entry's slot.
+
+.. list-table:: Tracker submodules at full size (``make area``)
+   :header-rows: 1
+
+   * - Submodule
+     - Std cells before
+     - Std cells after
+
+   * - ``u_table`` (entries)
+     - 117,186
+     - 92,654
+   * - ``u_order`` (same-line order)
+     - 69,241
+     - 64,932
+   * - ``u_retire`` (coherent read retirement)
+     - 41,650
+     - 48,156
+   * - ``u_evict`` (eviction entries)
+     - 28,694
+     - 27,826
+   * - ``u_resp`` (NDR offers, error records, slot releases)
+     - 72,616
+     - 20,808
+   * - ``u_event`` (completion decode)
+     - 20,547
+     - 17,404
+   * - ``u_move`` (data moves, slot releases)
+     - 17,612
+     - removed
+   * - ``u_issue``
+     - 14,211
+     - 11,537
+   * - ``u_lookup``
+     - 13,453
+     - 10,889
+   * - ``u_account``
+     - 5,169
+     - 5,169
+   * - ``u_alloc``
+     - 1,800
+     - 1,780
+   * - ``u_payload``
+     - 166
+     - 160
+   * - ``slv_trk`` itself
+     - 770
+     - 770
+   * - Total
+     - 403,115
+     - 302,085
 
 .. list-table:: Full build (``make area AREA_BUILDS=full``)
    :header-rows: 1
@@ -324,64 +384,52 @@ where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
      - Std cell area (um²)
      - Macros
      - Macro area (um²)
-   * - ``slv_hport``
-     - 18,352
-     - 121,450
-     - 16,645.9
-     - 32
-     - 7,338.4
-   * - ``slv_qos``
-     - 1,210
-     - 26,161
-     - 2,964.3
-     - 0
-     - 0
-   * - ``slv_decode``
-     - 330
-     - 15,985
-     - 1,626.4
-     - 0
-     - 0
-   * - ``slv_trk``
-     - 19,808
-     - 399,696
-     - 45,695.4
-     - 4
-     - 1,100.8
-   * - ``slv_dbuf``
-     - 5,381
-     - 268,007
-     - 26,795.6
-     - 32
-     - 7,338.4
-   * - ``slv_sf``
-     - 9,704
-     - 107,999
-     - 12,883.2
-     - 8
-     - 22,000.0
-   * - ``slv_mport``
-     - 11,088
-     - 64,096
-     - 9,111.6
-     - 0
-     - 0
-   * - ``slv_dcm``
-     - 208
-     - 1,583
-     - 211.7
-     - 2
-     - 6,700.0
-   * - ``slv_ras``
-     - 1,309
-     - 20,810
-     - 2,436.3
-     - 0
-     - 0
    * - ``slv_csr``
      - 4,854
-     - 43,421
-     - 5,509.5
+     - 46,549
+     - 5,903.6
+     - 0
+     - 0
+   * - ``slv_dbuf``
+     - 5,381
+     - 263,825
+     - 26,049.3
+     - 32
+     - 7,338.4
+   * - ``slv_dcm``
+     - 208
+     - 1,614
+     - 213.2
+     - 2
+     - 6,700.0
+   * - ``slv_decode``
+     - 330
+     - 16,032
+     - 1,638.1
+     - 0
+     - 0
+   * - ``slv_hport``
+     - 18,352
+     - 121,632
+     - 16,640.4
+     - 32
+     - 7,338.4
+   * - ``slv_mport``
+     - 11,088
+     - 64,016
+     - 9,106.3
+     - 0
+     - 0
+   * - ``slv_qos``
+     - 1,226
+     - 27,474
+     - 3,099.0
+     - 0
+     - 0
+   * - ``slv_ras``
+     - 1,309
+     - 19,862
+     - 2,361.9
      - 0
      - 0
    * - ``slv_reset_sync``
@@ -390,18 +438,30 @@ where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
      - 0.9
      - 0
      - 0
+   * - ``slv_sf``
+     - 9,704
+     - 107,764
+     - 12,839.4
+     - 8
+     - 22,000.0
    * - ``slv_top``
      - 0
      - 46
-     - 4.9
+     - 4.7
      - 0
      - 0
+   * - ``slv_trk``
+     - 19,100
+     - 302,085
+     - 34,267.2
+     - 6
+     - 1,651.1
    * - Total
-     - 72,246
-     - 1,069,258
-     - 123,976.7
-     - 78
-     - 44,510.0
+     - 71,554
+     - 970,903
+     - 112,114.4
+     - 80
+     - 45,060.0
 
 .. list-table:: Reduced build (``make area AREA_BUILDS=reduced``)
    :header-rows: 1
@@ -412,64 +472,52 @@ where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
      - Std cell area (um²)
      - Macros
      - Macro area (um²)
-   * - ``slv_hport``
-     - 4,588
-     - 30,419
-     - 4,192.6
-     - 8
-     - 1,834.6
-   * - ``slv_qos``
-     - 427
-     - 6,608
-     - 776.0
+   * - ``slv_csr``
+     - 1,938
+     - 16,650
+     - 2,189.3
      - 0
      - 0
-   * - ``slv_decode``
-     - 330
-     - 7,294
-     - 780.3
-     - 0
-     - 0
-   * - ``slv_trk``
-     - 5,396
-     - 77,720
-     - 9,065.2
-     - 4
-     - 917.3
    * - ``slv_dbuf``
      - 1,347
-     - 23,270
-     - 2,644.5
+     - 23,022
+     - 2,603.1
      - 8
      - 1,834.6
-   * - ``slv_sf``
-     - 3,724
-     - 34,337
-     - 4,256.9
-     - 2
-     - 3,040.0
-   * - ``slv_mport``
-     - 5,544
-     - 32,038
-     - 4,554.9
-     - 0
-     - 0
    * - ``slv_dcm``
      - 126
      - 939
      - 121.7
      - 2
      - 6,700.0
+   * - ``slv_decode``
+     - 330
+     - 7,340
+     - 784.8
+     - 0
+     - 0
+   * - ``slv_hport``
+     - 4,588
+     - 29,988
+     - 4,148.1
+     - 8
+     - 1,834.6
+   * - ``slv_mport``
+     - 5,544
+     - 32,026
+     - 4,554.4
+     - 0
+     - 0
+   * - ``slv_qos``
+     - 431
+     - 6,520
+     - 783.6
+     - 0
+     - 0
    * - ``slv_ras``
      - 1,128
-     - 14,452
-     - 1,701.4
-     - 0
-     - 0
-   * - ``slv_csr``
-     - 1,938
-     - 17,001
-     - 2,198.3
+     - 13,855
+     - 1,648.0
      - 0
      - 0
    * - ``slv_reset_sync``
@@ -478,16 +526,28 @@ where the flattened synthesis of ``make pnr`` with ``ABC_AREA=1`` counted
      - 0.9
      - 0
      - 0
+   * - ``slv_sf``
+     - 3,724
+     - 34,299
+     - 4,249.3
+     - 2
+     - 3,040.0
    * - ``slv_top``
      - 0
      - 16
-     - 1.7
+     - 1.6
      - 0
      - 0
+   * - ``slv_trk``
+     - 6,524
+     - 71,783
+     - 8,630.8
+     - 4
+     - 917.3
    * - Total
-     - 24,550
-     - 244,098
-     - 30,291.6
+     - 25,682
+     - 236,442
+     - 29,707.8
      - 24
      - 14,326.5
 

@@ -178,7 +178,7 @@ Missed targets
        of the cells, and 6 back-invalidate entries in place of 8 less than 1%.
    * - ``slv_trk`` at most 200,000 standard cells at full size, both halves
        (``make area``)
-     - Missed after one attempt. Best figure TRK_FULL cells, from 403,115.
+     - Missed after one attempt. Best figure 302,085 cells, from 403,115 (71,783 in the reduced build, from 77,838).
        Each kind of per-line event now reads its fields through one path per
        half, and the NDR offers, the slot release and the pick stages share
        one pick each, but every completion and retirement source still has
@@ -190,8 +190,8 @@ Missed targets
        ``u_retire`` (about 24,000 cells a half).
    * - ``slv_dbuf`` at most 130,000 standard cells at full size
        (``make area``)
-     - Missed after one attempt. Best figure DBUF_FULL cells, the data
-       buffer as it was before. A rewrite with slot events on the bank lanes
+     - Missed after one attempt. The data buffer maps to 263,825 cells
+       (23,022 in the reduced build), as before. A rewrite with slot events on the bank lanes
        and one DRS pick lane per pool mapped to 140,623 cells in a run of the
        same mapping on the data buffer alone, and passed the data buffer's
        unit tests, proofs and the top-level rate tests, but it lowered the
@@ -213,7 +213,7 @@ Not run
    * - ``make synth``
      - Not run on the current RTL, so the 450 MHz clock is not shown for it
        and the worst path of each unit is not known. The flip-flop limit is
-       checked by ``make area`` instead (72,246 at full size), which maps each
+       checked by ``make area`` instead (71,554 at full size), which maps each
        module on its own and times nothing. The last ``make synth`` run was on
        a revision before the host ports' shared header stores, link credit
        registers and RWD beat regfiles. It counted 101,580 flip-flops, met

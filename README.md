@@ -91,8 +91,10 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size | at most 100,000 | 72,246 | `make area` |
-| Standard cells and macros at full size, ASAP7, every module mapped on its own | none | 1,069,258 cells (123,976.7 µm²) and 78 macros (44,510.0 µm²) | `make area` |
+| Flip-flops at full size | at most 100,000 | 71,554 | `make area` |
+| Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 970,903 cells (112,114.4 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
+| Tracker, both halves, full size | at most 200,000 cells | missed: 302,085 (from 403,115) | `make area` |
+| Data buffer, full size | at most 130,000 cells | missed: 263,825 | `make area` |
 | Worst setup slack at 450 MHz, slow corner, full size | 0 ps or more | not measured on the current RTL (see Known issues) | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
 | Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
@@ -107,7 +109,7 @@ its target is listed in Known issues.
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 116 s on two threads | `make model` |
 | Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 120 s on two threads | `make model` |
 | Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, round-robin bound, filter inclusion, owner sets | all pass, each task within its limit | 21 of 21 tasks pass in the CI run, two at a time, in 2,067 s of wall clock and 3,679 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here and by `abc pdr` in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
-| Mutant table, 129 deliberate test bugs (120 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and the other 10 proved equivalent in the CI run, in 1,419 s of wall clock with the proofs, none waived | `make mutants` (in `make ci`) |
+| Mutant table, 129 deliberate test bugs (120 distinct faults) | each killed or proved equivalent, at most two waived | 118 killed by their tests, 10 proved equivalent and M086 surviving its old test in the last clean-checkout run (771 s with the proofs), none waived. M086 now names `trk_proof_random`, which kills it in `python3 scripts/mutants.py run --ids M086` | `make mutants` (in `make ci`) |
 | Line and branch coverage of each unit, and cover point bins, over the 302 tests of `dv/tests.list` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 38 of 42, 90.5%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
 | `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | missed in the last run: 2,166 s of wall clock and 15,797 s of CPU time (263 CPU-minutes). Best run 1,780 s and 11,843 s (197 CPU-minutes), with lint in the checks lane (see Known issues) | `.ci/run` (`make ci`) |
 | Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of `make pnr` before the NDR tie and grant-stage changes | `make gate` |
@@ -115,27 +117,26 @@ its target is listed in Known issues.
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
 The test figures are printed in each test's log under `build/test/logs/`.
-`make area` maps every module on its own, so its cell counts run higher than
-those of a flattened synthesis. Its unit table, measured before the grant
-stage's arbiter credits, is below. The flattened synthesis of `make pnr`
-counted 27,592 flip-flops and 206,496 cells for the reduced build before the
-host ports' RWD beats moved into regfiles, against 28,646 and 262,622 from
-`make area` on that revision.
+`make area` maps every module on its own, so its cell counts run higher
+than those of a flattened synthesis. Its unit table on this RTL is below.
+The flattened synthesis of `make pnr` counted 27,592 flip-flops and 206,496
+cells for the reduced build before the host ports' RWD beats moved into
+regfiles, against 28,646 and 262,622 from `make area` on that revision.
 
 | Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
 |---|---|---|---|---|
-| `slv_hport` | 18,352 | 121,450 | 4,588 | 30,419 |
-| `slv_qos` | 1,210 | 26,161 | 427 | 6,608 |
-| `slv_decode` | 330 | 15,985 | 330 | 7,294 |
-| `slv_trk` | 19,808 | 399,696 | 5,396 | 77,720 |
-| `slv_dbuf` | 5,381 | 268,007 | 1,347 | 23,270 |
-| `slv_sf` | 9,704 | 107,999 | 3,724 | 34,337 |
-| `slv_mport` | 11,088 | 64,096 | 5,544 | 32,038 |
-| `slv_dcm` | 208 | 1,583 | 126 | 939 |
-| `slv_ras` | 1,309 | 20,810 | 1,128 | 14,452 |
-| `slv_csr` | 4,854 | 43,421 | 1,938 | 17,001 |
+| `slv_csr` | 4,854 | 46,549 | 1,938 | 16,650 |
+| `slv_dbuf` | 5,381 | 263,825 | 1,347 | 23,022 |
+| `slv_dcm` | 208 | 1,614 | 126 | 939 |
+| `slv_decode` | 330 | 16,032 | 330 | 7,340 |
+| `slv_hport` | 18,352 | 121,632 | 4,588 | 29,988 |
+| `slv_mport` | 11,088 | 64,016 | 5,544 | 32,026 |
+| `slv_qos` | 1,226 | 27,474 | 431 | 6,520 |
+| `slv_ras` | 1,309 | 19,862 | 1,128 | 13,855 |
+| `slv_sf` | 9,704 | 107,764 | 3,724 | 34,299 |
+| `slv_trk` | 19,100 | 302,085 | 6,524 | 71,783 |
 | slv_reset_sync and top | 2 | 50 | 2 | 20 |
-| Total | 72,246 | 1,069,258 | 24,550 | 244,098 |
+| Total | 71,554 | 970,903 | 25,682 | 236,442 |
 
 ## Known issues
 
@@ -145,9 +146,13 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   over three times the roughly 60,000 cells that a layout fits in the build
   machine's memory. Its layout met setup after the clock tree and stopped
   there, because the hold repair's buffers could not all be placed.
+- The area budgets are missed. The tracker's two halves map to 302,085 cells
+  against 200,000, because each completion and retirement source still has
+  a wake lane of its own, and the data buffer to 263,825 against 130,000.
+  The whole design maps to 970,903 cells against 650,000.
 - `make synth` has not run on the current RTL, so the 450 MHz clock is not
   shown at full size and the per-unit worst paths are not known. `make area`
-  counts 72,246 flip-flops, within the limit of 100,000.
+  counts 71,554 flip-flops, within the limit of 100,000.
 - The tracker, host port, filter inclusion and owner-set proofs are bounded.
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
