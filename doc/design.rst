@@ -914,7 +914,7 @@ frees without host credit, and the oldest request of a line has no blocker.
    * - Pick
      - ``_p``
      - An arbiter picks an entry for a payload read, a lookup, an NDR offer,
-       a retirement, a release or an error record
+       a wake lane, a release or an error record
    * - Read
      - ``_r``
      - Payload or field RAM data arrives and loads the issue or lookup
@@ -930,10 +930,10 @@ frees without host credit, and the oldest request of a line has no blocker.
      - NDR offer queues, error record and release registers
    * - Event
      - ``_e``
-     - Completions, outcomes, takes and retirements update the entries
+     - Completions, outcomes, takes and lane wins update the entries
    * - Wake
      - ``_b``
-     - Woken entries wake their successors
+     - Lane winners wake their successors
 
 Data buffer
 ~~~~~~~~~~~
@@ -1191,15 +1191,27 @@ tail of the chain, the unwoken request of the key other than a WrBack that
 has no successor, and the tail's pointer is set to the new entry. The link bit stays set only if a tail was
 found. A refused request is not linked and is marked woken at once.
 
-Each entry sets its woken bit at its memory completion (read data in its slot,
-or write response). A coherent read wakes when its DRS line is taken (see
-`Coherent requests in the tracker`_). In the next cycle the pointer of each
-woken entry is read, and its successor's link bit is cleared, or its count is
-lowered when the woken entry is a WrBack. Because woken entries are left out of
-later compares, a write that has had its write response but not yet its NDR is
-never a tail, and no request waits for a second wake. The pointer is read a
-cycle after the wake, so a link written in the cycle after the allocate cycle
-still receives it.
+Wakes go out on two wake lanes a half. Lane 0 serves the even entries and
+lane 1 the odd ones. A memory completion (read data in its slot, or write
+response) sets a waiting bit in its entry, and a coherent read or refused
+WrBack waits in its retire state (see `Coherent requests in the tracker`_).
+Each cycle each lane picks one waiting entry of its half of the table by
+round robin, counting the completions of that cycle, and registers the pick.
+In the next cycle the picked entry wins its lane. Only then does it set its
+woken bit, and a private read or coherent read is freed and its host's free
+count raised. A write moves to its NDR, so it is never freed before its wake
+has gone out. While an entry waits it stays valid and not woken, so a
+same-line request allocated meanwhile still counts it and links behind it.
+Each lane serves a waiting entry within 64 cycles at full size, and one a
+cycle sustains the pipeline's rate of about one line a cycle.
+
+In the cycle after a win, the winner's pointer is read through its lane's
+64-way select, and its successor's link bit is cleared, or its count is
+lowered when the winner is a WrBack. Because woken entries are left out of
+later compares, a write that has had its win but not yet its NDR is never a
+tail, and no request waits for a second wake. The pointer is read a cycle
+after the win, so a link written in the cycle after the allocate cycle still
+receives it.
 
 A WrBack waits for nothing and is never a tail. In the cycle after its
 allocation it finds the oldest unissued entry of its key, raises that entry's
@@ -1214,8 +1226,9 @@ of entries that the eviction waits for and a set that it holds (see `Coherent
 requests in the tracker`_). A later request of the key is held by the record
 from its allocation. The held entries are released when the eviction retires.
 
-A waiting read of a line issues its AR 8 cycles after the last R beat of the
-read before it, and 7 cycles after the write response of a write before it.
+A waiting read of a line issues its AR 9 cycles after the last R beat of the
+read before it, and 8 cycles after the write response of a write before it,
+when the earlier request finds its wake lane free.
 
 Data paths
 ----------
@@ -1267,8 +1280,9 @@ the last R beat.
    * - ``r + 2``
      - data buffer, tracker
      - Slot is a DRS candidate, picked and registered as the host's offer.
-       The tracker frees a private read's entry and wakes its successor in
-       the next cycle
+       A private read's entry waits for its wake lane. When the lane is free
+       it wins in the next cycle, and the entry is free and its successor
+       woken a cycle after the win
    * - ``r + 3``
      - host port
      - Offer taken into the line queue, beat 0 read registered. A coherent
@@ -1897,9 +1911,9 @@ eviction's record keeps both sets, and the held entries go on when the
 eviction retires. The eviction retires at its ``sf_trk_bi_done``. The requester waits
 for its wake and then issues its memory read without a second lookup.
 
-A coherent read wakes its successors and frees its entry when the host port
-takes its DRS line (``hport_trk_drs_take`` with the line's slot), not when its
-data reaches the slot. No later back-invalidate of the line can then overtake
+A coherent read wakes its successors and frees its entry when it wins its wake
+lane after the host port takes its DRS line (``hport_trk_drs_take`` with the
+line's slot), not when its data reaches the slot. No later back-invalidate of the line can then overtake
 the data.
 
 Walkers

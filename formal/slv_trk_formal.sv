@@ -41,6 +41,7 @@ module slv_trk_formal
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ORDER_W = $clog2(EVICT_RESERVE) + 1;
+  localparam int unsigned LANES = 2;
 
   typedef enum logic [1:0] {
     RECORD_FREE     = 2'd0,
@@ -371,6 +372,7 @@ module slv_trk_formal
   logic [    ENTRIES-1:0]                shadow_handed_q;
   logic [    ENTRIES-1:0]                shadow_woken_q;
   logic [    ENTRIES-1:0]                shadow_done_q;
+  logic [    ENTRIES-1:0]                shadow_lane_wait_q;
   logic [    ENTRIES-1:0]                shadow_coherent_read_q;
   logic [    ENTRIES-1:0]                shadow_taken_q;
   logic [    ENTRIES-1:0]                shadow_cleared_q;
@@ -403,6 +405,7 @@ module slv_trk_formal
   logic [    ENTRIES-1:0]                ndr_taken;
   logic [    ENTRIES-1:0]                retired;
   logic [    ENTRIES-1:0]                private_read_done;
+  logic [    ENTRIES-1:0]                lane_won;
   logic [    ENTRIES-1:0]                evict_set;
   logic [    LOCAL_W-1:0]                evict_entry;
   logic [    ENTRIES-1:0]                evict_retired;
@@ -440,7 +443,11 @@ module slv_trk_formal
   assign retired = u_trk.retire_set_e;
   assign evict_retired = shadow_valid_q & shadow_evict_q & bi_done_hit;
   assign private_read_done = read_done & ~shadow_coherent_read_q;
-  assign freed = private_read_done | ndr_taken | (retired & shadow_coherent_read_q) | evict_retired;
+
+  // Free a private read when it wins its lane, named by the lane strobe and checked below
+  assign lane_won = u_trk.lane_set_e;
+  assign freed = (lane_won & shadow_lane_wait_q & ~shadow_write_q) | ndr_taken |
+      (retired & shadow_coherent_read_q) | evict_retired;
   assign drs_take_any = (hport_trk_drs_take != '0);
   assign issue_fire = (trk_mport_valid & mport_trk_ready) != '0;
   assign issue_entry = trk_mport_req.entry[LOCAL_W-1:0];
@@ -512,6 +519,7 @@ module slv_trk_formal
       shadow_handed_q <= '0;
       shadow_woken_q <= '0;
       shadow_done_q <= '0;
+      shadow_lane_wait_q <= '0;
       shadow_older_q <= '0;
       shadow_evict_q <= '0;
       charged_q <= '0;
@@ -525,6 +533,7 @@ module slv_trk_formal
       evict_report_entry_q <= evict_entry;
       shadow_woken_q <= shadow_woken_q | private_read_done | write_done | retired | evict_retired;
       shadow_done_q <= shadow_done_q | read_done | write_done;
+      shadow_lane_wait_q <= (shadow_lane_wait_q | private_read_done | write_done) & ~lane_won;
       shadow_valid_q <= shadow_valid_q & ~freed;
       shadow_cleared_q <= shadow_cleared_q | (answer_hit & {ENTRIES{answer_proceed}}) |
           (bi_done_hit & ~shadow_evict_q) | wake_hit;
@@ -723,6 +732,35 @@ module slv_trk_formal
     end
   end
 
+  // Win a lane only with an event waiting. A waiting entry stays valid and unwoken, so a
+  // same-line request allocated meanwhile still counts it, and a write offers its NDR only
+  // after its win.
+  logic [ENTRIES-1:0] lane_queued;
+  logic lane_shared;
+
+  assign lane_queued = shadow_lane_wait_q & ~lane_won;
+
+  always_comb begin
+    lane_shared = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        if ((entry != other) && ((entry % LANES) == (other % LANES))) begin
+          lane_shared |= lane_won[entry] && lane_queued[other];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((lane_won & ~shadow_lane_wait_q &
+               ~((shadow_coherent_read_q & shadow_taken_q) | shadow_refused_q)) == '0);
+      assert ((shadow_lane_wait_q & ~(shadow_valid_q & shadow_done_q)) == '0);
+      assert ((shadow_lane_wait_q & u_trk.entry_woken) == '0);
+      assert ((ndr_taken & shadow_lane_wait_q) == '0);
+    end
+  end
+
   // Issue only what the filter cleared, and never an eviction
   always_comb begin
     if (rst_n) begin
@@ -783,6 +821,9 @@ module slv_trk_formal
       cover (lookup_fire && (trk_sf_lookup.op == OP_EVICT));
       cover (issue_fire && shadow_coherent_read_q[issue_entry] && shadow_bi_cleared_q[issue_entry]);
       cover ((ndr_taken & shadow_refused_q) != '0);
+      cover (lane_shared);
+      cover (alloc_fire && (lane_queued != '0) && (shadow_key_q[0] == request_key) &&
+             lane_queued[0]);
     end
   end
 

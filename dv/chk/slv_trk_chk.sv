@@ -9,8 +9,9 @@ module slv_trk_chk
     parameter int unsigned NUM_MPORTS = 4,
     parameter int unsigned EVICT_RESERVE = 2,
     localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned LANES = 2 * NUM_MPORTS + 2,
-    localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1)
+    localparam int unsigned LANES = 2,
+    localparam int unsigned GROUP = ENTRIES / LANES,
+    localparam int unsigned LOWER_W = $clog2(LANES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,6 +76,11 @@ module slv_trk_chk
     input logic [  ENTRIES-1:0]              issue_set,
     input logic [  ENTRIES-1:0]              lookup_set,
     input logic [  ENTRIES-1:0]              retire_set,
+    input logic [  ENTRIES-1:0]              lane_set,
+    input logic [  ENTRIES-1:0]              lane_wait,
+    input logic [  ENTRIES-1:0]              wake_now,
+    input logic [    LANES-1:0][  GROUP-1:0] lane_request,
+    input logic [    LANES-1:0][  GROUP-1:0] lane_grant,
     input logic [  ENTRIES-1:0]              take_free,
     input logic                              alloc_found,
     input logic [  LOCAL_W-1:0]              alloc_index,
@@ -241,12 +247,84 @@ module slv_trk_chk
   else $error("two completions for entries %h in one cycle", lane_collision);
 
   wake_once :
-  assert property (((read_hit | write_hit | retire_set | evict_done) & entry_woken) == '0)
-  else $error("second wake from entries %h", (read_hit | write_hit | retire_set) & entry_woken);
+  assert property (((read_hit | write_hit | retire_set | lane_set | evict_done) & entry_woken) ==
+                   '0)
+  else
+    $error(
+        "second wake from entries %h", (read_hit | write_hit | retire_set | lane_set) & entry_woken
+    );
 
   free_after_wake :
   assert property ((take_free & ~entry_woken) == '0)
   else $error("entries %h freed before their wake broadcast", take_free & ~entry_woken);
+
+  // Queue private reads and writes in their entries until they win their lane
+  logic [ENTRIES-1:0] lane_arrive;
+  logic [ENTRIES-1:0] lane_arrive_q;
+  logic [ENTRIES-1:0] lane_pending;
+  logic [ENTRIES-1:0] lane_set_q;
+  logic [ENTRIES-1:0] live_unwoken_q;
+  int lane_age_q[ENTRIES];
+
+  assign lane_arrive  = (read_hit & ~entry_coherent_read) | write_hit;
+  assign lane_pending = lane_wait | retire_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_arrive_q  <= '0;
+      lane_set_q     <= '0;
+      live_unwoken_q <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) lane_age_q[entry] <= 0;
+    end else begin
+      lane_arrive_q  <= lane_arrive;
+      lane_set_q     <= lane_set;
+      live_unwoken_q <= ~entry_free & ~entry_woken & ~wake_now;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        lane_age_q[entry] <= (lane_pending[entry] && !lane_set[entry]) ? lane_age_q[entry] + 1 : 0;
+      end
+    end
+  end
+
+  lane_arrival_queued :
+  assert property ((lane_arrive_q & ~lane_wait) == '0)
+  else $error("completions of entries %h not queued for a lane", lane_arrive_q & ~lane_wait);
+
+  lane_wait_live_unwoken :
+  assert property ((lane_pending & (entry_free | entry_woken)) == '0)
+  else
+    $error(
+        "entries %h wait for a lane while free or woken", lane_pending & (entry_free | entry_woken)
+    );
+
+  lane_win_pending :
+  assert property ((lane_set & ~lane_pending) == '0)
+  else $error("entries %h won a lane with no event waiting", lane_set & ~lane_pending);
+
+  lane_win_wakes :
+  assert property ((lane_set_q & ~entry_woken) == '0)
+  else $error("entries %h won a lane but did not wake", lane_set_q & ~entry_woken);
+
+  freed_after_wake :
+  assert property ((live_unwoken_q & entry_free) == '0)
+  else $error("entries %h freed before their wake went out", live_unwoken_q & entry_free);
+
+  // Serve a waiting entry within one pass of its lane's round-robin pick
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_lane_age
+    lane_served_in_bound :
+    assert property (lane_age_q[entry] <= GROUP)
+    else $error("entry %0d waited %0d cycles for its lane", entry, lane_age_q[entry]);
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_bound
+    slv_rr_bound_chk #(
+        .N(GROUP)
+    ) u_lane_bound_chk (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .arb_req  (lane_request[lane]),
+        .arb_grant(lane_grant[lane])
+    );
+  end
 
   // Keep the counts from wrapping
   logic [ENTRIES-1:0] count_underflow;

@@ -29,7 +29,10 @@ module slv_trk_proof_chk
     // Entries the filter path opens and closes inside the tracker
     input logic [ENTRIES-1:0] evict_alloc_set,
     input logic [ENTRIES-1:0] evict_retire,
-    input logic [ENTRIES-1:0] retire_set
+    input logic [ENTRIES-1:0] retire_set,
+
+    // Lane winners
+    input logic [ENTRIES-1:0] lane_set
 );
 
   default clocking @(posedge clk);
@@ -43,6 +46,8 @@ module slv_trk_proof_chk
   logic [ENTRIES-1:0][TAG_W-1:0] model_tag_q;
   logic [ENTRIES-1:0] model_evict_q;
   logic [ENTRIES-1:0] model_coherent_read_q;
+  logic [ENTRIES-1:0] model_read_wait_q;
+  logic [ENTRIES-1:0] read_done;
   logic [ENTRIES-1:0] read_free;
   logic [ENTRIES-1:0] ndr_free;
   int charged_q;
@@ -51,18 +56,20 @@ module slv_trk_proof_chk
   int evict_count;
 
   always_comb begin
-    read_free = '0;
+    read_done = '0;
     ndr_free  = '0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       if (mport_trk_rd_done_valid[port] &&
           (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0])) begin
-        read_free[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] = 1'b1;
+        read_done[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] = 1'b1;
       end
     end
 
-    // Coherent reads leave at their DRS take and evictions at their last BIAck
-    read_free &= ~model_coherent_read_q;
-    ndr_free = model_valid_q & ((retire_set & model_coherent_read_q) | evict_retire);
+    // Private reads leave when they win their lane, coherent reads at their DRS take and
+    // evictions at their last BIAck
+    read_done &= ~model_coherent_read_q;
+    read_free = lane_set & model_read_wait_q;
+    ndr_free  = model_valid_q & ((retire_set & model_coherent_read_q) | evict_retire);
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       if (hport_trk_ndr_take[host]) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -94,10 +101,12 @@ module slv_trk_proof_chk
       model_valid_q <= '0;
       model_evict_q <= '0;
       model_coherent_read_q <= '0;
+      model_read_wait_q <= '0;
       charged_q <= 0;
     end else begin
       charged_q <= charged_q + int'(dec_trk_valid) - reported_frees;
       model_valid_q <= (model_valid_q & ~read_free & ~ndr_free) | alloc_mask | evict_alloc_set;
+      model_read_wait_q <= (model_read_wait_q | read_done) & ~read_free;
       model_evict_q <= (model_evict_q & ~alloc_mask) | evict_alloc_set;
       model_coherent_read_q <= ((model_coherent_read_q & ~alloc_mask) |
                                 (alloc_mask & {ENTRIES{alloc_coherent_read}})) & ~evict_alloc_set;
@@ -156,5 +165,6 @@ bind slv_trk slv_trk_proof_chk #(
     .alloc_index             (alloc_index_a),
     .evict_alloc_set         (evict_alloc_set_v),
     .evict_retire            (evict_retire_e),
-    .retire_set              (retire_set_e)
+    .retire_set              (retire_set_e),
+    .lane_set                (lane_set_e)
 );

@@ -80,11 +80,9 @@ module slv_trk
 
   localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned ORDER_W = LOCAL_W;
-  localparam int unsigned MPORT_LANES = 2 * NUM_MPORTS;
-  localparam int unsigned RETIRE_LANES = 2;
-  localparam int unsigned LANES = MPORT_LANES + RETIRE_LANES;
-  localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1);
-  localparam int unsigned FREES = NUM_MPORTS + RETIRE_LANES;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned GROUP_W = $clog2(ENTRIES / LANES);
+  localparam int unsigned LOWER_W = $clog2(LANES + 1);
 
   typedef struct packed {
     logic                   coherent;
@@ -141,30 +139,22 @@ module slv_trk
   logic       [     ENTRIES-1:0]              entry_generation;
   order_key_t [     ENTRIES-1:0]              entry_key;
 
-  // Retire coherent reads at their DRS take, and refused WrBacks
+  // Match DRS takes with the coherent reads waiting on them
   logic       [     ENTRIES-1:0]              alloc_set_a;
   logic       [     ENTRIES-1:0]              take_hit_e;
-  logic       [RETIRE_LANES-1:0]              retire_valid_e;
-  logic       [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index_e;
-  logic       [     ENTRIES-1:0]              retire_set_e;
 
   slv_trk_retire #(
       .ENTRIES  (ENTRIES),
-      .NUM_HOSTS(NUM_HOSTS),
-      .LANES    (RETIRE_LANES)
+      .NUM_HOSTS(NUM_HOSTS)
   ) u_retire (
       .clk               (clk),
       .rst_n             (rst_n),
       .entry_drs         (entry_drs),
-      .entry_retire      (entry_retire),
       .alloc_set         (alloc_set_a),
       .alloc_slot        (dec_trk_req.slot),
       .hport_trk_drs_take(hport_trk_drs_take),
       .hport_trk_drs_slot(hport_trk_drs_slot),
-      .take_hit          (take_hit_e),
-      .retire_valid      (retire_valid_e),
-      .retire_index      (retire_index_e),
-      .retire_set        (retire_set_e)
+      .take_hit          (take_hit_e)
   );
 
   // Decode completions and filter events
@@ -181,18 +171,25 @@ module slv_trk
   logic [ENTRIES-1:0] bi_done_hit_e;
   logic [ENTRIES-1:0] evict_retire_e;
   logic evict_retire_any_e;
+  logic [ENTRIES-1:0] lane_set_e;
   logic [ENTRIES-1:0] wake_now_e;
   logic [LANES-1:0] lane_wake_e;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry_e;
-  logic [FREES-1:0] free_valid_e;
-  logic [FREES-1:0][HOST_W-1:0] free_host_e;
+  logic [LANES-1:0][GROUP_W-1:0] lane_wake_member_e;
+  logic [LANES-1:0] free_valid_e;
+  logic [LANES-1:0][HOST_W-1:0] free_host_e;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checkers and testbench name retirements by this strobe.
+  logic [ENTRIES-1:0] retire_set_e;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   slv_trk_event #(
-      .PIPE        (PIPE),
-      .ENTRIES     (ENTRIES),
-      .NUM_MPORTS  (NUM_MPORTS),
-      .RETIRE_LANES(RETIRE_LANES)
+      .PIPE      (PIPE),
+      .ENTRIES   (ENTRIES),
+      .NUM_MPORTS(NUM_MPORTS),
+      .LANES     (LANES)
   ) u_event (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
       .mport_trk_rd_done_valid(mport_trk_rd_done_valid),
       .mport_trk_rd_done      (mport_trk_rd_done),
       .mport_trk_wr_done_valid(mport_trk_wr_done_valid),
@@ -205,11 +202,9 @@ module slv_trk
       .entry_evict            (entry_evict),
       .entry_held             (entry_held),
       .entry_lookup           (entry_lookup),
+      .entry_retire           (entry_retire),
       .entry_write            (entry_write),
       .entry_host             (entry_host),
-      .retire_valid_e         (retire_valid_e),
-      .retire_index_e         (retire_index_e),
-      .retire_set_e           (retire_set_e),
       .read_done_e            (read_done_e),
       .write_done_e           (write_done_e),
       .write_error_e          (write_error_e),
@@ -223,12 +218,15 @@ module slv_trk
       .bi_done_hit_e          (bi_done_hit_e),
       .evict_retire_e         (evict_retire_e),
       .evict_retire_any_e     (evict_retire_any_e),
+      .lane_set_e             (lane_set_e),
       .wake_now_e             (wake_now_e),
       .lane_wake_e            (lane_wake_e),
-      .lane_wake_entry_e      (lane_wake_entry_e),
+      .lane_wake_member_e     (lane_wake_member_e),
       .free_valid_e           (free_valid_e),
       .free_host_e            (free_host_e)
   );
+
+  assign retire_set_e = lane_set_e & entry_retire;
 
   // Allocate the request
   logic alloc_fire_a;
@@ -333,10 +331,8 @@ module slv_trk
   logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum_b;
 
   slv_trk_order #(
-      .ENTRIES     (ENTRIES),
-      .READ_LANES  (NUM_MPORTS),
-      .LANES       (LANES),
-      .RETIRE_LANES(RETIRE_LANES)
+      .ENTRIES(ENTRIES),
+      .LANES  (LANES)
   ) u_order (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -366,7 +362,7 @@ module slv_trk
       .wrback_hold       (wrback_hold_c),
       .wrback_pick_hold  (wrback_pick_hold_c),
       .lane_wake         (lane_wake_e),
-      .lane_wake_entry   (lane_wake_entry_e),
+      .lane_wake_member  (lane_wake_member_e),
       .link_clear        (link_clear_b),
       .entry_lower_sum   (entry_lower_sum_b)
   );
@@ -585,7 +581,7 @@ module slv_trk
       .write_done_e          (write_done_e),
       .write_error_e         (write_error_e),
       .take_hit_e            (take_hit_e),
-      .retire_set_e          (retire_set_e),
+      .lane_set_e            (lane_set_e),
       .take_free_e           (take_free_e),
       .wake_now_e            (wake_now_e),
       .error_clear_e         (error_clear_e),
@@ -628,7 +624,7 @@ module slv_trk
   slv_trk_account #(
       .ENTRIES  (ENTRIES),
       .NUM_HOSTS(NUM_HOSTS),
-      .FREES    (FREES)
+      .FREES    (LANES)
   ) u_account (
       .clk                     (clk),
       .rst_n                   (rst_n),

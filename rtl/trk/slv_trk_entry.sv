@@ -55,7 +55,7 @@ module slv_trk_entry
     input logic write_done,
     input logic write_error,
     input logic take_hit,
-    input logic retire_set,
+    input logic lane_set,
     input logic take_free,
     input logic wake_now,
     input logic error_clear,
@@ -152,10 +152,10 @@ module slv_trk_entry
           end
         end
         ENTRY_ISSUED: begin
-          if (read_done) begin
-            state_next = entry_coherent_read ? ENTRY_DRS : ENTRY_FREE;
-          end else if (write_done) begin
-            state_next = ENTRY_NDR;
+          if (read_done && entry_coherent_read) begin
+            state_next = ENTRY_DRS;
+          end else if (lane_set) begin
+            state_next = entry_write ? ENTRY_NDR : ENTRY_FREE;
           end
         end
         ENTRY_DRS: begin
@@ -164,7 +164,7 @@ module slv_trk_entry
           end
         end
         ENTRY_RETIRE: begin
-          if (retire_set) begin
+          if (lane_set) begin
             state_next = entry_write ? ENTRY_NDR : ENTRY_FREE;
           end
         end
@@ -181,7 +181,7 @@ module slv_trk_entry
   end
 
   assign state_enable = start || issue_set || lookup_set || result_hit || wake_hit ||
-      bi_done_hit || read_done || write_done || take_hit || retire_set || take_free;
+      bi_done_hit || read_done || take_hit || lane_set || take_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

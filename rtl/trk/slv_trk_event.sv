@@ -3,15 +3,17 @@
 module slv_trk_event
   import slv_pkg::*;
 #(
-    parameter  int unsigned PIPE         = 0,
-    parameter  int unsigned ENTRIES      = 128,
-    parameter  int unsigned NUM_MPORTS   = 4,
-    parameter  int unsigned RETIRE_LANES = 2,
-    localparam int unsigned LOCAL_W      = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned MPORT_LANES  = 2 * NUM_MPORTS,
-    localparam int unsigned LANES        = MPORT_LANES + RETIRE_LANES,
-    localparam int unsigned FREES        = NUM_MPORTS + RETIRE_LANES
+    parameter  int unsigned PIPE       = 0,
+    parameter  int unsigned ENTRIES    = 128,
+    parameter  int unsigned NUM_MPORTS = 4,
+    parameter  int unsigned LANES      = 2,
+    localparam int unsigned LOCAL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned GROUP      = ENTRIES / LANES,
+    localparam int unsigned GROUP_W    = (GROUP > 1) ? $clog2(GROUP) : 1
 ) (
+    input logic clk,
+    input logic rst_n,
+
     // Memory completions, filtered by pipeline
     input logic      [NUM_MPORTS-1:0] mport_trk_rd_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,16 +41,9 @@ module slv_trk_event
     input logic [ENTRIES-1:0]             entry_evict,
     input logic [ENTRIES-1:0]             entry_held,
     input logic [ENTRIES-1:0]             entry_lookup,
+    input logic [ENTRIES-1:0]             entry_retire,
     input logic [ENTRIES-1:0]             entry_write,
     input logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
-
-    // Retirements of coherent reads and refused WrBacks
-    input logic [RETIRE_LANES-1:0]              retire_valid_e,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The low index bits of a retirement are its lane.
-    input logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_index_e,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [     ENTRIES-1:0]              retire_set_e,
 
     // Memory completions per entry
     output logic [ENTRIES-1:0] read_done_e,
@@ -67,58 +62,38 @@ module slv_trk_event
     output logic [ENTRIES-1:0] evict_retire_e,
     output logic               evict_retire_any_e,
 
-    // Wakes, per entry and per lane
+    // Lane winners, per entry and per lane
+    output logic [ENTRIES-1:0]              lane_set_e,
     output logic [ENTRIES-1:0]              wake_now_e,
     output logic [  LANES-1:0]              lane_wake_e,
-    output logic [  LANES-1:0][LOCAL_W-1:0] lane_wake_entry_e,
+    output logic [  LANES-1:0][GROUP_W-1:0] lane_wake_member_e,
 
-    // Frees per host
-    output logic [FREES-1:0]             free_valid_e,
-    output logic [FREES-1:0][HOST_W-1:0] free_host_e
+    // Frees per host, one per lane
+    output logic [LANES-1:0]             free_valid_e,
+    output logic [LANES-1:0][HOST_W-1:0] free_host_e
 );
 
-  localparam int unsigned RETIRE_W = (RETIRE_LANES > 1) ? $clog2(RETIRE_LANES) : 1;
-
-  logic [MPORT_LANES-1:0] lane_valid_e;
-  logic [MPORT_LANES-1:0][LOCAL_W-1:0] lane_entry_e;
-  logic [MPORT_LANES-1:0] lane_error_e;
-
-  // Decode completion lanes, reads first
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      lane_valid_e[port] = mport_trk_rd_done_valid[port] &&
-          (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
-      lane_entry_e[port] = mport_trk_rd_done[port].entry[LOCAL_W-1:0];
-      lane_error_e[port] = 1'b0;
-      lane_valid_e[NUM_MPORTS+port] = mport_trk_wr_done_valid[port] &&
-          (mport_trk_wr_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
-      lane_entry_e[NUM_MPORTS+port] = mport_trk_wr_done[port].entry[LOCAL_W-1:0];
-      lane_error_e[NUM_MPORTS+port] = mport_trk_wr_done[port].error;
-    end
+  if ((LANES < 2) || ((LANES & (LANES - 1)) != 0) || (GROUP * LANES != ENTRIES)) begin : g_bad_lanes
+    $error("slv_trk_event: LANES must be a power of two that divides ENTRIES");
   end
 
-  // Decode each completion lane to one-hot once
-  logic [MPORT_LANES-1:0][ENTRIES-1:0] lane_hit_e;
+  logic [NUM_MPORTS-1:0] read_valid_e;
+  logic [NUM_MPORTS-1:0] write_valid_e;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      lane_hit_e[lane] = '0;
-      lane_hit_e[lane][lane_entry_e[lane]] = lane_valid_e[lane];
-    end
-  end
-
-  // Spread the lanes over the entries
+  // Decode the completions of this pipeline
   always_comb begin
     read_done_e   = '0;
     write_done_e  = '0;
     write_error_e = '0;
-    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      if (lane < NUM_MPORTS) begin
-        read_done_e |= lane_hit_e[lane];
-      end else begin
-        write_done_e |= lane_hit_e[lane];
-        write_error_e |= lane_hit_e[lane] & {ENTRIES{lane_error_e[lane]}};
-      end
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      read_valid_e[port] = mport_trk_rd_done_valid[port] &&
+          (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
+      write_valid_e[port] = mport_trk_wr_done_valid[port] &&
+          (mport_trk_wr_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
+      read_done_e[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] |= read_valid_e[port];
+      write_done_e[mport_trk_wr_done[port].entry[LOCAL_W-1:0]] |= write_valid_e[port];
+      write_error_e[mport_trk_wr_done[port].entry[LOCAL_W-1:0]] |= write_valid_e[port] &&
+          mport_trk_wr_done[port].error;
     end
   end
 
@@ -144,44 +119,98 @@ module slv_trk_event
       (entry_held | (entry_lookup & result_hit_e & {ENTRIES{result_wait_bi_e}}));
   assign evict_retire_any_e = (evict_retire_e != '0);
 
-  // Wake each entry once: private reads at their data, writes at their response, coherent reads
-  // at their DRS take, refused WrBacks at their outcome and evictions at their completion
-  assign wake_now_e = (read_done_e & ~entry_coherent_read) | write_done_e | retire_set_e |
-      evict_retire_e;
+  // Queue private reads and writes in their entries until they win their lane. A coherent read
+  // waits in its retire state for its DRS take instead.
+  logic [ENTRIES-1:0] lane_arrive_e;
+  logic [ENTRIES-1:0] lane_wait_q;
 
-  // Rebuild each retirement's entry from its lane, because retire lane n serves only the entries
-  // whose low index bits are n, which halves the muxes below
-  logic [RETIRE_LANES-1:0][LOCAL_W-1:0] retire_entry_e;
+  assign lane_arrive_e = (read_done_e & ~entry_coherent_read) | write_done_e;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      retire_entry_e[lane] = {retire_index_e[lane][LOCAL_W-1:RETIRE_W], RETIRE_W'(lane)};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_wait_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (lane_arrive_e[entry] || lane_set_e[entry]) begin
+          lane_wait_q[entry] <= lane_arrive_e[entry];
+        end
+      end
     end
   end
 
-  // Collect the wakes that lower blocker counts
-  always_comb begin
-    for (int unsigned lane = 0; lane < MPORT_LANES; lane++) begin
-      lane_wake_entry_e[lane] = lane_entry_e[lane];
-      lane_wake_e[lane] = lane_valid_e[lane] &&
-          !((lane < NUM_MPORTS) && entry_coherent_read[lane_entry_e[lane]]);
+  // Pick one waiting entry per lane, lane n serving the entries whose low index bits are n.
+  // The pick is registered, so that a win reaches the allocation compare from flops. The entry
+  // picked last cycle is left out while it wins.
+  logic [LANES-1:0] pick_valid_e;
+  logic [LANES-1:0][GROUP_W-1:0] pick_e;
+  logic [LANES-1:0][GROUP-1:0] lane_request_p;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The index output is used, and the bound checker reads the grant vector.
+  logic [LANES-1:0][GROUP-1:0] lane_grant_p;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [GROUP_W-1:0] lane_pick_p;
+    logic lane_pick_valid_p;
+
+    always_comb begin
+      for (int unsigned member = 0; member < GROUP; member++) begin
+        lane_request_p[lane][member] = (lane_wait_q[member*LANES+lane] ||
+            lane_arrive_e[member*LANES+lane] || entry_retire[member*LANES+lane]) &&
+            !(pick_valid_e[lane] && (pick_e[lane] == GROUP_W'(member)));
+      end
     end
-    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      lane_wake_entry_e[MPORT_LANES+lane] = retire_entry_e[lane];
-      lane_wake_e[MPORT_LANES+lane] = retire_valid_e[lane];
+
+    slv_rr_arb #(
+        .N(GROUP)
+    ) u_lane_arb (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .arb_req        (lane_request_p[lane]),
+        .arb_advance    (1'b1),
+        .arb_grant      (lane_grant_p[lane]),
+        .arb_grant_idx  (lane_pick_p),
+        .arb_grant_valid(lane_pick_valid_p)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pick_valid_e[lane] <= 1'b0;
+      end else begin
+        pick_valid_e[lane] <= lane_pick_valid_p;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (lane_pick_valid_p) begin
+        pick_e[lane] <= lane_pick_p;
+      end
+    end
+
+    for (genvar member = 0; member < GROUP; member++) begin : g_member
+      assign lane_set_e[member*LANES+lane] = pick_valid_e[lane] &&
+          (pick_e[lane] == GROUP_W'(member));
+    end
+
+    // Read the winner's host and kind through the lane's own group mux
+    logic [GROUP-1:0][HOST_W-1:0] group_host;
+    logic [GROUP-1:0] group_write;
+
+    always_comb begin
+      for (int unsigned member = 0; member < GROUP; member++) begin
+        group_host[member]  = entry_host[member*LANES+lane];
+        group_write[member] = entry_write[member*LANES+lane];
+      end
+    end
+
+    // Free a read at its win; a write or refused WrBack frees at its NDR take
+    assign free_valid_e[lane] = pick_valid_e[lane] && !group_write[pick_e[lane]];
+    assign free_host_e[lane] = group_host[pick_e[lane]];
+    assign lane_wake_e[lane] = pick_valid_e[lane];
+    assign lane_wake_member_e[lane] = pick_e[lane];
   end
 
-  // Report frees with their host
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
-      free_valid_e[port] = lane_valid_e[port] && !entry_coherent_read[lane_entry_e[port]];
-      free_host_e[port]  = entry_host[lane_entry_e[port]];
-    end
-    for (int unsigned lane = 0; lane < RETIRE_LANES; lane++) begin
-      free_valid_e[NUM_MPORTS+lane] = retire_valid_e[lane] && !entry_write[retire_entry_e[lane]];
-      free_host_e[NUM_MPORTS+lane]  = entry_host[retire_entry_e[lane]];
-    end
-  end
+  // Wake each entry once, at its win or, for an eviction, at its completion
+  assign wake_now_e = lane_set_e | evict_retire_e;
 
 endmodule

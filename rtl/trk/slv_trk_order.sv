@@ -3,14 +3,14 @@
 module slv_trk_order
   import slv_pkg::*;
 #(
-    parameter  int unsigned ENTRIES      = 128,
-    parameter  int unsigned READ_LANES   = 4,
-    parameter  int unsigned LANES        = 10,
-    parameter  int unsigned RETIRE_LANES = 2,
-    localparam int unsigned LOCAL_W      = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-    localparam int unsigned ORDER_W      = LOCAL_W,
-    localparam int unsigned KEY_W        = LINE_HASH_W + 1,
-    localparam int unsigned LOWER_W      = $clog2(LANES - READ_LANES + 1)
+    parameter  int unsigned ENTRIES = 128,
+    parameter  int unsigned LANES   = 2,
+    localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int unsigned ORDER_W = LOCAL_W,
+    localparam int unsigned KEY_W   = LINE_HASH_W + 1,
+    localparam int unsigned LOWER_W = $clog2(LANES + 1),
+    localparam int unsigned GROUP   = ENTRIES / LANES,
+    localparam int unsigned GROUP_W = (GROUP > 1) ? $clog2(GROUP) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,12 +46,9 @@ module slv_trk_order
     output logic [ENTRIES-1:0] wrback_hold,
     output logic [ENTRIES-1:0] wrback_pick_hold,
 
-    // Wakes, one per lane, reads first
+    // Wakes, one per lane, lane n serving the entries whose low index bits are n
     input logic [LANES-1:0]              lane_wake,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The low index bits of a retire lane are the lane.
-    input logic [LANES-1:0][LOCAL_W-1:0] lane_wake_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [LANES-1:0][GROUP_W-1:0] lane_wake_member,
 
     output logic [ENTRIES-1:0]              link_clear,
     output logic [ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum
@@ -166,13 +163,9 @@ module slv_trk_order
       {ENTRIES{alloc_valid_c && alloc_wrback_c}};
 
   // Send each wake to its successor in the next cycle, after the links of the allocate cycle
-  // are written. Retire lane n serves only the entries whose low index bits are n, so its low
-  // bits are not stored.
-  localparam int unsigned RETIRE_W = (RETIRE_LANES > 1) ? $clog2(RETIRE_LANES) : 1;
-  localparam int unsigned FIRST_RETIRE = LANES - RETIRE_LANES;
-
+  // are written
   logic [LANES-1:0] lane_valid_b;
-  logic [LANES-1:0][LOCAL_W-1:0] lane_entry_b;
+  logic [LANES-1:0][GROUP_W-1:0] lane_member_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,40 +175,38 @@ module slv_trk_order
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    if (lane < FIRST_RETIRE) begin : g_event
-      always_ff @(posedge clk) begin
-        if (lane_wake[lane]) begin
-          lane_entry_b[lane] <= lane_wake_entry[lane];
-        end
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (lane_wake[lane]) begin
+        lane_member_b[lane] <= lane_wake_member[lane];
       end
-    end else begin : g_retire
-      logic [LOCAL_W-RETIRE_W-1:0] group_entry_b;
-
-      always_ff @(posedge clk) begin
-        if (lane_wake[lane]) begin
-          group_entry_b <= lane_wake_entry[lane][LOCAL_W-1:RETIRE_W];
-        end
-      end
-
-      assign lane_entry_b[lane] = {group_entry_b, RETIRE_W'(lane - FIRST_RETIRE)};
     end
   end
 
-  // Clear the successor's link, or lower its count when the wake is a WrBack's.
-  // Read lanes never carry a WrBack.
+  // Read the successor through the lane's own group mux. Clear its link, or lower its count
+  // when the wake is a WrBack's.
   logic [LANES-1:0] lane_link_b;
   logic [LANES-1:0] lane_lower_b;
   logic [LANES-1:0][LOCAL_W-1:0] lane_succ_b;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_succ_b[lane] = entry_succ[lane_entry_b[lane]];
-      lane_link_b[lane] = lane_valid_b[lane] && entry_succ_valid[lane_entry_b[lane]] &&
-          ((lane < READ_LANES) || !entry_wrback[lane_entry_b[lane]]);
-      lane_lower_b[lane] = lane_valid_b[lane] && entry_succ_valid[lane_entry_b[lane]] &&
-          (lane >= READ_LANES) && entry_wrback[lane_entry_b[lane]];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [GROUP-1:0][LOCAL_W-1:0] group_succ;
+    logic [GROUP-1:0] group_succ_valid;
+    logic [GROUP-1:0] group_wrback;
+
+    always_comb begin
+      for (int unsigned member = 0; member < GROUP; member++) begin
+        group_succ[member] = entry_succ[member*LANES+lane];
+        group_succ_valid[member] = entry_succ_valid[member*LANES+lane];
+        group_wrback[member] = entry_wrback[member*LANES+lane];
+      end
     end
+
+    assign lane_succ_b[lane] = group_succ[lane_member_b[lane]];
+    assign lane_link_b[lane] = lane_valid_b[lane] && group_succ_valid[lane_member_b[lane]] &&
+        !group_wrback[lane_member_b[lane]];
+    assign lane_lower_b[lane] = lane_valid_b[lane] && group_succ_valid[lane_member_b[lane]] &&
+        group_wrback[lane_member_b[lane]];
   end
 
   // Decode each lane's successor to one-hot once, shared by every entry
@@ -235,9 +226,7 @@ module slv_trk_order
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (lane_succ_hit_b[lane][entry]) begin
           link_clear[entry] |= lane_link_b[lane];
-          if (lane >= READ_LANES) begin
-            entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(lane_lower_b[lane]);
-          end
+          entry_lower_sum[entry] = entry_lower_sum[entry] + LOWER_W'(lane_lower_b[lane]);
         end
       end
     end

@@ -18,6 +18,10 @@ module slv_trk_tb
   localparam int ENTRY_FREE = -1;
   localparam int SEND_HELD = 32'h7fff_ffff;
 
+  // Two wake lanes a half, each serving every second entry, so a completion that queues wins
+  // within one round-robin pass of its lane and one cycle for the registered pick
+  localparam int unsigned LANE_BOUND = ENTRIES / 2;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -138,6 +142,10 @@ module slv_trk_tb
     longint issue_cycle;
     bit woken;
     longint woken_cycle;
+    bit lane_wait;
+    longint lane_wait_cycle;
+    bit lane_won;
+    longint lane_won_cycle;
     bit done_error;
     bit released;
     bit ndr_taken;
@@ -585,6 +593,8 @@ module slv_trk_tb
         record.issued = 1'b0;
         record.woken = !record.ok;
         record.woken_cycle = cycle;
+        record.lane_wait = 1'b0;
+        record.lane_won = 1'b0;
         record.done_error = 1'b0;
         record.released = 1'b0;
         record.ndr_taken = 1'b0;
@@ -689,8 +699,34 @@ module slv_trk_tb
             if (!records[id].coherent_read) begin
               records[id].woken = 1'b1;
               records[id].woken_cycle = cycle;
+              records[id].lane_wait = 1'b1;
+              records[id].lane_wait_cycle = cycle;
+            end
+          end else begin
+            records[id].woken = 1'b1;
+            records[id].woken_cycle = cycle;
+            records[id].lane_wait = 1'b1;
+            records[id].lane_wait_cycle = cycle;
+            slot_owner[records[id].slot] = -1;
+          end
+        end
+      end
+
+      // Lane wins of private reads and writes, and retirements of coherent reads and refused
+      // WrBacks. The lane strobe only names the entry. The free count and timing are checked here.
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_trk.lane_set_e[entry]) begin
+          id = entry_owner[global_entry(entry)];
+          if (id < 0) begin
+            fail($sformatf("entry %0d won a lane without a request", entry));
+          end else if (records[id].lane_wait) begin
+            records[id].lane_wait = 1'b0;
+            records[id].lane_won = 1'b1;
+            records[id].lane_won_cycle = cycle;
+            last_progress = cycle;
+            if (!records[id].write) begin
               records[id].completed = 1'b1;
-              entry_owner[lane_done.entry] = ENTRY_FREE;
+              entry_owner[global_entry(entry)] = ENTRY_FREE;
               entries_in_use--;
               requests_in_use--;
               live_by_host[records[id].stim.host]--;
@@ -698,21 +734,8 @@ module slv_trk_tb
               freed_by_host[records[id].stim.host]++;
               expected_free_count[records[id].stim.host]++;
             end
-          end else begin
-            records[id].woken = 1'b1;
-            records[id].woken_cycle = cycle;
-            slot_owner[records[id].slot] = -1;
-          end
-        end
-      end
-
-      // Retirements of coherent reads and refused WrBacks
-      // The retire strobe only names the entry. The free count and timing are checked here.
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (u_trk.retire_set_e[entry]) begin
-          id = entry_owner[global_entry(entry)];
-          if (id < 0) begin
-            fail($sformatf("entry %0d retired without a request", entry));
+          end else if (records[id].lane_won) begin
+            fail($sformatf("request %0d won its lane twice", id));
           end else if (records[id].coherent_read) begin
             if (!records[id].taken)
               fail($sformatf("coherent read %0d freed before its DRS take", id));
@@ -747,6 +770,9 @@ module slv_trk_tb
           end
           if (records[id].ok && (!records[id].write || !records[id].woken)) begin
             fail($sformatf("NDR for request %0d before its write completed", id));
+          end
+          if (records[id].ok && !records[id].filter_refused && !records[id].lane_won) begin
+            fail($sformatf("NDR for request %0d before its write won its lane", id));
           end
           if (!records[id].ok) expected_status = records[id].stim.status;
           else if (records[id].filter_refused) expected_status = STATUS_ACCESS_ERR;
@@ -795,6 +821,18 @@ module slv_trk_tb
       end
 
       observe_filter();
+
+      // Serve every queued completion within the lane bound
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        id = entry_owner[global_entry(entry)];
+        if ((id >= 0) && records[id].lane_wait && (cycle - records[id].lane_wait_cycle > LANE_BOUND))
+        begin
+          fail($sformatf(
+               "request %0d waited %0d cycles for its lane", id, cycle - records[id].lane_wait_cycle
+               ));
+          records[id].lane_wait_cycle = cycle;
+        end
+      end
 
       // Watchdog
       if ((cycle - last_progress > WATCHDOG_CYCLES) && (entries_in_use != 0)) begin
@@ -1800,6 +1838,53 @@ module slv_trk_tb
     send_rate_batch("allocation stream", 48, 64);
   endtask
 
+  // Burst of completions on every memory port at once, more than the wake lanes take in a cycle
+  task automatic run_lane_burst();
+    int first_id;
+    int id;
+    int unsigned count;
+    longint widest;
+    stimulus_t stim;
+
+    count = ENTRIES / 2;
+    $display("[%0d] lane_burst: %0d private reads and writes held at memory, then released", cycle,
+             count);
+    first_id = records.size() + stimulus_queue.size();
+    for (int unsigned index = 0; index < count; index++) begin
+      stim = make_stimulus(index % NUM_HOSTS, (index % 2 == 0) ? OP_RDNC : OP_WRNC, STATUS_OK,
+                           1'b0, 0);
+      stim.line = DPA_LINE_W'(33'h0_3000_0000) | DPA_LINE_W'(index);
+      stim.mem_line = MEM_LINE_W'(stim.line) ^ MEM_LINE_W'(34'h2_5a5a_0000);
+      stim.mport = port_of_line(stim.line);
+      stim.rwd = (index % 2 != 0);
+      stim.hold_memory = 1'b1;
+      send_request(stim, id);
+    end
+    for (int index = first_id; index < first_id + int'(count); index++) begin
+      wait_until_issued(index, 2000);
+      if (!records[index].issued) fail($sformatf("lane_burst: request %0d never issued", index));
+    end
+
+    // Release every held completion in one cycle
+    for (int index = first_id; index < first_id + int'(count); index++) begin
+      records[index].release_cycle = cycle + 1;
+    end
+    wait_drained(5000);
+
+    // Require that the burst queued behind the lanes
+    widest = 0;
+    for (int index = first_id; index < first_id + int'(count); index++) begin
+      if (!records[index].lane_won) begin
+        fail($sformatf("lane_burst: request %0d never won its lane", index));
+      end else if (records[index].lane_won_cycle - records[index].lane_wait_cycle > widest) begin
+        widest = records[index].lane_won_cycle - records[index].lane_wait_cycle;
+      end
+    end
+    $display("[%0d] lane_burst: longest wait for a lane %0d cycles, bound %0d", cycle, widest,
+             LANE_BOUND);
+    if (widest < 2) fail("lane_burst: no completion waited behind another on its lane");
+  endtask
+
   // Random traffic over a few lines
   task automatic run_random();
     int id;
@@ -1983,6 +2068,7 @@ module slv_trk_tb
         run_random();
       end
       "fairness": run_fairness();
+      "lane_burst": run_lane_burst();
       "evict": run_evict();
       "drs": run_drs();
       "refuse": run_refuse();

@@ -22,6 +22,7 @@ rtl/trk/slv_trk_payload.sv
 rtl/trk/slv_trk.sv
 dv/chk/slv_fifo_chk.sv
 dv/chk/slv_rr_arb_chk.sv
+dv/chk/slv_rr_bound_chk.sv
 dv/chk/slv_credit_rx_chk.sv
 dv/chk/slv_credit_tx_chk.sv
 dv/chk/slv_ram_1p_chk.sv
