@@ -1192,9 +1192,10 @@ has no successor, and the tail's pointer is set to the new entry. The link bit s
 found. A refused request is not linked and is marked woken at once.
 
 Wakes go out on two wake lanes a half. Lane 0 serves the even entries and
-lane 1 the odd ones. A memory completion (read data in its slot, or write
-response) sets a waiting bit in its entry, and a coherent read or refused
-WrBack waits in its retire state (see `Coherent requests in the tracker`_).
+lane 1 the odd ones. A private read's data in its slot or a write's response
+sets a waiting bit in its entry, and a coherent read or refused WrBack waits
+in its retire state (see `Coherent requests in the tracker`_). An eviction
+wakes and is freed at its back-invalidate completion, off the lanes.
 Each cycle each lane picks one waiting entry of its half of the table by
 round robin, counting the completions of that cycle, and registers the pick.
 In the next cycle the picked entry wins its lane. Only then does it set its
@@ -1202,8 +1203,8 @@ woken bit, and a private read or coherent read is freed and its host's free
 count raised. A write moves to its NDR, so it is never freed before its wake
 has gone out. While an entry waits it stays valid and not woken, so a
 same-line request allocated meanwhile still counts it and links behind it.
-Each lane serves a waiting entry within 64 cycles at full size, and one a
-cycle sustains the pipeline's rate of about one line a cycle.
+A lane serves each waiting entry within 64 cycles at full size. The two lanes
+take two wakes a cycle, twice the pipeline's rate of about one line a cycle.
 
 In the cycle after a win, the winner's pointer is read through its lane's
 64-way select, and its successor's link bit is cleared, or its count is
