@@ -79,21 +79,32 @@ module slv_trk_event
 
   logic [NUM_MPORTS-1:0] read_valid_e;
   logic [NUM_MPORTS-1:0] write_valid_e;
+  logic [NUM_MPORTS-1:0][ENTRIES-1:0] read_hit_e;
+  logic [NUM_MPORTS-1:0][ENTRIES-1:0] write_hit_e;
 
-  // Decode the completions of this pipeline
+  // Decode each completion of this pipeline to one-hot once
   always_comb begin
-    read_done_e   = '0;
-    write_done_e  = '0;
-    write_error_e = '0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       read_valid_e[port] = mport_trk_rd_done_valid[port] &&
           (mport_trk_rd_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
       write_valid_e[port] = mport_trk_wr_done_valid[port] &&
           (mport_trk_wr_done[port].entry[TRK_IDX_W-1] == PIPE[0]);
-      read_done_e[mport_trk_rd_done[port].entry[LOCAL_W-1:0]] |= read_valid_e[port];
-      write_done_e[mport_trk_wr_done[port].entry[LOCAL_W-1:0]] |= write_valid_e[port];
-      write_error_e[mport_trk_wr_done[port].entry[LOCAL_W-1:0]] |= write_valid_e[port] &&
-          mport_trk_wr_done[port].error;
+      read_hit_e[port] = '0;
+      write_hit_e[port] = '0;
+      read_hit_e[port][mport_trk_rd_done[port].entry[LOCAL_W-1:0]] = read_valid_e[port];
+      write_hit_e[port][mport_trk_wr_done[port].entry[LOCAL_W-1:0]] = write_valid_e[port];
+    end
+  end
+
+  // Spread the completions over the entries
+  always_comb begin
+    read_done_e   = '0;
+    write_done_e  = '0;
+    write_error_e = '0;
+    for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
+      read_done_e |= read_hit_e[port];
+      write_done_e |= write_hit_e[port];
+      write_error_e |= write_hit_e[port] & {ENTRIES{mport_trk_wr_done[port].error}};
     end
   end
 
