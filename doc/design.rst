@@ -1902,6 +1902,22 @@ takes its DRS line (``hport_trk_drs_take`` with the line's slot), not when its
 data reaches the slot. No later back-invalidate of the line can then overtake
 the data.
 
+The take stage (``u_take``) finds a take's entry without a slot compare in
+every entry. It keeps one row for each slot of the half, written at
+allocation with the entry and a bit that marks a coherent read. A take of a
+coherent read's slot sets that slot's bit in a queue of one bit per slot, and
+the takes of other slots are dropped, because a private read frees its entry
+before its data is taken. Two lanes, each serving every other slot, each pick
+one queued slot a cycle round-robin, read its row and move the entry from DRS
+to retirement. A take that finds its lane free is served in the cycle after
+the take, and one that finds it busy waits for its turn. The queue cannot
+overflow, because a slot is taken once per allocation. A take that is still
+queued when its slot is allocated again wins its lane in that cycle, before
+its row is rewritten. The rows are indexed by the slot without its pipeline
+bit, one per entry, so a half's slot pool must be no larger than its entries,
+as it is in both builds. The bound checker asserts this for every allocation
+and take.
+
 Walkers
 ~~~~~~~
 

@@ -532,8 +532,8 @@ module slv_trk_formal
       shadow_refused_q <= shadow_refused_q | (answer_hit & {ENTRIES{answer_refuse}});
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         shadow_older_q[entry] <= shadow_older_q[entry] & ~freed;
-        // Every slot is 0 in this harness, so any take may hand over any finished read, even
-        // one finishing in the take's cycle, because the tracker matches a take a cycle later
+        // A take may carry any slot here, so it may hand over any finished read, even one
+        // finishing in the take's cycle, because the tracker matches a take a cycle later
         if (drs_take_any && (shadow_done_q[entry] || read_done[entry])) begin
           shadow_taken_q[entry] <= 1'b1;
         end
@@ -606,7 +606,8 @@ module slv_trk_formal
       assume (hport_trk_ndr_take == '0);
       assume (!filter_bi_done_valid);
     end else begin
-      // Grant only outside the eviction reserve, on slot 0, and with a tag not in use
+      // Grant only outside the eviction reserve, on the slot numbered as its entry, and with a tag
+      // not in use
       if (dec_trk_valid) begin
         assume (charged_q < COUNT_SUM_W'(ENTRIES - EVICT_RESERVE));
         assume (32'(dec_trk_req.host) < NUM_HOSTS);
@@ -617,7 +618,7 @@ module slv_trk_formal
         assume (dec_trk_req.mem_line == '0);
         assume (dec_trk_req.dpa_line[DPA_LINE_W-1:1] == '0);
         assume (dec_trk_req.block == '0);
-        assume (dec_trk_req.slot == '0);
+        assume (dec_trk_req.slot == SLOT_IDX_W'(alloc_entry));
         assume (dec_trk_req.op inside {OP_RDNC, OP_RDS, OP_RDE, OP_WRNC, OP_WRBACK} || !request_ok);
       end
 
@@ -638,6 +639,16 @@ module slv_trk_formal
 
       // Take only offered responses
       assume ((hport_trk_ndr_take & ~trk_hport_ndr_valid) == '0);
+
+      // Take only the line of a finished read, whose slot is not given out again in the take's cycle
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (hport_trk_drs_take[host]) begin
+          assume (hport_trk_drs_slot[host][SLOT_IDX_W-1:LOCAL_W] == '0);
+          assume (shadow_done_q[hport_trk_drs_slot[host][LOCAL_W-1:0]] ||
+                  read_done[hport_trk_drs_slot[host][LOCAL_W-1:0]]);
+          assume (!alloc_fire || (alloc_entry != hport_trk_drs_slot[host][LOCAL_W-1:0]));
+        end
+      end
 
       // Accept a lookup only with room in the filter pipeline
       assume (!lookup_fire || answer || (queue_count_q < QUEUE_W'(QUEUE_DEPTH)));

@@ -14,7 +14,7 @@ prove: abc scorr; dc2; bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top slv_trk_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1r1w.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_trk_formal.sv
+read_slang --top slv_trk_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1r1w.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_take.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_trk_formal.sv
 prep -flatten -top slv_trk_formal
 memory_map
 opt -fast
@@ -32,6 +32,7 @@ rtl/trk/slv_trk_order.sv
 rtl/trk/slv_trk_evict.sv
 rtl/trk/slv_trk_lookup.sv
 rtl/trk/slv_trk_retire.sv
+rtl/trk/slv_trk_take.sv
 rtl/trk/slv_trk_account.sv
 rtl/trk/slv_trk_alloc.sv
 rtl/trk/slv_trk_event.sv

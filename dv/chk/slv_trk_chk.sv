@@ -10,7 +10,8 @@ module slv_trk_chk
     parameter int unsigned EVICT_RESERVE = 2,
     localparam int unsigned LOCAL_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
     localparam int unsigned LANES = 2 * NUM_MPORTS + 2,
-    localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1)
+    localparam int unsigned LOWER_W = $clog2(LANES - NUM_MPORTS + 1),
+    localparam int unsigned TAKE_ROWS = ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,7 +61,6 @@ module slv_trk_chk
     input logic [  ENTRIES-1:0]              entry_coherent_read,
     input logic [  ENTRIES-1:0]              entry_evict,
     input logic [  ENTRIES-1:0]              entry_write,
-    input op_e  [  ENTRIES-1:0]              entry_op,
     input logic [  ENTRIES-1:0][LOWER_W-1:0] entry_lower_sum,
     input logic [  ENTRIES-1:0]              wrback_hold,
     input logic [  ENTRIES-1:0]              link_clear,
@@ -76,6 +76,7 @@ module slv_trk_chk
     input logic [  ENTRIES-1:0]              lookup_set,
     input logic [  ENTRIES-1:0]              retire_set,
     input logic [  ENTRIES-1:0]              take_free,
+    input logic [  ENTRIES-1:0]              take_hit,
     input logic                              alloc_found,
     input logic [  LOCAL_W-1:0]              alloc_index,
     input logic                              evict_alloc_valid,
@@ -100,18 +101,27 @@ module slv_trk_chk
     input logic                              lookup_ram_want,
     input logic                              lookup_ram_grant,
 
+    // Take queue, one bit per slot of the half
+    input logic [TAKE_ROWS-1:0] take_queued,
+    input logic [TAKE_ROWS-1:0] take_rows,
+    input logic [TAKE_ROWS-1:0] take_row_coherent_read,
+    input logic [TAKE_ROWS-1:0] take_row_alloc,
+    input logic [TAKE_ROWS-1:0] take_grant,
+
     // Eviction records
     input logic [EVICT_RESERVE-1:0]              record_valid,
     input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_hold,
     input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch
 );
 
-  // Record each request's slot for the take checks
+  // Record each request's slot for the take checks and its opcode for the outcome check
   logic [ENTRIES-1:0][SLOT_IDX_W-1:0] entry_slot;
+  op_e  [ENTRIES-1:0]                 entry_op;
 
   always_ff @(posedge clk) begin
     if (dec_trk_valid) begin
       entry_slot[alloc_index] <= dec_trk_req.slot;
+      entry_op[alloc_index]   <= dec_trk_req.op;
     end
   end
 
@@ -578,6 +588,107 @@ module slv_trk_chk
   take_matches_once :
   assert property (take_ambiguous == '0)
   else $error("DRS take of hosts %b slot_matches more than one entry", take_ambiguous);
+
+  // Match each take as a compare of its slot with every recorded slot would, a cycle later
+  logic [NUM_HOSTS-1:0] take_q;
+  logic [NUM_HOSTS-1:0][SLOT_IDX_W-1:0] take_slot_q;
+  logic [ENTRIES-1:0] take_expected;
+  logic [NUM_HOSTS-1:0] take_out_of_range;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= '0;
+    end else begin
+      take_q <= hport_trk_drs_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take_slot_q <= hport_trk_drs_slot;
+  end
+
+  always_comb begin
+    take_expected = '0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      take_out_of_range[host] = hport_trk_drs_take[host] &&
+          !slot_in_range(hport_trk_drs_slot[host]);
+      if (take_q[host]) begin
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+          if ((entry_state[entry] == STATE_DRS) && (take_slot_q[host] == entry_slot[entry])) begin
+            take_expected[entry] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Hit an entry at its take or, when the take queued, later, and within a bounded wait
+  localparam int unsigned TAKE_WAIT_LIMIT = 2 * TAKE_ROWS;
+
+  logic [ENTRIES-1:0] take_owed_q;
+  int unsigned take_wait_q[ENTRIES];
+  logic [ENTRIES-1:0] take_unowed;
+  logic [ENTRIES-1:0] take_overdue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_owed_q <= '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        take_wait_q[entry] <= 0;
+      end
+    end else begin
+      take_owed_q <= (take_owed_q | take_expected) & ~take_hit;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        take_wait_q[entry] <= ((take_owed_q[entry] || take_expected[entry]) && !take_hit[entry]) ?
+            take_wait_q[entry] + 1 : 0;
+      end
+    end
+  end
+
+  always_comb begin
+    take_unowed = take_hit & ~(take_owed_q | take_expected);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      take_overdue[entry] = take_wait_q[entry] >= TAKE_WAIT_LIMIT;
+    end
+  end
+
+  take_hit_after_take :
+  assert property (take_unowed == '0)
+  else $error("DRS take hit entries %h with no take of their slot", take_unowed);
+
+  take_hit_in_time :
+  assert property (take_overdue == '0)
+  else $error("DRS takes of entries %h waited %0d cycles", take_overdue, TAKE_WAIT_LIMIT);
+
+  // Queue a take only behind takes of other slots, and serve it before its slot is allocated again
+  logic [TAKE_ROWS-1:0] take_merged;
+  logic [TAKE_ROWS-1:0] take_overwritten;
+
+  assign take_merged = take_queued & take_rows & take_row_coherent_read;
+  assign take_overwritten = (take_queued | (take_rows & take_row_coherent_read)) & take_row_alloc &
+      ~take_grant;
+
+  take_queue_once :
+  assert property (take_merged == '0)
+  else $error("DRS take of slots %h while an earlier one is queued", take_merged);
+
+  take_served_before_alloc :
+  assert property (take_overwritten == '0)
+  else $error("slots %h allocated again over a queued take", take_overwritten);
+
+  // Keep every slot in its pipeline's pool, no larger than the half, because the take match keeps
+  // one row per entry and drops the pipeline bit
+  function automatic logic slot_in_range(input logic [SLOT_IDX_W-1:0] slot);
+    return (slot[SLOT_IDX_W-1] == 1'(PIPE)) && (32'(slot[SLOT_IDX_W-2:0]) < ENTRIES);
+  endfunction
+
+  alloc_slot_in_range :
+  assert property (dec_trk_valid |-> slot_in_range(dec_trk_req.slot))
+  else $error("request slot %0d outside the pool of pipeline %0d", dec_trk_req.slot, PIPE);
+
+  take_slot_in_range :
+  assert property (take_out_of_range == '0)
+  else $error("DRS take of hosts %b outside the pool of pipeline %0d", take_out_of_range, PIPE);
 
   // Shadow allocation order and completion
   logic [63:0] alloc_sequence_q;

@@ -105,9 +105,8 @@ module slv_trk
 
   // Entry table
   /* verilator lint_off UNUSEDSIGNAL */
-  // The bound checker reads the raw state, opcodes, blocker counts and filter decisions.
+  // The bound checker reads the raw state, blocker counts and filter decisions.
   logic       [     ENTRIES-1:0][        2:0] entry_state;
-  op_e        [     ENTRIES-1:0]              entry_op;
   logic       [     ENTRIES-1:0][ORDER_W-1:0] entry_count;
   logic       [     ENTRIES-1:0]              entry_passed;
   logic       [     ENTRIES-1:0]              entry_blocked;
@@ -149,22 +148,15 @@ module slv_trk
   logic       [     ENTRIES-1:0]              retire_set_e;
 
   slv_trk_retire #(
-      .ENTRIES  (ENTRIES),
-      .NUM_HOSTS(NUM_HOSTS),
-      .LANES    (RETIRE_LANES)
+      .ENTRIES(ENTRIES),
+      .LANES  (RETIRE_LANES)
   ) u_retire (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .entry_drs         (entry_drs),
-      .entry_retire      (entry_retire),
-      .alloc_set         (alloc_set_a),
-      .alloc_slot        (dec_trk_req.slot),
-      .hport_trk_drs_take(hport_trk_drs_take),
-      .hport_trk_drs_slot(hport_trk_drs_slot),
-      .take_hit          (take_hit_e),
-      .retire_valid      (retire_valid_e),
-      .retire_index      (retire_index_e),
-      .retire_set        (retire_set_e)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .entry_retire(entry_retire),
+      .retire_valid(retire_valid_e),
+      .retire_index(retire_index_e),
+      .retire_set  (retire_set_e)
   );
 
   // Decode completions and filter events
@@ -272,6 +264,24 @@ module slv_trk
       .lookup_fresh_valid_a (lookup_fresh_valid_a),
       .lookup_fresh_a       (lookup_fresh_a),
       .alloc_release_valid_a(alloc_release_valid_a)
+  );
+
+  // Match DRS takes with the coherent reads waiting on their slots
+  slv_trk_take #(
+      .ENTRIES  (ENTRIES),
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_take (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_drs         (entry_drs),
+      .alloc_valid       (alloc_fire_a),
+      .alloc_index       (alloc_index_a),
+      .alloc_slot        (dec_trk_req.slot),
+      .alloc_coherent    (dec_trk_req.coherent),
+      .alloc_op          (dec_trk_req.op),
+      .hport_trk_drs_take(hport_trk_drs_take),
+      .hport_trk_drs_slot(hport_trk_drs_slot),
+      .take_hit          (take_hit_e)
   );
 
   // Keep each entry's lines in the payload RAM
@@ -608,7 +618,6 @@ module slv_trk
       .entry_status          (entry_status),
       .entry_error_pending   (entry_error_pending),
       .entry_host            (entry_host),
-      .entry_op              (entry_op),
       .entry_mport           (entry_mport),
       .entry_generation      (entry_generation),
       .entry_key             (entry_key),

@@ -88,7 +88,6 @@ module slv_trk_table
 
     // Entry fields and what follows from them
     output logic [ENTRIES-1:0][ HOST_W-1:0] entry_host,
-    output op_e  [ENTRIES-1:0]              entry_op,
     output logic [ENTRIES-1:0][MPORT_W-1:0] entry_mport,
     output logic [ENTRIES-1:0]              entry_generation,
     output logic [ENTRIES-1:0][  KEY_W-1:0] entry_key,
@@ -117,11 +116,9 @@ module slv_trk_table
     logic write;
   } entry_class_t;
 
-  // The read kind is the low two bits of the opcode, and an eviction loads those of OP_EVICT
   typedef struct packed {
     logic [HOST_W-1:0]  host;
     entry_class_t       class_bits;
-    logic [1:0]         read_kind;
     logic [MPORT_W-1:0] mport;
     logic               generation;
     order_key_t         key;
@@ -148,11 +145,6 @@ module slv_trk_table
       entry_filtered[entry] = entry_wrback[entry] || entry_coherent_read[entry] ||
           entry_evict[entry];
       entry_owned[entry] = entry_valid[entry] && !entry_evict[entry];
-
-      // Rebuild the opcode of a filtered entry, the only kind that looks up
-      entry_op[entry] = op_e'({
-        entry_wrback[entry] || entry_evict[entry], entry_info_q[entry].read_kind
-      });
 
       // Issue private requests at the head of their line, filtered ones once the filter passed them
       entry_blocked[entry] = (entry_count[entry] != '0) || entry_link[entry] ||
@@ -190,13 +182,11 @@ module slv_trk_table
          (dec_trk_req.op == OP_RDE));
     alloc_info_a.class_bits.evict = (dec_trk_req.op == OP_EVICT);
     alloc_info_a.class_bits.write = (dec_trk_req.op == OP_WRNC) || (dec_trk_req.op == OP_WRBACK);
-    alloc_info_a.read_kind = dec_trk_req.op[1:0];
     alloc_info_a.mport = dec_trk_req.mport;
     alloc_info_a.generation = dec_trk_req.generation;
     alloc_info_a.key = request_key_a;
     evict_info_v.host = evict_alloc_host_v;
     evict_info_v.class_bits = '{wrback: 1'b0, coherent_read: 1'b0, evict: 1'b1, write: 1'b0};
-    evict_info_v.read_kind = OP_EVICT[1:0];
     evict_info_v.mport = '0;
     evict_info_v.generation = 1'b0;
     evict_info_v.key = evict_alloc_key_v;

@@ -14,6 +14,7 @@ rtl/trk/slv_trk_order.sv
 rtl/trk/slv_trk_evict.sv
 rtl/trk/slv_trk_lookup.sv
 rtl/trk/slv_trk_retire.sv
+rtl/trk/slv_trk_take.sv
 rtl/trk/slv_trk_account.sv
 rtl/trk/slv_trk_alloc.sv
 rtl/trk/slv_trk_event.sv
