@@ -103,9 +103,8 @@ module slv_trk
 
   // Entry table
   /* verilator lint_off UNUSEDSIGNAL */
-  // The bound checker reads the raw state, opcodes, blocker counts and filter decisions.
+  // The bound checker reads the raw state, blocker counts and filter decisions.
   logic       [     ENTRIES-1:0][        2:0] entry_state;
-  op_e        [     ENTRIES-1:0]              entry_op;
   logic       [     ENTRIES-1:0][ORDER_W-1:0] entry_count;
   logic       [     ENTRIES-1:0]              entry_passed;
   logic       [     ENTRIES-1:0]              entry_blocked;
@@ -142,20 +141,6 @@ module slv_trk
   // Match DRS takes with the coherent reads waiting on them
   logic       [     ENTRIES-1:0]              alloc_set_a;
   logic       [     ENTRIES-1:0]              take_hit_e;
-
-  slv_trk_retire #(
-      .ENTRIES  (ENTRIES),
-      .NUM_HOSTS(NUM_HOSTS)
-  ) u_retire (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .entry_drs         (entry_drs),
-      .alloc_set         (alloc_set_a),
-      .alloc_slot        (dec_trk_req.slot),
-      .hport_trk_drs_take(hport_trk_drs_take),
-      .hport_trk_drs_slot(hport_trk_drs_slot),
-      .take_hit          (take_hit_e)
-  );
 
   // Decode completions and filter events
   logic [ENTRIES-1:0] read_done_e;
@@ -270,6 +255,24 @@ module slv_trk
       .lookup_fresh_valid_a (lookup_fresh_valid_a),
       .lookup_fresh_a       (lookup_fresh_a),
       .alloc_release_valid_a(alloc_release_valid_a)
+  );
+
+  // Match DRS takes with the coherent reads waiting on their slots
+  slv_trk_take #(
+      .ENTRIES  (ENTRIES),
+      .NUM_HOSTS(NUM_HOSTS)
+  ) u_take (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_drs         (entry_drs),
+      .alloc_valid       (alloc_fire_a),
+      .alloc_index       (alloc_index_a),
+      .alloc_slot        (dec_trk_req.slot),
+      .alloc_coherent    (dec_trk_req.coherent),
+      .alloc_op          (dec_trk_req.op),
+      .hport_trk_drs_take(hport_trk_drs_take),
+      .hport_trk_drs_slot(hport_trk_drs_slot),
+      .take_hit          (take_hit_e)
   );
 
   // Keep each entry's lines in the payload RAM
@@ -604,7 +607,6 @@ module slv_trk
       .entry_status          (entry_status),
       .entry_error_pending   (entry_error_pending),
       .entry_host            (entry_host),
-      .entry_op              (entry_op),
       .entry_mport           (entry_mport),
       .entry_generation      (entry_generation),
       .entry_key             (entry_key),
