@@ -273,8 +273,8 @@ Units
      - 2 halves of 128 entries, payload 128 x 83 in two regfile macros
      - 2 halves of 32 entries, payload 32 x 83 in two 64 x 64 regfile macros
    * - ``slv_dbuf``
-     - Line data in banks, slot state (18 bits per slot) and DRS offer
-       registers in flops
+     - Line data in banks, slot state (11 bits per slot), a tag array (7 bits
+       per slot) and DRS offer registers in flops
      - 256 slots, 8 banks of 64 x 256
      - 64 slots, 2 banks of 64 x 256
    * - ``slv_sf``
@@ -945,7 +945,10 @@ slot's two beats and neighbouring slots thus use different banks. In the reduced
 build the bank is the beat and the row is the slot.
 
 Per slot, flops hold the allocated, read, written (one bit per beat), poison,
-taken, error-pending and release-wait bits with the host and tag. Each
+taken, error-pending and release-wait bits with the host, because every slot
+evaluates them in each cycle. The tag is written at allocation into an array of
+its own, which is read only for a picked slot, once by each DRS pick lane and
+once for the poison record. Each
 pipeline's pool offers its lowest free slot to the grant stage and to the host
 ports, and a grant takes it. The grant is registered, and the allocation
 record (host, tag, and read for every REQ) arrives with it in the next cycle,
@@ -959,19 +962,38 @@ the cycle after its grant.
 A tracker release of a write slot whose beats are not all written sets
 release-wait instead of freeing the slot, and the beat that completes the line
 frees it. This covers a write refused before the host port's copy has landed.
-The free is counted for the grant stage in the cycle of that beat, through a
-free source of the writing host port.
+The free is counted for the grant stage in the cycle of that beat, through the
+free lane of the bank that wrote it.
 
 In each cycle a bank grants one write and one read, round-robin over the host
 ports and memory ports. A read is eligible only when its beat has been written,
-and its data comes back in the next cycle. A read with release frees the slot.
+and its data comes back in the next cycle with the poison of its slot, which
+the bank looks up by its granted row. A read with release frees the slot.
+
+Slot state changes only through fixed lanes, never through a decode of each
+requester's slot. The lanes are the banks' events, one allocation and one
+tracker release for each pipeline, the DRS pick lanes and the poison record's
+pick. Each bank
+hands its granted write (row and poison) and its granted read (row and release)
+to the slot state, and each row is decoded once to a one-hot over the bank's
+rows, which the slots whose beats live in that bank share. A read's poison
+rides on the write of its beat, so the slot is poisoned in the cycle in which
+it completes.
+
 When both beats of a read line are written, the slot becomes a candidate of its
-host in the next cycle. For each host one candidate is picked round-robin and
-registered as the host's offer, which marks the slot taken, so the pick reaches
-no host port logic in its own cycle. The offer stays until the host port takes
-it, and the next pick is registered in the cycle after the take. A host is
-therefore offered one new line every two cycles, which matches the port's rate
-of one DRS beat a cycle. A poisoned read line first sends one
+host in the next cycle. Each pool has one DRS pick lane, which picks
+round-robin among the pool's candidates whose host has no offer and registers
+the pick as that host's offer. This marks the slot taken, so the pick reaches
+no host port logic in its own cycle. When both lanes pick lines of the same
+host in one cycle, the lane whose turn it is loads the offer and the other
+keeps its pick for a later cycle, and the turn passes at each such clash. The
+offer stays until the host port takes it, and the next pick can be registered
+in the cycle after the take. A host is therefore offered one new line every two
+cycles while its pool's lane has no other host to serve, which matches the
+port's rate of one DRS beat a cycle. Together the lanes load up to two offers
+a cycle, more than the read lines that 1.8 lines a cycle at 2:1 read/write
+bring. A line waits longer than that when several hosts have complete lines
+in the same pool. A poisoned read line first sends one
 ``ERR_POISON_READ`` record, lowest slot first, and becomes a candidate after
 that.
 
@@ -979,10 +1001,11 @@ A requester that loses its bank retries in the next cycle and is granted before
 the bank has served each other requester once. Writers do not wait for readers,
 so the buffer cannot deadlock.
 
-Bank requests, grants and writes end in ``_b0`` and returned read data in
-``_b1``. The DRS candidate register and its pick end in ``_c``, and the host's
+Bank requests, grants, writes and event lanes end in ``_b0`` and returned
+read data in ``_b1``. The DRS candidates and the lanes' picks end in ``_c``, and the host's
 offer register and the poison record register in ``_o``. Slot frees pass
-``_f0`` (released, or freed by the last beat of a held release), ``_f1``
+``_f0`` (released, or freed by the last beat of a held release, on one lane
+for each pipeline's tracker releases and two for each bank), ``_f1``
 (registered with the owner) and ``_f2`` (counted and registered for the grant
 stage).
 

@@ -41,7 +41,12 @@ module slv_dbuf_chk
     // DRS offers
     input logic       [NUM_HOSTS-1:0] dbuf_hport_drs_valid,
     input drs_ready_t [NUM_HOSTS-1:0] dbuf_hport_drs,
-    input logic       [NUM_HOSTS-1:0] hport_dbuf_drs_take
+    input logic       [NUM_HOSTS-1:0] hport_dbuf_drs_take,
+
+    // DRS pick lanes
+    input logic [NUM_PIPES-1:0][DBUF_SLOTS/NUM_PIPES-1:0] lane_candidates_c,
+    input logic [NUM_PIPES-1:0][DBUF_SLOTS/NUM_PIPES-1:0] lane_grant_c,
+    input logic [NUM_PIPES-1:0]                           lane_load_c
 );
 
   localparam int unsigned POOL_SLOTS = DBUF_SLOTS / NUM_PIPES;
@@ -283,6 +288,23 @@ module slv_dbuf_chk
       $error(
           "host %0d offers slot %0d that is not a complete line", host, dbuf_hport_drs[host].slot
       );
+  end
+
+  // Bound each pick lane's wait
+  // A pick that loses its host to another lane is not served, so only loaded picks count as grants.
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_drs_lane
+    logic [POOL_SLOTS-1:0] lane_served;
+
+    assign lane_served = lane_grant_c[pipe] & {POOL_SLOTS{lane_load_c[pipe]}};
+
+    slv_rr_bound_chk #(
+        .N(POOL_SLOTS)
+    ) u_drs_rr_bound_chk (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .arb_req  (lane_candidates_c[pipe]),
+        .arb_grant(lane_served)
+    );
   end
 
 endmodule

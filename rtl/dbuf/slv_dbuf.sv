@@ -67,8 +67,9 @@ module slv_dbuf
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned BEAT_ADDR_W = PHYS_W + 1;
   localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS;
-  localparam int unsigned FREE_SOURCES = NUM_PIPES + PORTS + NUM_HOSTS;
+  localparam int unsigned FREE_SOURCES = NUM_PIPES + 2 * DBUF_BANKS;
   localparam int unsigned FREE_COUNT_W = 4;
+  localparam int unsigned LANE_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
 
   if ((NUM_PIPES < 1) || (NUM_PIPES > MAX_PIPES) || (POOL_SLOTS < 2) ||
       (POOL_SLOTS * NUM_PIPES != DBUF_SLOTS) || ((1 << POOL_W) != POOL_SLOTS) ||
@@ -92,7 +93,6 @@ module slv_dbuf
     logic                      error_pending;
     logic                      release_wait;
     logic [HOST_W-1:0]         host;
-    logic [TAG_W-1:0]          tag;
   } slot_state_t;
 
   function automatic logic [PHYS_W-1:0] phys_of(input logic [SLOT_IDX_W-1:0] slot);
@@ -125,6 +125,11 @@ module slv_dbuf
     return ROW_W'(address >> BANK_W);
   endfunction
 
+  // Take the pipeline of a bank row from its top bit, which is the slot's
+  function automatic logic pipe_at(input logic [ROW_W-1:0] row);
+    return (NUM_PIPES > 1) ? row[ROW_W-1] : 1'b0;
+  endfunction
+
   // Requesters, host ports before memory ports
   logic          [       PORTS-1:0]                                       port_wr_valid_b0;
   dbuf_write_t   [       PORTS-1:0]                                       port_wr_b0;
@@ -140,10 +145,15 @@ module slv_dbuf
   logic          [       PORTS-1:0][         ROW_W-1:0]                   port_wr_row_b0;
   logic          [       PORTS-1:0][         ROW_W-1:0]                   port_rd_row_b0;
   logic          [       PORTS-1:0][        BEAT_W-1:0]                   port_wr_data_b0;
+  logic          [       PORTS-1:0]                                       port_wr_poison_b0;
+  logic          [       PORTS-1:0]                                       port_rd_release_b0;
   logic          [       PORTS-1:0][    DBUF_BANKS-1:0]                   port_rd_bank_hit_b0;
 
   // Banks
   logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_written;
+  logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_poison;
+  logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_deferred_free;
+  logic          [  DBUF_BANKS-1:0][        HOST_W-1:0][        ROWS-1:0] bank_host;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_written_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_req_b0;
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_wr_grant_b0;
@@ -151,14 +161,25 @@ module slv_dbuf
   logic          [  DBUF_BANKS-1:0][         PORTS-1:0]                   bank_rd_grant_b0;
   logic          [  DBUF_BANKS-1:0][        BEAT_W-1:0]                   bank_rdata_b1;
 
+  // Bank event lanes
+  logic          [  DBUF_BANKS-1:0]                                       bank_wr_event_valid_b0;
+  logic          [  DBUF_BANKS-1:0][         ROW_W-1:0]                   bank_wr_event_row_b0;
+  logic          [  DBUF_BANKS-1:0]                                       bank_wr_event_poison_b0;
+  logic          [  DBUF_BANKS-1:0]                                       bank_rd_event_valid_b0;
+  logic          [  DBUF_BANKS-1:0][         ROW_W-1:0]                   bank_rd_event_row_b0;
+  logic          [  DBUF_BANKS-1:0]                                       bank_rd_event_release_b0;
+  logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_wr_row_hit_b0;
+  logic          [  DBUF_BANKS-1:0][          ROWS-1:0]                   bank_release_row_hit_b0;
+
   // Read return
   logic          [       PORTS-1:0]                                       rdata_valid_b1;
-  logic          [       PORTS-1:0][    BANK_IDX_W-1:0]                   rdata_bank_b1;
-  logic          [       PORTS-1:0]                                       rdata_poison_b1;
+  logic          [       PORTS-1:0][    DBUF_BANKS-1:0]                   rdata_bank_b1;
+  logic          [  DBUF_BANKS-1:0]                                       bank_rd_poison_b1;
 
   // Slot state
   slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_q;
   slot_state_t   [  DBUF_SLOTS-1:0]                                       slot_next;
+  logic          [       TAG_W-1:0][    DBUF_SLOTS-1:0]                   slot_tag_q;
   logic          [  DBUF_SLOTS-1:0]                                       slot_enable;
   logic          [  DBUF_SLOTS-1:0]                                       slot_alloc_hit;
   slot_alloc_t   [  DBUF_SLOTS-1:0]                                       slot_alloc_record;
@@ -166,23 +187,31 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0]                                       slot_trk_release_hit;
   logic          [  DBUF_SLOTS-1:0]                                       slot_release_defer;
   logic          [  DBUF_SLOTS-1:0]                                       slot_deferred_free;
-  logic          [   NUM_HOSTS-1:0]                                       host_deferred_free_b0;
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_write_hit;
   logic          [  DBUF_SLOTS-1:0]                                       slot_write_poison;
   logic          [  DBUF_SLOTS-1:0]                                       slot_take_hit;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_clear;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_start;
-  logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_next;
   logic          [  DBUF_SLOTS-1:0]                                       slot_candidate_c;
   logic          [  DBUF_SLOTS-1:0]                                       slot_allocated;
   logic          [  DBUF_SLOTS-1:0][BEATS_PER_LINE-1:0]                   slot_written;
   logic          [  DBUF_SLOTS-1:0]                                       slot_error_pending;
+  logic          [  DBUF_SLOTS-1:0]                                       slot_poison;
+  logic          [      HOST_W-1:0][    DBUF_SLOTS-1:0]                   slot_host;
 
-  // DRS candidates and offers
-  logic          [   NUM_HOSTS-1:0][    DBUF_SLOTS-1:0]                   drs_grant_c;
-  logic          [   NUM_HOSTS-1:0][        PHYS_W-1:0]                   drs_phys_c;
-  logic          [   NUM_HOSTS-1:0]                                       drs_pick_valid_c;
+  // DRS pick lanes, one per pool, and offers
+  logic          [   NUM_PIPES-1:0]                                       lane_pick_valid_c;
+  logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_candidates_c;
+  logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_grant_c;
+  logic          [   NUM_PIPES-1:0][        PHYS_W-1:0]                   lane_phys_c;
+  logic          [   NUM_PIPES-1:0][        HOST_W-1:0]                   lane_host_c;
+  drs_ready_t    [   NUM_PIPES-1:0]                                       lane_offer_c;
+  logic          [   NUM_PIPES-1:0]                                       lane_load_c;
+  logic                                                                   lane_conflict_c;
+  logic          [      LANE_W-1:0]                                       lane_turn_q;
+  logic          [ (1<<HOST_W)-1:0]                                       host_offer_open_c;
   logic          [   NUM_HOSTS-1:0]                                       drs_offer_load_c;
+  drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_next_c;
   logic          [   NUM_HOSTS-1:0]                                       drs_offer_valid_o;
   drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_o;
 
@@ -194,7 +223,8 @@ module slv_dbuf
 
   // Free accounting
   logic          [FREE_SOURCES-1:0]                                       free_valid_f0;
-  logic          [FREE_SOURCES-1:0][        PHYS_W-1:0]                   free_phys_f0;
+  logic          [FREE_SOURCES-1:0]                                       free_pipe_f0;
+  logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_f0;
   logic          [FREE_SOURCES-1:0]                                       free_valid_f1;
   logic          [FREE_SOURCES-1:0]                                       free_pipe_f1;
   logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_f1;
@@ -221,13 +251,15 @@ module slv_dbuf
   // Decode bank and row of each request
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_wr_phys_b0[port] = phys_of(port_wr_b0[port].slot);
-      port_wr_bank_b0[port] = bank_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
-      port_wr_row_b0[port]  = row_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
-      port_wr_data_b0[port] = port_wr_b0[port].data;
-      port_rd_phys_b0[port] = phys_of(port_rd_b0[port].slot);
-      port_rd_bank_b0[port] = bank_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
-      port_rd_row_b0[port]  = row_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_wr_phys_b0[port]    = phys_of(port_wr_b0[port].slot);
+      port_wr_bank_b0[port]    = bank_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_row_b0[port]     = row_of(port_wr_phys_b0[port], port_wr_b0[port].beat);
+      port_wr_data_b0[port]    = port_wr_b0[port].data;
+      port_wr_poison_b0[port]  = port_wr_b0[port].poison;
+      port_rd_phys_b0[port]    = phys_of(port_rd_b0[port].slot);
+      port_rd_bank_b0[port]    = bank_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_rd_row_b0[port]     = row_of(port_rd_phys_b0[port], port_rd_b0[port].beat);
+      port_rd_release_b0[port] = port_rd_b0[port].release_slot;
       for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
         port_rd_bank_hit_b0[port][bank] = port_rd_valid_b0[port] &&
             (port_rd_bank_b0[port] == BANK_IDX_W'(bank));
@@ -235,13 +267,27 @@ module slv_dbuf
     end
   end
 
-  // Arrange the written bits by bank and row
+  // Arrange the slot bits that the banks look up by row
   always_comb begin
     for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
       for (int unsigned row = 0; row < ROWS; row++) begin
         logic [BEAT_ADDR_W-1:0] address;
         address = BEAT_ADDR_W'(row * DBUF_BANKS + bank);
         bank_written[bank][row] = slot_written[address[BEAT_ADDR_W-1:1]][address[0]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        int unsigned phys;
+        phys = (row * DBUF_BANKS + bank) >> 1;
+        bank_poison[bank][row] = slot_q[phys].poison;
+        bank_deferred_free[bank][row] = slot_deferred_free[phys];
+        for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+          bank_host[bank][bit_index][row] = slot_q[phys].host[bit_index];
+        end
       end
     end
   end
@@ -266,16 +312,24 @@ module slv_dbuf
         .ROWS      (ROWS),
         .REQUESTERS(PORTS)
     ) u_bank (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .bank_wr_req  (bank_wr_req_b0[bank]),
-        .bank_wr_row  (port_wr_row_b0),
-        .bank_wr_data (port_wr_data_b0),
-        .bank_wr_grant(bank_wr_grant_b0[bank]),
-        .bank_rd_req  (bank_rd_req_b0[bank]),
-        .bank_rd_row  (port_rd_row_b0),
-        .bank_rd_grant(bank_rd_grant_b0[bank]),
-        .bank_rdata   (bank_rdata_b1[bank])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .bank_wr_req          (bank_wr_req_b0[bank]),
+        .bank_wr_row          (port_wr_row_b0),
+        .bank_wr_data         (port_wr_data_b0),
+        .bank_wr_poison       (port_wr_poison_b0),
+        .bank_wr_grant        (bank_wr_grant_b0[bank]),
+        .bank_rd_req          (bank_rd_req_b0[bank]),
+        .bank_rd_row          (port_rd_row_b0),
+        .bank_rd_release      (port_rd_release_b0),
+        .bank_rd_grant        (bank_rd_grant_b0[bank]),
+        .bank_rdata           (bank_rdata_b1[bank]),
+        .bank_wr_event_valid  (bank_wr_event_valid_b0[bank]),
+        .bank_wr_event_row    (bank_wr_event_row_b0[bank]),
+        .bank_wr_event_poison (bank_wr_event_poison_b0[bank]),
+        .bank_rd_event_valid  (bank_rd_event_valid_b0[bank]),
+        .bank_rd_event_row    (bank_rd_event_row_b0[bank]),
+        .bank_rd_event_release(bank_rd_event_release_b0[bank])
     );
   end
 
@@ -289,7 +343,21 @@ module slv_dbuf
     end
   end
 
-  // Return read data the cycle after the grant
+  // Decode each bank's granted write and releasing read to its rows
+  always_comb begin
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        bank_wr_row_hit_b0[bank][row] = bank_wr_event_valid_b0[bank] &&
+            (bank_wr_event_row_b0[bank] == ROW_W'(row));
+        bank_release_row_hit_b0[bank][row] = bank_rd_event_valid_b0[bank] &&
+            bank_rd_event_release_b0[bank] && (bank_rd_event_row_b0[bank] == ROW_W'(row));
+      end
+    end
+  end
+
+  // Return read data the cycle after the grant, with the poison of the bank's read slot.
+  // Keep each port's bank one-hot, because an and-or select of 256 bits maps to far fewer cells
+  // than a mux tree on the bank index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdata_valid_b1 <= '0;
@@ -300,13 +368,25 @@ module slv_dbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdata_bank_b1   <= '0;
-      rdata_poison_b1 <= '0;
+      rdata_bank_b1 <= '0;
     end else begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (port_rd_ready_b0[port]) begin
-          rdata_bank_b1[port]   <= port_rd_bank_b0[port];
-          rdata_poison_b1[port] <= slot_q[port_rd_phys_b0[port]].poison;
+          for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+            rdata_bank_b1[port][bank] <= bank_rd_grant_b0[bank][port];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_rd_poison_b1 <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+        if (bank_rd_event_valid_b0[bank]) begin
+          bank_rd_poison_b1[bank] <= bank_poison[bank][bank_rd_event_row_b0[bank]];
         end
       end
     end
@@ -314,8 +394,11 @@ module slv_dbuf
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      port_rdata_b1[port].poison = rdata_poison_b1[port];
-      port_rdata_b1[port].data   = bank_rdata_b1[rdata_bank_b1[port]];
+      port_rdata_b1[port] = '0;
+      for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+        port_rdata_b1[port].poison |= bank_rd_poison_b1[bank] && rdata_bank_b1[port][bank];
+        port_rdata_b1[port].data |= bank_rdata_b1[bank] & {BEAT_W{rdata_bank_b1[port][bank]}};
+      end
     end
   end
 
@@ -332,29 +415,20 @@ module slv_dbuf
       slot_release_hit[phys] = slot_trk_release_hit[phys];
       slot_write_hit[phys] = '0;
       slot_write_poison[phys] = 1'b0;
-      slot_take_hit[phys] = 1'b0;
 
-      // Take writes and releases from the grant of the bank that holds the beat, not from the
-      // ready collected over all banks. This keeps the OR over banks and the ready's fanout off
-      // the slot state.
+      // Take writes and releases from the row decode of the bank that holds the beat
       for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
         logic [BANK_IDX_W-1:0] bank;
+        logic [     ROW_W-1:0] row;
         bank = bank_of(PHYS_W'(phys), 1'(beat));
-        for (int unsigned port = 0; port < PORTS; port++) begin
-          if (bank_wr_grant_b0[bank][port] && (port_wr_phys_b0[port] == PHYS_W'(phys)) &&
-              (port_wr_b0[port].beat == 1'(beat))) begin
-            slot_write_hit[phys][beat] = 1'b1;
-            slot_write_poison[phys] |= port_wr_b0[port].poison;
-          end
-          if (bank_rd_grant_b0[bank][port] && port_rd_b0[port].release_slot &&
-              (port_rd_phys_b0[port] == PHYS_W'(phys)) && (port_rd_b0[port].beat == 1'(beat))) begin
-            slot_release_hit[phys] = 1'b1;
-          end
+        row  = row_of(PHYS_W'(phys), 1'(beat));
+        if (bank_wr_row_hit_b0[bank][row]) begin
+          slot_write_hit[phys][beat] = 1'b1;
+          slot_write_poison[phys] |= bank_wr_event_poison_b0[bank];
         end
+        slot_release_hit[phys] |= bank_release_row_hit_b0[bank][row];
       end
-      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        slot_take_hit[phys] |= drs_offer_load_c[host] && drs_grant_c[host][phys];
-      end
+      slot_take_hit[phys] = lane_load_c[pipe] && lane_grant_c[pipe][phys%POOL_SLOTS];
     end
   end
 
@@ -383,7 +457,6 @@ module slv_dbuf
         slot_next[phys].error_pending = 1'b0;
         slot_next[phys].release_wait  = 1'b0;
         slot_next[phys].host          = slot_alloc_record[phys].host;
-        slot_next[phys].tag           = slot_alloc_record[phys].tag;
       end else if (slot_release_defer[phys]) begin
         slot_next[phys].written      = slot_q[phys].written | slot_write_hit[phys];
         slot_next[phys].poison       = slot_q[phys].poison | slot_write_poison[phys];
@@ -403,10 +476,6 @@ module slv_dbuf
             slot_error_start[phys];
       end
 
-      // Offer a read line once complete, untaken and its poison record sent
-      slot_candidate_next[phys] = slot_next[phys].allocated && slot_next[phys].read &&
-          (&slot_next[phys].written) && !slot_next[phys].taken && !slot_next[phys].error_pending;
-
       slot_enable[phys] = slot_alloc_hit[phys] || slot_release_hit[phys] ||
           slot_deferred_free[phys] ||
           (slot_write_hit[phys] != '0) || slot_take_hit[phys] || slot_error_clear[phys];
@@ -425,20 +494,30 @@ module slv_dbuf
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_candidate_c <= '0;
-    end else begin
-      slot_candidate_c <= slot_candidate_next;
+  // Store tags apart, because only a picked slot's tag is read
+  always_ff @(posedge clk) begin
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      if (slot_alloc_hit[phys]) begin
+        for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+          slot_tag_q[bit_index][phys] <= slot_alloc_record[phys].tag[bit_index];
+        end
+      end
     end
   end
 
   // Flatten slot state for lookups
+  // A read line is a DRS candidate once complete, untaken and its poison record sent.
   always_comb begin
     for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
       slot_allocated[phys]     = slot_q[phys].allocated;
       slot_written[phys]       = slot_q[phys].written;
       slot_error_pending[phys] = slot_q[phys].error_pending;
+      slot_poison[phys]        = slot_q[phys].poison;
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        slot_host[bit_index][phys] = slot_q[phys].host[bit_index];
+      end
+      slot_candidate_c[phys] = slot_q[phys].allocated && slot_q[phys].read &&
+          (&slot_q[phys].written) && !slot_q[phys].taken && !slot_q[phys].error_pending;
     end
   end
 
@@ -478,53 +557,111 @@ module slv_dbuf
     end
   end
 
-  // Pick one DRS candidate per host from the registered candidate vector
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drs
-    logic [DBUF_SLOTS-1:0] host_candidates_c;
+  // Pick one DRS candidate per pool among the slots whose host has no offer
+  assign host_offer_open_c = (1 << HOST_W)'(~drs_offer_valid_o);
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_drs_lane
+    logic [POOL_W-1:0] lane_idx_c;
 
     always_comb begin
-      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
-        host_candidates_c[phys] = slot_candidate_c[phys] && (slot_q[phys].host == HOST_W'(host));
+      for (int unsigned index = 0; index < POOL_SLOTS; index++) begin
+        lane_candidates_c[pipe][index] = slot_candidate_c[pipe*POOL_SLOTS+index] &&
+            host_offer_open_c[slot_q[pipe*POOL_SLOTS+index].host];
       end
     end
 
     slv_rr_arb #(
-        .N(DBUF_SLOTS)
+        .N(POOL_SLOTS)
     ) u_drs_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (host_candidates_c),
-        .arb_advance    (drs_offer_load_c[host]),
-        .arb_grant      (drs_grant_c[host]),
-        .arb_grant_idx  (drs_phys_c[host]),
-        .arb_grant_valid(drs_pick_valid_c[host])
+        .arb_req        (lane_candidates_c[pipe]),
+        .arb_advance    (lane_load_c[pipe]),
+        .arb_grant      (lane_grant_c[pipe]),
+        .arb_grant_idx  (lane_idx_c),
+        .arb_grant_valid(lane_pick_valid_c[pipe])
     );
 
-    // Register the pick as the host's offer, marking the slot taken, so the pick reaches no
-    // host port logic in its own cycle. An offer lasts until the port takes it.
-    assign drs_offer_load_c[host] = drs_pick_valid_c[host] && !drs_offer_valid_o[host];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        drs_offer_valid_o[host] <= 1'b0;
-      end else if (drs_offer_load_c[host] || hport_dbuf_drs_take[host]) begin
-        drs_offer_valid_o[host] <= drs_offer_load_c[host];
+    // Read the picked slot's host, tag and poison through the lane's own read path
+    always_comb begin
+      lane_phys_c[pipe]         = PHYS_W'(pipe * POOL_SLOTS) | PHYS_W'(lane_idx_c);
+      lane_offer_c[pipe].slot   = global_of(lane_phys_c[pipe]);
+      lane_offer_c[pipe].poison = slot_poison[lane_phys_c[pipe]];
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        lane_host_c[pipe][bit_index] = slot_host[bit_index][lane_phys_c[pipe]];
+      end
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        lane_offer_c[pipe].tag[bit_index] = slot_tag_q[bit_index][lane_phys_c[pipe]];
       end
     end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        drs_offer_o[host] <= '0;
-      end else if (drs_offer_load_c[host]) begin
-        drs_offer_o[host].slot   <= global_of(drs_phys_c[host]);
-        drs_offer_o[host].tag    <= slot_q[drs_phys_c[host]].tag;
-        drs_offer_o[host].poison <= slot_q[drs_phys_c[host]].poison;
-      end
-    end
-
-    assign dbuf_hport_drs_valid[host] = drs_offer_valid_o[host];
-    assign dbuf_hport_drs[host] = drs_offer_o[host];
   end
+
+  // Give a host one pick a cycle, the lane first in turn winning, and move the turn on at each
+  // clash so that no lane waits behind the other for long
+  always_comb begin
+    lane_conflict_c = 1'b0;
+    for (int unsigned lane = 0; lane < NUM_PIPES; lane++) begin
+      lane_load_c[lane] = lane_pick_valid_c[lane];
+      for (int unsigned other = 0; other < NUM_PIPES; other++) begin
+        if ((other != lane) && lane_pick_valid_c[other] &&
+            (lane_host_c[other] == lane_host_c[lane]) &&
+            ((LANE_W'(other) - lane_turn_q) < (LANE_W'(lane) - lane_turn_q))) begin
+          lane_load_c[lane] = 1'b0;
+        end
+      end
+      lane_conflict_c |= lane_pick_valid_c[lane] && !lane_load_c[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_turn_q <= '0;
+    end else if (lane_conflict_c) begin
+      lane_turn_q <= lane_turn_q + LANE_W'(1);
+    end
+  end
+
+  // Register a lane's pick as its host's offer, marking the slot taken, so the pick reaches no
+  // host port logic in its own cycle. An offer lasts until the port takes it.
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      drs_offer_load_c[host] = 1'b0;
+      drs_offer_next_c[host] = '0;
+      for (int unsigned lane = 0; lane < NUM_PIPES; lane++) begin
+        if (lane_load_c[lane] && (lane_host_c[lane] == HOST_W'(host))) begin
+          drs_offer_load_c[host] = 1'b1;
+          drs_offer_next_c[host] = lane_offer_c[lane];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_offer_valid_o <= '0;
+    end else begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (drs_offer_load_c[host] || hport_dbuf_drs_take[host]) begin
+          drs_offer_valid_o[host] <= drs_offer_load_c[host];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drs_offer_o <= '0;
+    end else begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (drs_offer_load_c[host]) begin
+          drs_offer_o[host] <= drs_offer_next_c[host];
+        end
+      end
+    end
+  end
+
+  assign dbuf_hport_drs_valid = drs_offer_valid_o;
+  assign dbuf_hport_drs       = drs_offer_o;
 
   // Report each poisoned read line once, lowest slot first
   slv_ffs #(
@@ -548,9 +685,13 @@ module slv_dbuf
     if (!rst_n) begin
       error_o <= '0;
     end else if (error_pick_valid) begin
-      error_o.code     <= ERR_POISON_READ;
-      error_o.host     <= slot_q[error_pick_phys].host;
-      error_o.tag      <= slot_q[error_pick_phys].tag;
+      error_o.code <= ERR_POISON_READ;
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        error_o.host[bit_index] <= slot_host[bit_index][error_pick_phys];
+      end
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        error_o.tag[bit_index] <= slot_tag_q[bit_index][error_pick_phys];
+      end
       error_o.mport    <= '0;
       error_o.mem_line <= '0;
     end
@@ -559,28 +700,32 @@ module slv_dbuf
   assign dbuf_ras_error_valid = error_valid_o;
   assign dbuf_ras_error       = error_o;
 
-  // Find write lines freed by the beat that completes a held release
-  always_comb begin
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      host_deferred_free_b0[host] = port_wr_ready_b0[host] &&
-          slot_deferred_free[port_wr_phys_b0[host]];
-    end
-  end
-
-  // Collect tracker releases, releasing reads and held releases
+  // Collect frees on their lanes, tracker releases first, then releasing reads and the beats
+  // that complete a held release, one lane of each per bank
   always_comb begin
     for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      logic [POOL_W-1:0] index;
+      index = trk_dbuf_release_slot[pipe][POOL_W-1:0];
       free_valid_f0[pipe] = trk_dbuf_release_valid[pipe] &&
-          !slot_release_defer[phys_of(trk_dbuf_release_slot[pipe])];
-      free_phys_f0[pipe] = phys_of(trk_dbuf_release_slot[pipe]);
+          !(|slot_release_defer[pipe*POOL_SLOTS+:POOL_SLOTS]);
+      free_pipe_f0[pipe] = 1'(pipe);
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        free_host_f0[pipe][bit_index] = slot_host[bit_index][PHYS_W'(pipe*POOL_SLOTS)|PHYS_W'(index)];
+      end
     end
-    for (int unsigned port = 0; port < PORTS; port++) begin
-      free_valid_f0[NUM_PIPES+port] = port_rd_ready_b0[port] && port_rd_b0[port].release_slot;
-      free_phys_f0[NUM_PIPES+port]  = port_rd_phys_b0[port];
-    end
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      free_valid_f0[NUM_PIPES+PORTS+host] = host_deferred_free_b0[host];
-      free_phys_f0[NUM_PIPES+PORTS+host]  = port_wr_phys_b0[host];
+    for (int unsigned bank = 0; bank < DBUF_BANKS; bank++) begin
+      free_valid_f0[NUM_PIPES+bank] = bank_rd_event_valid_b0[bank] &&
+          bank_rd_event_release_b0[bank];
+      free_pipe_f0[NUM_PIPES+bank] = pipe_at(bank_rd_event_row_b0[bank]);
+      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+        free_host_f0[NUM_PIPES+bank][bit_index] =
+            bank_host[bank][bit_index][bank_rd_event_row_b0[bank]];
+        free_host_f0[NUM_PIPES+DBUF_BANKS+bank][bit_index] =
+            bank_host[bank][bit_index][bank_wr_event_row_b0[bank]];
+      end
+      free_valid_f0[NUM_PIPES+DBUF_BANKS+bank] = bank_wr_event_valid_b0[bank] &&
+          bank_deferred_free[bank][bank_wr_event_row_b0[bank]];
+      free_pipe_f0[NUM_PIPES+DBUF_BANKS+bank] = pipe_at(bank_wr_event_row_b0[bank]);
     end
   end
 
@@ -600,8 +745,8 @@ module slv_dbuf
     end else begin
       for (int unsigned source = 0; source < FREE_SOURCES; source++) begin
         if (free_valid_f0[source]) begin
-          free_pipe_f1[source] <= pipe_of(free_phys_f0[source]);
-          free_host_f1[source] <= slot_q[free_phys_f0[source]].host;
+          free_pipe_f1[source] <= free_pipe_f0[source];
+          free_host_f1[source] <= free_host_f0[source];
         end
       end
     end
