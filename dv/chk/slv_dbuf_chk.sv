@@ -11,7 +11,8 @@ module slv_dbuf_chk
     parameter int unsigned FILL_BOUND = 256,
     localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS,
     localparam int unsigned PHYS_W = $clog2(DBUF_SLOTS),
-    localparam int unsigned BEATS = BEATS_PER_LINE
+    localparam int unsigned BEATS = BEATS_PER_LINE,
+    localparam int unsigned DRS_LANES = (NUM_HOSTS > 1) ? 2 : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,10 +44,13 @@ module slv_dbuf_chk
     input drs_ready_t [NUM_HOSTS-1:0] dbuf_hport_drs,
     input logic       [NUM_HOSTS-1:0] hport_dbuf_drs_take,
 
+    // Busy
+    input logic [NUM_HOSTS-1:0] dbuf_hport_busy,
+
     // DRS pick lanes
-    input logic [NUM_PIPES-1:0][DBUF_SLOTS/NUM_PIPES-1:0] lane_candidates_c,
-    input logic [NUM_PIPES-1:0][DBUF_SLOTS/NUM_PIPES-1:0] lane_grant_c,
-    input logic [NUM_PIPES-1:0]                           lane_load_c
+    input logic [DRS_LANES-1:0][DBUF_SLOTS-1:0] lane_candidates_c,
+    input logic [DRS_LANES-1:0][DBUF_SLOTS-1:0] lane_grant_c,
+    input logic [DRS_LANES-1:0]                 lane_load_c
 );
 
   localparam int unsigned POOL_SLOTS = DBUF_SLOTS / NUM_PIPES;
@@ -290,19 +294,112 @@ module slv_dbuf_chk
       );
   end
 
-  // Bound each pick lane's wait
-  // A pick that loses its host to another lane is not served, so only loaded picks count as grants.
-  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_drs_lane
-    logic [POOL_SLOTS-1:0] lane_served;
+  // Check busy against the slots each host holds and its grants, a cycle late
+  logic [(1<<HOST_W)-1:0] host_holds;
 
-    assign lane_served = lane_grant_c[pipe] & {POOL_SLOTS{lane_load_c[pipe]}};
+  always_comb begin
+    host_holds = '0;
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      host_holds[slot_host_q[phys]] |= slot_allocated[phys];
+    end
+    for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      host_holds[qos_dbuf_alloc[pipe].host] |= qos_dbuf_alloc_valid[pipe];
+    end
+  end
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_busy
+    busy_follows_slots :
+    assert property (@(posedge clk) disable iff (!rst_n) dbuf_hport_busy[host] == $past(
+        host_holds[host]
+    ))
+    else $error("host %0d busy is %0b, but its slots and grants said otherwise", host,
+                dbuf_hport_busy[host]);
+  end
+
+  // Log DRS delivery per host
+  // With +dbuf_stats=<period>, print running counts every period cycles: lines complete,
+  // offers loaded, takes, the cycles from a line's completion to its offer, and the cycles in
+  // which a host had a complete line but no offer.
+  int unsigned stats_period;
+  longint stats_cycle;
+  logic [NUM_HOSTS-1:0] stats_offer_valid_q;
+  logic [NUM_HOSTS-1:0] stats_take_q;
+  logic [DBUF_SLOTS-1:0] stats_complete_q;
+  logic [DBUF_SLOTS-1:0] stats_offered_q;
+  longint stats_complete_cycle[DBUF_SLOTS];
+  longint stats_lines[NUM_HOSTS];
+  longint stats_loads[NUM_HOSTS];
+  longint stats_takes[NUM_HOSTS];
+  longint stats_wait[NUM_HOSTS];
+  longint stats_wait_max[NUM_HOSTS];
+  longint stats_starved[NUM_HOSTS];
+
+  initial begin
+    if (!$value$plusargs("dbuf_stats=%d", stats_period)) stats_period = 0;
+  end
+
+  // Count in a plain process, because the counts are bookkeeping rather than design state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stats_cycle = 0;
+      stats_offer_valid_q = '0;
+      stats_take_q = '0;
+      stats_complete_q = '0;
+      stats_offered_q = '0;
+    end else if (stats_period != 0) begin
+      logic [NUM_HOSTS-1:0] waiting;
+      stats_cycle++;
+      waiting = '0;
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        logic complete;
+        complete = slot_allocated[phys] && slot_read_q[phys] && (&slot_written[phys]);
+        if (!complete) stats_offered_q[phys] = 1'b0;
+        if (complete && !stats_complete_q[phys]) begin
+          stats_complete_cycle[phys] = stats_cycle;
+          stats_lines[slot_host_q[phys]]++;
+        end
+        if (complete && !stats_offered_q[phys]) waiting[slot_host_q[phys]] = 1'b1;
+        stats_complete_q[phys] = complete;
+      end
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (dbuf_hport_drs_valid[host] && (!stats_offer_valid_q[host] || stats_take_q[host])) begin
+          logic [PHYS_W-1:0] phys;
+          longint wait_cycles;
+          phys = phys_of(dbuf_hport_drs[host].slot);
+          stats_offered_q[phys] = 1'b1;
+          waiting[host] = 1'b0;
+          wait_cycles = stats_cycle - stats_complete_cycle[phys];
+          stats_loads[host]++;
+          stats_wait[host] += wait_cycles;
+          if (wait_cycles > stats_wait_max[host]) stats_wait_max[host] = wait_cycles;
+        end
+        if (hport_dbuf_drs_take[host]) stats_takes[host]++;
+        if (waiting[host] && !dbuf_hport_drs_valid[host]) stats_starved[host]++;
+      end
+      stats_offer_valid_q = dbuf_hport_drs_valid;
+      stats_take_q = hport_dbuf_drs_take;
+      if ((stats_cycle % stats_period) == 0) begin
+        for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+          $display("dbuf_stats cycle %0d host %0d lines %0d loads %0d takes %0d wait %0d wait_max %0d starved %0d",
+                   stats_cycle, host, stats_lines[host], stats_loads[host], stats_takes[host],
+                   stats_wait[host], stats_wait_max[host], stats_starved[host]);
+        end
+      end
+    end
+  end
+
+  // Bound each pick lane's wait
+  for (genvar lane = 0; lane < DRS_LANES; lane++) begin : g_drs_lane
+    logic [DBUF_SLOTS-1:0] lane_served;
+
+    assign lane_served = lane_grant_c[lane] & {DBUF_SLOTS{lane_load_c[lane]}};
 
     slv_rr_bound_chk #(
-        .N(POOL_SLOTS)
+        .N(DBUF_SLOTS)
     ) u_drs_rr_bound_chk (
         .clk      (clk),
         .rst_n    (rst_n),
-        .arb_req  (lane_candidates_c[pipe]),
+        .arb_req  (lane_candidates_c[lane]),
         .arb_grant(lane_served)
     );
   end

@@ -197,6 +197,7 @@ module slv_tb_host
     if (drs) begin
       ctl.reads_done++;
       ctl.lines_delivered++;
+      ctl.read_latency_sum += cycle - txn.issue_cycle;
     end else if (txn.rwd && status == STATUS_OK) begin
       ctl.writes_done++;
       ctl.lines_delivered++;
@@ -225,7 +226,9 @@ module slv_tb_host
     if (ctl.outstanding.size() + (req_txn != null) + (rwd_txn != null && !rwd_second)
         >= ctl.max_outstanding)
       return null;
+    ctl.issue_chances++;
     if (!rng.percent(ctl.issue_percent)) return null;
+    ctl.issues_drawn++;
     txn = ctl.gen.next(HOST, rwd);
     if (txn == null) return null;
     txn.generated = 1'b1;

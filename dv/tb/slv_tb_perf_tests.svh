@@ -237,6 +237,35 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     check_logs();
   endtask
 
+  // Log each private host's chances to issue, draws taken and read latency over a window
+  int issue_chances_start[MAX_HOSTS];
+  int issues_drawn_start[MAX_HOSTS];
+  int reads_start[MAX_HOSTS];
+  longint read_latency_start[MAX_HOSTS];
+
+  function void issue_start(int hosts[$]);
+    foreach (hosts[i]) begin
+      issue_chances_start[hosts[i]] = host_ctl[hosts[i]].issue_chances;
+      issues_drawn_start[hosts[i]] = host_ctl[hosts[i]].issues_drawn;
+      reads_start[hosts[i]] = host_ctl[hosts[i]].reads_done;
+      read_latency_start[hosts[i]] = host_ctl[hosts[i]].read_latency_sum;
+    end
+  endfunction
+
+  function void issue_report(int hosts[$], string when);
+    foreach (hosts[i]) begin
+      int host;
+      int reads;
+      host = hosts[i];
+      reads = host_ctl[host].reads_done - reads_start[host];
+      $display("host %0d %0s: %0d chances to issue, %0d issued by the draw, %0d reads at %0.2f cycles mean latency",
+               host, when, host_ctl[host].issue_chances - issue_chances_start[host],
+               host_ctl[host].issues_drawn - issues_drawn_start[host], reads,
+               real'(host_ctl[host].read_latency_sum - read_latency_start[host]) /
+               real'((reads > 0) ? reads : 1));
+    end
+  endfunction
+
   // Private delivery of some hosts, alone and beside coherent RdS hits of the others
   task test_coherent_private_mix();
     int private_hosts[$];
@@ -279,8 +308,10 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
     repeat (settle) @(posedge vif.clk);
     lines_start = 0;
     foreach (private_hosts[i]) lines_start -= host_ctl[private_hosts[i]].lines_delivered;
+    issue_start(private_hosts);
     repeat (window) @(posedge vif.clk);
     foreach (private_hosts[i]) lines_start += host_ctl[private_hosts[i]].lines_delivered;
+    issue_report(private_hosts, "alone");
     alone = real'(lines_start) / real'(window);
     $display("cycle %0d: private delivery of %0d hosts alone: %0.3f lines per cycle", cycle,
              private_hosts.size(), alone);
@@ -292,8 +323,10 @@ class slv_tb_perf_tests extends slv_tb_port_tests;
         repeat (settle) @(posedge vif.clk);
         lines_start = 0;
         foreach (private_hosts[i]) lines_start -= host_ctl[private_hosts[i]].lines_delivered;
+        issue_start(private_hosts);
         repeat (window) @(posedge vif.clk);
         foreach (private_hosts[i]) lines_start += host_ctl[private_hosts[i]].lines_delivered;
+        issue_report(private_hosts, "beside coherent traffic");
         mixed = real'(lines_start) / real'(window);
       end
     join

@@ -69,7 +69,8 @@ module slv_dbuf
   localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS;
   localparam int unsigned FREE_SOURCES = NUM_PIPES + 2 * DBUF_BANKS;
   localparam int unsigned FREE_COUNT_W = 4;
-  localparam int unsigned LANE_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
+  localparam int unsigned DRS_LANES = (NUM_HOSTS > 1) ? 2 : 1;
+  localparam int unsigned LANE_W = 1;
 
   if ((NUM_PIPES < 1) || (NUM_PIPES > MAX_PIPES) || (POOL_SLOTS < 2) ||
       (POOL_SLOTS * NUM_PIPES != DBUF_SLOTS) || ((1 << POOL_W) != POOL_SLOTS) ||
@@ -129,6 +130,13 @@ module slv_dbuf
   function automatic logic pipe_at(input logic [ROW_W-1:0] row);
     return (NUM_PIPES > 1) ? row[ROW_W-1] : 1'b0;
   endfunction
+
+  // Serve odd and even hosts on separate DRS lanes
+  /* verilator lint_off UNUSEDSIGNAL */  // The lane takes the host's low bit only.
+  function automatic logic [LANE_W-1:0] lane_of(input logic [HOST_W-1:0] host);
+    return (DRS_LANES > 1) ? host[LANE_W-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Requesters, host ports before memory ports
   logic          [       PORTS-1:0]                                       port_wr_valid_b0;
@@ -199,16 +207,12 @@ module slv_dbuf
   logic          [  DBUF_SLOTS-1:0]                                       slot_poison;
   logic          [      HOST_W-1:0][    DBUF_SLOTS-1:0]                   slot_host;
 
-  // DRS pick lanes, one per pool, and offers
-  logic          [   NUM_PIPES-1:0]                                       lane_pick_valid_c;
-  logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_candidates_c;
-  logic          [   NUM_PIPES-1:0][    POOL_SLOTS-1:0]                   lane_grant_c;
-  logic          [   NUM_PIPES-1:0][        PHYS_W-1:0]                   lane_phys_c;
-  logic          [   NUM_PIPES-1:0][        HOST_W-1:0]                   lane_host_c;
-  drs_ready_t    [   NUM_PIPES-1:0]                                       lane_offer_c;
-  logic          [   NUM_PIPES-1:0]                                       lane_load_c;
-  logic                                                                   lane_conflict_c;
-  logic          [      LANE_W-1:0]                                       lane_turn_q;
+  // DRS pick lanes, each serving the hosts of its lane, and offers
+  logic          [   DRS_LANES-1:0][    DBUF_SLOTS-1:0]                   lane_candidates_c;
+  logic          [   DRS_LANES-1:0][    DBUF_SLOTS-1:0]                   lane_grant_c;
+  logic          [   DRS_LANES-1:0][        HOST_W-1:0]                   lane_host_c;
+  drs_ready_t    [   DRS_LANES-1:0]                                       lane_offer_c;
+  logic          [   DRS_LANES-1:0]                                       lane_load_c;
   logic          [ (1<<HOST_W)-1:0]                                       host_offer_open_c;
   logic          [   NUM_HOSTS-1:0]                                       drs_offer_load_c;
   drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_next_c;
@@ -428,7 +432,10 @@ module slv_dbuf
         end
         slot_release_hit[phys] |= bank_release_row_hit_b0[bank][row];
       end
-      slot_take_hit[phys] = lane_load_c[pipe] && lane_grant_c[pipe][phys%POOL_SLOTS];
+      slot_take_hit[phys] = 1'b0;
+      for (int unsigned lane = 0; lane < DRS_LANES; lane++) begin
+        slot_take_hit[phys] |= lane_load_c[lane] && lane_grant_c[lane][phys];
+      end
     end
   end
 
@@ -557,67 +564,42 @@ module slv_dbuf
     end
   end
 
-  // Pick one DRS candidate per pool among the slots whose host has no offer
+  // Pick one DRS candidate per lane among the slots of the lane's hosts that have no offer
   assign host_offer_open_c = (1 << HOST_W)'(~drs_offer_valid_o);
 
-  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_drs_lane
-    logic [POOL_W-1:0] lane_idx_c;
+  for (genvar lane = 0; lane < DRS_LANES; lane++) begin : g_drs_lane
+    logic [PHYS_W-1:0] lane_idx_c;
 
     always_comb begin
-      for (int unsigned index = 0; index < POOL_SLOTS; index++) begin
-        lane_candidates_c[pipe][index] = slot_candidate_c[pipe*POOL_SLOTS+index] &&
-            host_offer_open_c[slot_q[pipe*POOL_SLOTS+index].host];
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        lane_candidates_c[lane][phys] = slot_candidate_c[phys] &&
+            (lane_of(slot_q[phys].host) == LANE_W'(lane)) && host_offer_open_c[slot_q[phys].host];
       end
     end
 
     slv_rr_arb #(
-        .N(POOL_SLOTS)
+        .N(DBUF_SLOTS)
     ) u_drs_arb (
         .clk            (clk),
         .rst_n          (rst_n),
-        .arb_req        (lane_candidates_c[pipe]),
-        .arb_advance    (lane_load_c[pipe]),
-        .arb_grant      (lane_grant_c[pipe]),
+        .arb_req        (lane_candidates_c[lane]),
+        .arb_advance    (1'b1),
+        .arb_grant      (lane_grant_c[lane]),
         .arb_grant_idx  (lane_idx_c),
-        .arb_grant_valid(lane_pick_valid_c[pipe])
+        .arb_grant_valid(lane_load_c[lane])
     );
 
     // Read the picked slot's host, tag and poison through the lane's own read path
     always_comb begin
-      lane_phys_c[pipe]         = PHYS_W'(pipe * POOL_SLOTS) | PHYS_W'(lane_idx_c);
-      lane_offer_c[pipe].slot   = global_of(lane_phys_c[pipe]);
-      lane_offer_c[pipe].poison = slot_poison[lane_phys_c[pipe]];
+      lane_offer_c[lane].slot   = global_of(lane_idx_c);
+      lane_offer_c[lane].poison = slot_poison[lane_idx_c];
       for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
-        lane_host_c[pipe][bit_index] = slot_host[bit_index][lane_phys_c[pipe]];
+        lane_host_c[lane][bit_index] = slot_host[bit_index][lane_idx_c];
       end
+      if (DRS_LANES > 1) lane_host_c[lane][LANE_W-1:0] = LANE_W'(lane);
       for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
-        lane_offer_c[pipe].tag[bit_index] = slot_tag_q[bit_index][lane_phys_c[pipe]];
+        lane_offer_c[lane].tag[bit_index] = slot_tag_q[bit_index][lane_idx_c];
       end
-    end
-  end
-
-  // Give a host one pick a cycle, the lane first in turn winning, and move the turn on at each
-  // clash so that no lane waits behind the other for long
-  always_comb begin
-    lane_conflict_c = 1'b0;
-    for (int unsigned lane = 0; lane < NUM_PIPES; lane++) begin
-      lane_load_c[lane] = lane_pick_valid_c[lane];
-      for (int unsigned other = 0; other < NUM_PIPES; other++) begin
-        if ((other != lane) && lane_pick_valid_c[other] &&
-            (lane_host_c[other] == lane_host_c[lane]) &&
-            ((LANE_W'(other) - lane_turn_q) < (LANE_W'(lane) - lane_turn_q))) begin
-          lane_load_c[lane] = 1'b0;
-        end
-      end
-      lane_conflict_c |= lane_pick_valid_c[lane] && !lane_load_c[lane];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_turn_q <= '0;
-    end else if (lane_conflict_c) begin
-      lane_turn_q <= lane_turn_q + LANE_W'(1);
     end
   end
 
@@ -625,14 +607,10 @@ module slv_dbuf
   // host port logic in its own cycle. An offer lasts until the port takes it.
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      drs_offer_load_c[host] = 1'b0;
-      drs_offer_next_c[host] = '0;
-      for (int unsigned lane = 0; lane < NUM_PIPES; lane++) begin
-        if (lane_load_c[lane] && (lane_host_c[lane] == HOST_W'(host))) begin
-          drs_offer_load_c[host] = 1'b1;
-          drs_offer_next_c[host] = lane_offer_c[lane];
-        end
-      end
+      logic [LANE_W-1:0] lane;
+      lane = lane_of(HOST_W'(host));
+      drs_offer_load_c[host] = lane_load_c[lane] && (lane_host_c[lane] == HOST_W'(host));
+      drs_offer_next_c[host] = lane_offer_c[lane];
     end
   end
 

@@ -369,49 +369,38 @@ module slv_dbuf_tb
 
   // Check DRS offers and take some of them
   task automatic drive_drs();
-    logic [NUM_HOSTS-1:0][NUM_PIPES-1:0] new_offer_pool;
-    logic [NUM_HOSTS-1:0][NUM_PIPES-1:0] ready_pool;
+    logic [NUM_HOSTS-1:0] new_offer;
+    logic [NUM_HOSTS-1:0] ready;
 
-    // Find the offers loaded this cycle and the pool of each
-    new_offer_pool = '0;
+    // Find the offers loaded this cycle
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      if (dbuf_hport_drs_valid[host] && !offer_valid_previous[host]) begin
-        new_offer_pool[host][pool_slot(dbuf_hport_drs[host].slot)/POOL_SLOTS] = 1'b1;
-      end
+      new_offer[host] = dbuf_hport_drs_valid[host] && !offer_valid_previous[host];
     end
 
     // Find each host's lines due for an offer, two cycles after the last beat or the cycle
     // after the poison record
-    ready_pool = '0;
+    ready = '0;
     for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
       if (model_allocated[slot] && model_read[slot] && !model_taken[slot] &&
           (model_written[slot] == 2'b11) &&
           (model_poison[slot] ? model_record_seen[slot] && (cycle >= model_record_cycle[slot] + 1) :
                                 (cycle >= model_complete_cycle[slot] + 2))) begin
-        ready_pool[model_host[slot]][slot/POOL_SLOTS] = 1'b1;
+        ready[model_host[slot]] = 1'b1;
       end
     end
 
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      logic [NUM_PIPES-1:0] waiting;
-      logic [NUM_PIPES-1:0] lane_busy;
+      logic lane_busy;
       hport_dbuf_drs_take[host] = 1'b0;
 
       // Offer a due line except in the cycle after a take, when the offer register refills.
-      // Each pool picks one line a cycle for all hosts, so a line may also wait while its
-      // pool's pick goes to another host, or while another pool's pick took the host that its
-      // pool had picked.
-      waiting = ready_pool[host];
-      for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        lane_busy[pipe] = 1'b0;
-        for (int unsigned other = 0; other < NUM_HOSTS; other++) begin
-          for (int unsigned source = 0; source < NUM_PIPES; source++) begin
-            lane_busy[pipe] |= (other != host) && new_offer_pool[other][source] &&
-                ((source == pipe) || ready_pool[other][pipe]);
-          end
-        end
+      // Odd and even hosts have a pick lane each, so a line may also wait while its lane's
+      // pick goes to another host of the same lane.
+      lane_busy = 1'b0;
+      for (int unsigned other = 0; other < NUM_HOSTS; other++) begin
+        lane_busy |= (other != host) && ((other % 2) == (host % 2)) && new_offer[other];
       end
-      if (((waiting & ~lane_busy) != '0) && !dbuf_hport_drs_valid[host] && !take_previous[host]) begin
+      if (ready[host] && !lane_busy && !dbuf_hport_drs_valid[host] && !take_previous[host]) begin
         fail($sformatf("host %0d has a complete line but no DRS offer", host));
       end
 
