@@ -398,7 +398,7 @@ Checkers
    * - ``slv_rr_arb_chk``
      - The grant is one-hot or zero, a subset of the requests, and matches ``arb_grant_idx``. ``arb_grant_valid`` is high exactly when a request is present. A waiting requester is passed over fewer than ``N`` times.
    * - ``slv_rr_bound_chk``
-     - Bound by the data buffer banks and the memory ports on their own request and grant vectors, so that it does not depend on the arbiter's ``arb_advance``. The data buffer checker binds it to each DRS pick lane, where a pick that loses its host to the other lane does not count as a grant. A requester is passed over at most ``N`` - 1 times before its own grant, counting the grants to others in cycles where it asks. A grant made while it does not ask starts the count again. ``formal/slv_rr_bound.sby`` proves the bound for ``slv_rr_arb`` with its pointer moving on every grant, at 2, 3, 4 and 12 requesters.
+     - Bound by the data buffer banks and the memory ports on their own request and grant vectors, so that it does not depend on the arbiter's ``arb_advance``. The data buffer checker binds it to each DRS pick lane, where a pick held back in the cycle of a poison record does not count as a grant. A requester is passed over at most ``N`` - 1 times before its own grant, counting the grants to others in cycles where it asks. A grant made while it does not ask starts the count again. ``formal/slv_rr_bound.sby`` proves the bound for ``slv_rr_arb`` with its pointer moving on every grant, at 2, 3, 4 and 12 requesters.
    * - ``slv_credit_rx_chk``
      - Returns since the last initialisation never exceed ``CREDITS`` plus frees. Frees never exceed the credits returned. Nothing is returned while ``crd_init`` is high.
    * - ``slv_credit_tx_chk``

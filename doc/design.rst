@@ -947,8 +947,8 @@ build the bank is the beat and the row is the slot.
 Per slot, flops hold the allocated, read, written (one bit per beat), poison,
 taken, error-pending and release-wait bits with the host, because every slot
 evaluates them in each cycle. The tag is written at allocation into an array of
-its own, which is read only for a picked slot, once by each DRS pick lane and
-once for the poison record. Each
+its own, which is read only for a picked slot through the read path of a DRS
+pick lane. Each
 pipeline's pool offers its lowest free slot to the grant stage and to the host
 ports, and a grant takes it. The grant is registered, and the allocation
 record (host, tag, and read for every REQ) arrives with it in the next cycle,
@@ -981,21 +981,31 @@ rides on the write of its beat, so the slot is poisoned in the cycle in which
 it completes.
 
 When both beats of a read line are written, the slot becomes a candidate of its
-host in the next cycle. Each pool has one DRS pick lane, which picks
-round-robin among the pool's candidates whose host has no offer and registers
-the pick as that host's offer. This marks the slot taken, so the pick reaches
-no host port logic in its own cycle. When both lanes pick lines of the same
-host in one cycle, the lane whose turn it is loads the offer and the other
-keeps its pick for a later cycle, and the turn passes at each such clash. The
-offer stays until the host port takes it, and the next pick can be registered
-in the cycle after the take. A host is therefore offered one new line every two
-cycles while its pool's lane has no other host to serve, which matches the
-port's rate of one DRS beat a cycle. Together the lanes load up to two offers
-a cycle, more than the read lines that 1.8 lines a cycle at 2:1 read/write
-bring. A line waits longer than that when several hosts have complete lines
-in the same pool. A poisoned read line first sends one
-``ERR_POISON_READ`` record, lowest slot first, and becomes a candidate after
-that.
+host in the next cycle. There are two DRS pick lanes, one for the even hosts and
+one for the odd hosts. Each lane picks round-robin over every slot among the
+candidates of its hosts that have no offer, and registers the pick as that
+host's offer. This marks the slot taken, so the pick reaches no host port logic
+in its own cycle. The two lanes never pick for the same host, so every pick is
+loaded. The offer stays until the host port takes it, and the next pick can be
+registered in the cycle after the take. A host is therefore offered one new
+line every two cycles while its lane has no other host to serve, which matches
+the port's rate of one DRS beat a cycle. With two hosts, as in the reduced
+build, each host has a lane of its own and is never held up by the other. With
+eight hosts, a line waits while its lane serves one of the three other hosts of
+the lane, and the hosts of one lane together get at most one new offer a cycle.
+Together the lanes load up to two offers a cycle, more than the 1.2 read lines
+a cycle that 1.8 lines a cycle at 2:1 read/write bring, but four busy hosts of
+the same parity can ask for more than their lane's one line a cycle.
+
+A host port is busy while its host holds a slot. Each host has a count of its
+slots, which rises with each grant and falls by the frees counted for the grant
+stage. Busy rises in the cycle after a grant and falls two cycles after the
+last free.
+
+A poisoned read line first sends one ``ERR_POISON_READ`` record, lowest slot
+first, and becomes a candidate after that. The record borrows the read path of
+the even hosts' lane for its host and tag, and that lane loads no offer in the
+record's cycle.
 
 A requester that loses its bank retries in the next cycle and is granted before
 the bank has served each other requester once. Writers do not wait for readers,

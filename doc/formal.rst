@@ -151,7 +151,8 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - same task
    * - A slot is offered only while free and always while one is free, is
        allocated only while free, a release frees only an allocated slot
-       once, and every free is reported once to the owning host
+       once, every free is reported once to the owning host, and a host is
+       busy exactly when it held a slot or a grant in the cycle before
      - ``slv_dbuf``
      - DBUF_SLOTS 4, DBUF_BANKS 1, NUM_PIPES 1, NUM_HOSTS 2, NUM_MPORTS 1
      - abc pdr
@@ -1007,7 +1008,8 @@ files listed are in ``dv/chk/chk.f``.
    * - Buffer slots
      - ``dv/chk/slv_dbuf_chk.sv``, ``dv/chk/slv_dbuf_proof_chk.sv``
      - ``offer_free``, ``alloc_once``, ``release_allocated``,
-       ``rd_written``, ``offer_while_free``, ``free_reported``
+       ``rd_written``, ``offer_while_free``, ``free_reported``,
+       ``busy_follows_slots``
    * - Reserve and progress
      - ``dv/chk/slv_qos_proof_chk.sv``
      - ``req_outside_reserve``, ``rwd_inside_pool``, ``rwd_progress``
@@ -1049,6 +1051,11 @@ was made by the name, message and signals of each assertion.
    * - ``slv_dbuf_formal.sv``
      - An offered slot lies in the offering pipeline's pool
      - only an allocated or released slot is checked for its pool
+   * - ``slv_dbuf_formal.sv``
+     - Each host's busy count equals its allocated slots plus its frees of
+       the cycle before
+     - the count is internal to the buffer, and ``busy_follows_slots``
+       checks the busy flag that it drives
    * - ``slv_sf_formal.sv``
      - A WrBack that obeys the host rules is never refused
      - a testbench may send an illegal WrBack, so the checker allows

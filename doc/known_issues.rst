@@ -90,7 +90,11 @@ Failing tests
        that check's allowance, and the grant-stage checker's bound of
        ``rate x T + burst + 1`` grants did not fire, so the excess arises
        between grant and memory (see ``slv_mport`` under Weaknesses found by
-       reading).
+       reading). These figures are from an earlier run. With the DRS pick
+       lanes split by host parity, hosts 3 and 5 send 31 and 35 bursts where
+       the check allows 24.66 and 27.89 plus burst, token and path delay, and
+       host 2 passes. The data buffer before its rewrite gave 87 against 81.28
+       and 24 against 18.16 in the same run, with host 2 passing.
    * - ``qos_full_supply_loop``
      - Grant-stage unit test. Over a credit loop of 16 cycles for REQ and 28
        for RWD, host 7 (weight 4) gets 89.9% of its weighted share. Its queue
@@ -115,9 +119,10 @@ Failing tests
        0.242 and 0.243 a cycle against 0.5, for the entry-pool reason given
        for ``coherent_hit_rate_reduced``.
    * - ``coherent_private_mix``
-     - Beside RdS hits at 0.665 a cycle, the private delivery of four hosts
-       falls to 0.647 from 0.728 lines a cycle alone (89%, and the test asks
-       for 97%, a figure of its own that no document states). The hit reads
+     - Beside RdS hits at 0.666 a cycle, the private delivery of four hosts
+       falls to 0.654 from 0.732 lines a cycle alone (89%, and the test asks
+       for 97%, a figure of its own that no document states). The data buffer
+       before its rewrite gave 0.656 from 0.729 in the same run. The hit reads
        fill the entry pools of both pipelines, so every REQ head of pipeline 0
        is refused in 43% of cycles, and they keep the data buses of memory
        ports 0 and 1 busy 97% of the time. The private hosts whose blocks lie
@@ -194,16 +199,36 @@ Missed targets
        ``u_retire`` (about 24,000 cells a half).
    * - ``slv_dbuf`` at most 130,000 standard cells at full size
        (``make area``)
-     - Missed after one attempt. The data buffer maps to 263,825 cells
-       (23,022 in the reduced build), as before. A rewrite with slot events on the bank lanes
-       and one DRS pick lane per pool mapped to 140,623 cells in a run of the
-       same mapping on the data buffer alone, and passed the data buffer's
-       unit tests, proofs and the top-level rate tests, but it lowered the
-       reduced build's private delivery beside coherent reads
+     - Missed after two attempts. ``make area`` has not been run on the
+       current data buffer. A run of its mapping on the data buffer alone
+       gives 137,934 cells at full size, from 263,825 in ``make area`` before
+       the rewrite, and 16,781 cells in the reduced build, from 23,022. The
+       eight banks' write selects take 52,816 of them (6,602 a bank), and
+       76,307 cells lie outside the banks and the lane arbiters. Of those, the
+       first rewrite estimated about 15,000 for the read return, 6,000 for the
+       written-bit lookups of the read requests and about 100 a slot for the
+       slot state's next state and enables. These shares were not measured
+       again. The two DRS pick lanes over all 256 slots take 6,406 cells in
+       their arbiters, against 3,364 for one lane per pool over 128 slots.
+
+       The first rewrite, with one DRS pick lane per pool, lowered the reduced
+       build's private delivery beside coherent reads
        (``coherent_private_mix_reduced``) from 97.2% to 96.6% of its rate
-       alone, under the test's floor of 97%, because two hosts that both
-       have ready lines in both pools can be picked by both lanes in one
-       cycle, and one pick is then lost. It is not part of the design.
+       alone, under the test's floor of 97%. Counters in the data buffer
+       checker (``+dbuf_stats``) and the test's log of the private host show
+       that the private path was not slower. In the 12,000-cycle mixed window
+       the private host's offers came 1.007 cycles after the line's last beat
+       on average, against 1.000 before (10 of 1,369 lines waited one cycle
+       more), its reads took 138.1 cycles against 138.6, and it had as many
+       chances to issue (23,091 against 23,066). The coherent host's lines in
+       both pools did make both lanes pick it in the same cycle, but its
+       offers came sooner than before (1.66 against 2.57 cycles). The drop came
+       from the private host's random draws, which fall on other cycles once
+       any timing changes (see ``coherent_private_mix_reduced`` under
+       Weaknesses found by reading). With one lane for the even hosts and one
+       for the odd hosts, each host of the reduced build has a lane of its
+       own, and the test's log matches the data buffer before the rewrite line
+       for line, at 97.2%.
 
 Not run
 -------
@@ -309,6 +334,27 @@ Weaknesses found by reading
        256 cycles after its allocation. The figure is the checker's own. It
        rests on the host port copying a granted line at once and holding at
        most four lines, and no document states it.
+   * - ``slv_dbuf``
+     - The even hosts share one DRS pick lane and the odd hosts the other, so
+       the four hosts of one lane together get at most one new DRS offer a
+       cycle. Four hosts of the same parity that all stream reads at their
+       port's full rate ask for two lines a cycle and get one. No test runs
+       that traffic. The per-pool lanes of the first rewrite had the same total
+       of two offers a cycle but could give both to the hosts of one parity.
+   * - ``slv_dbuf``
+     - The poison record borrows the even hosts' DRS lane for one cycle, so
+       a burst of poisoned read lines holds back the even hosts' offers for as
+       many cycles as there are records.
+   * - ``coherent_private_mix_reduced``
+     - The test compares two windows of 12,000 cycles in which the private
+       host draws its requests at random, about 2,050 lines each. A change in
+       timing anywhere moves those draws. The per-pool DRS lanes of the first
+       rewrite, which failed, and the data buffer before it, which passed,
+       differed by 6 reads in the mixed window (1,371 against 1,377) and by
+       0.6% of the rate in all, and the passing run clears the 97% floor by
+       0.2%. A pass
+       or a failure by that margin therefore says little about the private
+       path.
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.

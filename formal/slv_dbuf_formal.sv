@@ -335,6 +335,50 @@ module slv_dbuf_formal
     end
   end
 
+  // Keep each host busy while it holds a slot or is granted one, a cycle late
+  logic [NUM_HOSTS-1:0] host_holds;
+  logic [NUM_HOSTS-1:0] host_holds_q;
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      host_holds[host] = qos_dbuf_alloc_valid && (qos_dbuf_alloc.host == HOST_W'(host));
+      for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
+        host_holds[host] |= shadow_alloc_q[slot] && (shadow_host_q[slot] == HOST_W'(host));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_holds_q <= '0;
+    end else begin
+      host_holds_q <= host_holds;
+    end
+  end
+
+  // Count each host's slots with the frees of the last cycle, which the count takes off a
+  // cycle late
+  logic [NUM_HOSTS-1:0][SLOT_W+1:0] host_slots;
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      host_slots[host] = (SLOT_W + 2)'(release_count_q[host]);
+      for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
+        host_slots[host] += (SLOT_W + 2)'(shadow_alloc_q[slot] &&
+                                          (shadow_host_q[slot] == HOST_W'(host)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        assert (32'(u_dbuf.busy_count_q[host]) == 32'(host_slots[host]));
+      end
+      assert (dbuf_hport_busy == host_holds_q);
+    end
+  end
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n) begin

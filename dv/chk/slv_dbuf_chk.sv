@@ -320,75 +320,106 @@ module slv_dbuf_chk
   // With +dbuf_stats=<period>, print running counts every period cycles: lines complete,
   // offers loaded, takes, the cycles from a line's completion to its offer, and the cycles in
   // which a host had a complete line but no offer.
-  int unsigned stats_period;
-  longint stats_cycle;
-  logic [NUM_HOSTS-1:0] stats_offer_valid_q;
-  logic [NUM_HOSTS-1:0] stats_take_q;
-  logic [DBUF_SLOTS-1:0] stats_complete_q;
-  logic [DBUF_SLOTS-1:0] stats_offered_q;
-  longint stats_complete_cycle[DBUF_SLOTS];
-  longint stats_lines[NUM_HOSTS];
-  longint stats_loads[NUM_HOSTS];
-  longint stats_takes[NUM_HOSTS];
-  longint stats_wait[NUM_HOSTS];
-  longint stats_wait_max[NUM_HOSTS];
-  longint stats_starved[NUM_HOSTS];
+  localparam int unsigned HOST_SLOTS = 1 << HOST_W;
+
+  int unsigned                   stats_period;
+  int unsigned                   stats_countdown;
+  longint                        stats_cycle;
+  logic        [NUM_HOSTS-1:0]   stats_offer_valid_q;
+  logic        [NUM_HOSTS-1:0]   stats_take_q;
+  logic        [DBUF_SLOTS-1:0]  stats_complete;
+  logic        [DBUF_SLOTS-1:0]  stats_complete_q;
+  logic        [DBUF_SLOTS-1:0]  stats_offered_q;
+  logic        [NUM_HOSTS-1:0]   stats_load;
+  logic        [HOST_SLOTS-1:0]  stats_waiting;
+  int unsigned                   stats_new_lines   [HOST_SLOTS];
+  longint                        stats_complete_cycle[DBUF_SLOTS];
+  longint                        stats_lines       [HOST_SLOTS];
+  longint                        stats_loads       [NUM_HOSTS];
+  longint                        stats_takes       [NUM_HOSTS];
+  longint                        stats_wait        [NUM_HOSTS];
+  longint                        stats_wait_max    [NUM_HOSTS];
+  longint                        stats_starved     [NUM_HOSTS];
 
   initial begin
     if (!$value$plusargs("dbuf_stats=%d", stats_period)) stats_period = 0;
   end
 
-  // Count in a plain process, because the counts are bookkeeping rather than design state
-  always @(posedge clk) begin
+  // Find completed lines, lines still waiting for an offer and offers loaded this cycle
+  always_comb begin
+    stats_waiting = '0;
+    for (int unsigned host = 0; host < HOST_SLOTS; host++) stats_new_lines[host] = 0;
+    for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+      stats_complete[phys] = slot_allocated[phys] && slot_read_q[phys] && (&slot_written[phys]);
+      if (stats_complete[phys] && !stats_complete_q[phys]) begin
+        stats_new_lines[slot_host_q[phys]]++;
+      end
+      if (stats_complete[phys] && !stats_offered_q[phys]) begin
+        stats_waiting[slot_host_q[phys]] = 1'b1;
+      end
+    end
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      stats_load[host] = dbuf_hport_drs_valid[host] &&
+          (!stats_offer_valid_q[host] || stats_take_q[host]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stats_cycle = 0;
-      stats_offer_valid_q = '0;
-      stats_take_q = '0;
-      stats_complete_q = '0;
-      stats_offered_q = '0;
+      stats_cycle         <= 0;
+      stats_countdown     <= 0;
+      stats_offer_valid_q <= '0;
+      stats_take_q        <= '0;
+      stats_complete_q    <= '0;
+      stats_offered_q     <= '0;
     end else if (stats_period != 0) begin
-      logic [NUM_HOSTS-1:0] waiting;
-      stats_cycle++;
-      waiting = '0;
+      stats_cycle         <= stats_cycle + 1;
+      stats_offer_valid_q <= dbuf_hport_drs_valid;
+      stats_take_q        <= hport_dbuf_drs_take;
+      stats_complete_q    <= stats_complete;
       for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
-        logic complete;
-        complete = slot_allocated[phys] && slot_read_q[phys] && (&slot_written[phys]);
-        if (!complete) stats_offered_q[phys] = 1'b0;
-        if (complete && !stats_complete_q[phys]) begin
-          stats_complete_cycle[phys] = stats_cycle;
-          stats_lines[slot_host_q[phys]]++;
+        if (stats_complete[phys] && !stats_complete_q[phys]) begin
+          stats_complete_cycle[phys] <= stats_cycle;
         end
-        if (complete && !stats_offered_q[phys]) waiting[slot_host_q[phys]] = 1'b1;
-        stats_complete_q[phys] = complete;
+        if (!stats_complete[phys]) stats_offered_q[phys] <= 1'b0;
+      end
+      for (int unsigned host = 0; host < HOST_SLOTS; host++) begin
+        stats_lines[host] <= stats_lines[host] + longint'(stats_new_lines[host]);
       end
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-        if (dbuf_hport_drs_valid[host] && (!stats_offer_valid_q[host] || stats_take_q[host])) begin
-          logic [PHYS_W-1:0] phys;
-          longint wait_cycles;
-          phys = phys_of(dbuf_hport_drs[host].slot);
-          stats_offered_q[phys] = 1'b1;
-          waiting[host] = 1'b0;
-          wait_cycles = stats_cycle - stats_complete_cycle[phys];
-          stats_loads[host]++;
-          stats_wait[host] += wait_cycles;
-          if (wait_cycles > stats_wait_max[host]) stats_wait_max[host] = wait_cycles;
+        if (stats_load[host]) begin
+          stats_offered_q[phys_of(dbuf_hport_drs[host].slot)] <= 1'b1;
+          stats_loads[host] <= stats_loads[host] + 1;
+          stats_wait[host] <= stats_wait[host] + stats_cycle -
+              stats_complete_cycle[phys_of(dbuf_hport_drs[host].slot)];
+          if (stats_cycle - stats_complete_cycle[phys_of(dbuf_hport_drs[host].slot)] >
+              stats_wait_max[host]) begin
+            stats_wait_max[host] <= stats_cycle -
+                stats_complete_cycle[phys_of(dbuf_hport_drs[host].slot)];
+          end
         end
-        if (hport_dbuf_drs_take[host]) stats_takes[host]++;
-        if (waiting[host] && !dbuf_hport_drs_valid[host]) stats_starved[host]++;
+        if (hport_dbuf_drs_take[host]) stats_takes[host] <= stats_takes[host] + 1;
+        if (stats_waiting[host] && !dbuf_hport_drs_valid[host]) begin
+          stats_starved[host] <= stats_starved[host] + 1;
+        end
       end
-      stats_offer_valid_q = dbuf_hport_drs_valid;
-      stats_take_q = hport_dbuf_drs_take;
-      if ((stats_cycle % stats_period) == 0) begin
+
+      // Print the counts up to the cycle before
+      if (stats_countdown == 0) begin
+        stats_countdown <= stats_period - 1;
         for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
           $display("dbuf_stats cycle %0d host %0d lines %0d loads %0d takes %0d wait %0d wait_max %0d starved %0d",
                    stats_cycle, host, stats_lines[host], stats_loads[host], stats_takes[host],
                    stats_wait[host], stats_wait_max[host], stats_starved[host]);
         end
+      end else begin
+        stats_countdown <= stats_countdown - 1;
       end
     end
   end
 
   // Bound each pick lane's wait
+  // A pick held back for the poison record is not served, so only loaded picks count as grants.
   for (genvar lane = 0; lane < DRS_LANES; lane++) begin : g_drs_lane
     logic [DBUF_SLOTS-1:0] lane_served;
 

@@ -69,6 +69,7 @@ module slv_dbuf
   localparam int unsigned PORTS = NUM_HOSTS + NUM_MPORTS;
   localparam int unsigned FREE_SOURCES = NUM_PIPES + 2 * DBUF_BANKS;
   localparam int unsigned FREE_COUNT_W = 4;
+  localparam int unsigned BUSY_COUNT_W = PHYS_W + 1;
   localparam int unsigned DRS_LANES = (NUM_HOSTS > 1) ? 2 : 1;
   localparam int unsigned LANE_W = 1;
 
@@ -213,6 +214,7 @@ module slv_dbuf
   logic          [   DRS_LANES-1:0][        HOST_W-1:0]                   lane_host_c;
   drs_ready_t    [   DRS_LANES-1:0]                                       lane_offer_c;
   logic          [   DRS_LANES-1:0]                                       lane_load_c;
+  logic          [   DRS_LANES-1:0][    DBUF_SLOTS-1:0]                   lane_select_c;
   logic          [ (1<<HOST_W)-1:0]                                       host_offer_open_c;
   logic          [   NUM_HOSTS-1:0]                                       drs_offer_load_c;
   drs_ready_t    [   NUM_HOSTS-1:0]                                       drs_offer_next_c;
@@ -221,7 +223,6 @@ module slv_dbuf
 
   // Error records
   logic                                                                   error_pick_valid;
-  logic          [      PHYS_W-1:0]                                       error_pick_phys;
   logic                                                                   error_valid_o;
   error_record_t                                                          error_o;
 
@@ -234,6 +235,8 @@ module slv_dbuf
   logic          [FREE_SOURCES-1:0][        HOST_W-1:0]                   free_host_f1;
   logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_f1;
   logic          [   NUM_PIPES-1:0][     NUM_HOSTS-1:0][FREE_COUNT_W-1:0] free_count_f2;
+  logic          [   NUM_HOSTS-1:0][  BUSY_COUNT_W-1:0]                   busy_count_q;
+  logic          [   NUM_HOSTS-1:0][  BUSY_COUNT_W-1:0]                   busy_count_next;
   logic          [   NUM_HOSTS-1:0]                                       busy_next;
   logic          [   NUM_HOSTS-1:0]                                       busy_q;
 
@@ -569,6 +572,8 @@ module slv_dbuf
 
   for (genvar lane = 0; lane < DRS_LANES; lane++) begin : g_drs_lane
     logic [PHYS_W-1:0] lane_idx_c;
+    logic              lane_pick_valid_c;
+    logic              lane_advance_c;
 
     always_comb begin
       for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
@@ -583,23 +588,40 @@ module slv_dbuf
         .clk            (clk),
         .rst_n          (rst_n),
         .arb_req        (lane_candidates_c[lane]),
-        .arb_advance    (1'b1),
+        .arb_advance    (lane_advance_c),
         .arb_grant      (lane_grant_c[lane]),
         .arb_grant_idx  (lane_idx_c),
-        .arb_grant_valid(lane_load_c[lane])
+        .arb_grant_valid(lane_pick_valid_c)
     );
 
-    // Read the picked slot's host, tag and poison through the lane's own read path
+    // Lend lane 0's read path to the poison record, which holds the lane's pick for that cycle
+    if (lane == 0) begin : g_shared_read
+      assign lane_select_c[lane] = slot_error_clear |
+          (lane_grant_c[lane] & {DBUF_SLOTS{!error_pick_valid}});
+      assign lane_advance_c = !error_pick_valid;
+    end else begin : g_own_read
+      assign lane_select_c[lane] = lane_grant_c[lane];
+      assign lane_advance_c = 1'b1;
+    end
+
+    assign lane_load_c[lane] = lane_pick_valid_c && lane_advance_c;
+
+    // Read the picked slot's host, tag and poison through the lane's own one-hot read path
     always_comb begin
-      lane_offer_c[lane].slot   = global_of(lane_idx_c);
-      lane_offer_c[lane].poison = slot_poison[lane_idx_c];
-      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
-        lane_host_c[lane][bit_index] = slot_host[bit_index][lane_idx_c];
+      lane_offer_c[lane] = '0;
+      lane_host_c[lane]  = '0;
+      lane_offer_c[lane].slot = global_of(lane_idx_c);
+      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
+        lane_offer_c[lane].poison |= slot_poison[phys] && lane_select_c[lane][phys];
+        for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
+          lane_host_c[lane][bit_index] |= slot_host[bit_index][phys] && lane_select_c[lane][phys];
+        end
+        for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+          lane_offer_c[lane].tag[bit_index] |= slot_tag_q[bit_index][phys] &&
+              lane_select_c[lane][phys];
+        end
       end
-      if (DRS_LANES > 1) lane_host_c[lane][LANE_W-1:0] = LANE_W'(lane);
-      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
-        lane_offer_c[lane].tag[bit_index] = slot_tag_q[bit_index][lane_idx_c];
-      end
+      if ((DRS_LANES > 1) && (lane != 0)) lane_host_c[lane][LANE_W-1:0] = LANE_W'(lane);
     end
   end
 
@@ -642,14 +664,16 @@ module slv_dbuf
   assign dbuf_hport_drs       = drs_offer_o;
 
   // Report each poisoned read line once, lowest slot first
+  /* verilator lint_off PINCONNECTEMPTY */  // The record reads its slot by the one-hot pick.
   slv_ffs #(
       .N(DBUF_SLOTS)
   ) u_error_ffs (
       .ffs_in    (slot_error_pending),
       .ffs_valid (error_pick_valid),
-      .ffs_idx   (error_pick_phys),
+      .ffs_idx   (),
       .ffs_onehot(slot_error_clear)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -663,13 +687,9 @@ module slv_dbuf
     if (!rst_n) begin
       error_o <= '0;
     end else if (error_pick_valid) begin
-      error_o.code <= ERR_POISON_READ;
-      for (int unsigned bit_index = 0; bit_index < HOST_W; bit_index++) begin
-        error_o.host[bit_index] <= slot_host[bit_index][error_pick_phys];
-      end
-      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
-        error_o.tag[bit_index] <= slot_tag_q[bit_index][error_pick_phys];
-      end
+      error_o.code     <= ERR_POISON_READ;
+      error_o.host     <= lane_host_c[0];
+      error_o.tag      <= lane_offer_c[0].tag;
       error_o.mport    <= '0;
       error_o.mem_line <= '0;
     end
@@ -752,17 +772,26 @@ module slv_dbuf
 
   assign dbuf_qos_slot_free_count = free_count_f2;
 
-  // Hold busy for a cycle after the last free, which errs on the safe side for port reset
+  // Count each host's slots, adding grants and taking off the frees counted for the grant stage.
+  // The frees arrive a cycle after the slot empties, so busy still falls a cycle after the last
+  // free, which errs on the safe side for port reset.
   always_comb begin
-    busy_next = '0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      for (int unsigned phys = 0; phys < DBUF_SLOTS; phys++) begin
-        busy_next[host] |= slot_q[phys].allocated && (slot_q[phys].host == HOST_W'(host));
-      end
+      busy_count_next[host] = busy_count_q[host];
       for (int unsigned pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        busy_next[host] |= qos_dbuf_alloc_valid[pipe] &&
-            (qos_dbuf_alloc[pipe].host == HOST_W'(host));
+        busy_count_next[host] += BUSY_COUNT_W'(qos_dbuf_alloc_valid[pipe] &&
+            (qos_dbuf_alloc[pipe].host == HOST_W'(host)));
+        busy_count_next[host] -= BUSY_COUNT_W'(free_count_f1[pipe][host]);
       end
+      busy_next[host] = (busy_count_next[host] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_count_q <= '0;
+    end else begin
+      busy_count_q <= busy_count_next;
     end
   end
 

@@ -395,8 +395,9 @@ module slv_dbuf_tb
 
       // Offer a due line except in the cycle after a take, when the offer register refills.
       // Odd and even hosts have a pick lane each, so a line may also wait while its lane's
-      // pick goes to another host of the same lane.
-      lane_busy = 1'b0;
+      // pick goes to another host of the same lane, and an even host's line while the poison
+      // record borrows the even lane's read.
+      lane_busy = ((host % 2) == 0) && dbuf_ras_error_valid;
       for (int unsigned other = 0; other < NUM_HOSTS; other++) begin
         lane_busy |= (other != host) && ((other % 2) == (host % 2)) && new_offer[other];
       end
