@@ -220,15 +220,19 @@ Missed targets
        the private host's offers came 1.007 cycles after the line's last beat
        on average, against 1.000 before (10 of 1,369 lines waited one cycle
        more), its reads took 138.1 cycles against 138.6, and it had as many
-       chances to issue (23,091 against 23,066). The coherent host's lines in
-       both pools did make both lanes pick it in the same cycle, but its
-       offers came sooner than before (1.66 against 2.57 cycles). The drop came
-       from the private host's random draws, which fall on other cycles once
-       any timing changes (see ``coherent_private_mix_reduced`` under
-       Weaknesses found by reading). With one lane for the even hosts and one
-       for the odd hosts, each host of the reduced build has a lane of its
-       own, and the test's log matches the data buffer before the rewrite line
-       for line, at 97.2%.
+       chances to issue (23,091 against 23,066). It drew more requests in
+       that window than before (2,754 against 2,695) and still finished 6
+       fewer reads in it (1,371 against 1,377). How often both lanes picked
+       the coherent host in one cycle was not counted, but that host's offers
+       came sooner than before (1.66 against 2.57 cycles after the last beat).
+       Nothing measured in the private path explains the drop. The likely
+       cause is the spread of the test's random traffic, whose draws fall on
+       other cycles once any timing changes (see
+       ``coherent_private_mix_reduced`` under Weaknesses found by reading),
+       but no further seeds were run to show it. With one lane for the even
+       hosts and one for the odd hosts, each host of the reduced build has a
+       lane of its own, and the test's log matches the data buffer before the
+       rewrite line for line, at 97.2%.
 
 Not run
 -------
@@ -341,6 +345,10 @@ Weaknesses found by reading
        port's full rate ask for two lines a cycle and get one. No test runs
        that traffic. The per-pool lanes of the first rewrite had the same total
        of two offers a cycle but could give both to the hosts of one parity.
+       In ``private_accept`` at full size a line's offer comes 1.65 cycles
+       after its last beat on average, against 1.28 with the data buffer's
+       former pick per host, and aggregate delivery is 1.863 lines a cycle
+       against 1.868. The idle added latency stays at 13 cycles.
    * - ``slv_dbuf``
      - The poison record borrows the even hosts' DRS lane for one cycle, so
        a burst of poisoned read lines holds back the even hosts' offers for as
@@ -352,9 +360,8 @@ Weaknesses found by reading
        rewrite, which failed, and the data buffer before it, which passed,
        differed by 6 reads in the mixed window (1,371 against 1,377) and by
        0.6% of the rate in all, and the passing run clears the 97% floor by
-       0.2%. A pass
-       or a failure by that margin therefore says little about the private
-       path.
+       0.2%. A pass or a failure by that margin therefore says little about
+       the private path.
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
