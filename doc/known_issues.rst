@@ -227,9 +227,10 @@ Missed targets
        came sooner than before (1.66 against 2.57 cycles after the last beat).
        Nothing measured in the private path explains the drop. The likely
        cause is the spread of the test's random traffic, whose draws fall on
-       other cycles once any timing changes (see
-       ``coherent_private_mix_reduced`` under Weaknesses found by reading),
-       but no further seeds were run to show it. With one lane for the even
+       other cycles once any timing changes. Over seeds 2 to 10 the per-pool
+       lanes passed the floor more often than the data buffer before them
+       (see ``coherent_private_mix_reduced`` under Weaknesses found by
+       reading). With one lane for the even
        hosts and one for the odd hosts, each host of the reduced build has a
        lane of its own, and the test's log matches the data buffer before the
        rewrite line for line, at 97.2%.
