@@ -361,14 +361,20 @@ Weaknesses found by reading
        rewrite, which failed, and the data buffer before it, which passed,
        differed by 6 reads in the mixed window (1,371 against 1,377) and by
        0.6% of the rate in all, and the passing run clears the 97% floor by
-       0.2%. Seeds 2 to 10 of the same test were run once on each. Seeds 6
-       and 9 stop in the first cycles at the tracker field RAM's
-       same-address assertion on both. Of the other seven, the data buffer
-       before the rewrite, and the current one, which matches it in this
-       build, pass seed 4 only, with mixed delivery down to 89.7% of alone
-       (seed 7). The per-pool lanes pass six of them and fail seed 5 only. A
-       pass or a failure of seed 1 therefore says little about the private
-       path.
+       0.2%. Seeds 2 to 10 of the same test were run once on each. The data
+       buffer before the rewrite, and the current one, which matches it in
+       this build, pass seed 4 only, with mixed delivery down to 89.7% of
+       alone (seed 7). The per-pool lanes pass eight of the nine and fail
+       seed 5 only. A pass or a failure of seed 1 therefore says little about
+       the private path.
+   * - Top-level checks
+     - Run with Verilator's random initial values drawn from seed 6 or 9
+       (``+verilator+seed``, which ``make test`` sets from ``SEED``),
+       ``coherent_private_mix_reduced`` stops at time 5, before the test
+       starts, in the tracker field RAM checker's same-address assertion
+       (seed 6) or the host port checker's REQ credit range assertion
+       (seed 9), with the data buffer before its rewrite as well as the
+       current one. The cause was not looked into.
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
