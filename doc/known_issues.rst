@@ -363,8 +363,8 @@ Weaknesses found by reading
        0.6% of the rate in all, and the passing run clears the 97% floor by
        0.2%. Seeds 2 to 10 of the same test were run once on each. The data
        buffer before the rewrite, and the current one, which matches it in
-       this build, pass seed 4 only, with mixed delivery down to 89.7% of
-       alone (seed 7). The per-pool lanes pass eight of the nine and fail
+       this build, pass seed 4 only, with mixed delivery down to 89.4% of
+       alone (seed 6). The per-pool lanes pass eight of the nine and fail
        seed 5 only. A pass or a failure of seed 1 therefore says little about
        the private path.
    * - Top-level checks
