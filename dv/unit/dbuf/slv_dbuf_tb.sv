@@ -369,22 +369,39 @@ module slv_dbuf_tb
 
   // Check DRS offers and take some of them
   task automatic drive_drs();
+    logic [NUM_HOSTS-1:0] new_offer;
+    logic [NUM_HOSTS-1:0] ready;
+
+    // Find the offers loaded this cycle
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      logic waiting;
+      new_offer[host] = dbuf_hport_drs_valid[host] && !offer_valid_previous[host];
+    end
+
+    // Find each host's lines due for an offer, two cycles after the last beat or the cycle
+    // after the poison record
+    ready = '0;
+    for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
+      if (model_allocated[slot] && model_read[slot] && !model_taken[slot] &&
+          (model_written[slot] == 2'b11) &&
+          (model_poison[slot] ? model_record_seen[slot] && (cycle >= model_record_cycle[slot] + 1) :
+                                (cycle >= model_complete_cycle[slot] + 2))) begin
+        ready[model_host[slot]] = 1'b1;
+      end
+    end
+
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      logic lane_busy;
       hport_dbuf_drs_take[host] = 1'b0;
 
-      // Offer a line two cycles after its last beat, or the cycle after its poison record,
-      // except in the cycle after a take, when the offer register refills
-      waiting = 1'b0;
-      for (int unsigned slot = 0; slot < DBUF_SLOTS; slot++) begin
-        if (model_allocated[slot] && model_read[slot] && (model_host[slot] == host) &&
-            !model_taken[slot] && (model_written[slot] == 2'b11) &&
-            (model_poison[slot] ? model_record_seen[slot] && (cycle >= model_record_cycle[slot] + 1) :
-                                  (cycle >= model_complete_cycle[slot] + 2))) begin
-          waiting = 1'b1;
-        end
+      // Offer a due line except in the cycle after a take, when the offer register refills.
+      // Odd and even hosts have a pick lane each, so a line may also wait while its lane's
+      // pick goes to another host of the same lane, and an even host's line while the poison
+      // record borrows the even lane's read.
+      lane_busy = ((host % 2) == 0) && dbuf_ras_error_valid;
+      for (int unsigned other = 0; other < NUM_HOSTS; other++) begin
+        lane_busy |= (other != host) && ((other % 2) == (host % 2)) && new_offer[other];
       end
-      if (waiting && !dbuf_hport_drs_valid[host] && !take_previous[host]) begin
+      if (ready[host] && !lane_busy && !dbuf_hport_drs_valid[host] && !take_previous[host]) begin
         fail($sformatf("host %0d has a complete line but no DRS offer", host));
       end
 
