@@ -91,6 +91,18 @@ Failing tests
        ``rate x T + burst + 1`` grants did not fire, so the excess arises
        between grant and memory (see ``slv_mport`` under Weaknesses found by
        reading).
+   * - ``drs_take_burst``, ``drs_take_burst_reduced``
+     - The test asks that every host port accept a DRS line of the burst in
+       one cycle. At full size at most 4 of the 8 ports do, and the ports
+       alternate in two groups of 4 over the 8 cycles of the burst. In the
+       reduced build the two ports alternate. Beat 0 of every slot lies in
+       bank ``{slot[1:0], 0}`` at full size and in bank 0 in the reduced
+       build, so at most 4 (reduced 1) first beats can be read in a cycle.
+       The alternation suggests that the burst lines wait in the data
+       buffer, not in the ports' DRS staging, until the link's credits arrive
+       together. That was inferred from the ports and not read in the RTL.
+       Every other check of the test passes: data, the order of the later
+       requests and no BIInv ahead of a reader's data.
    * - ``qos_full_supply_loop``
      - Grant-stage unit test. Over a credit loop of 16 cycles for REQ and 28
        for RWD, host 7 (weight 4) gets 89.9% of its weighted share. Its queue

@@ -15,7 +15,7 @@ device, one host model per host port, one AXI4 memory model per memory port and
 a control interface that carries the clock, the global reset, APB and the
 link-side port reset requests. The tests are methods of a chain of classes,
 one file an area, from ``slv_tb_tests`` (``dv/tb/slv_tb_tests.svh``) to
-``slv_tb_edge_tests`` (``dv/tb/slv_tb_edge_tests.svh``), which the top
+``slv_tb_lane_tests`` (``dv/tb/slv_tb_lane_tests.svh``), which the top
 instantiates. The base class ``slv_tb_env`` holds the APB requester, the
 fabric manager tasks and the final verdict.
 
@@ -38,7 +38,8 @@ fabric manager tasks and the final verdict.
        and spends that credit. Can send a different header on RWD beat 1,
        which the device must ignore. Counts DRS beats, RWD beats and NDR
        messages for the rate figures. A test can hold back the link's grants
-       of one channel until a chosen cycle.
+       of one channel until a chosen cycle and read how many credits of each
+       channel the device holds.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
@@ -55,7 +56,9 @@ fabric manager tasks and the final verdict.
        the last R beat of each port fall in one chosen cycle. A test can also
        fail every host AR or AW of a channel line while a host write of that
        line, or for an AW a host read of it, is outstanding, because the
-       memory may complete the two in either order.
+       memory may complete the two in either order. While a test asks for it,
+       the model keeps the cycle, port and address of every host B handshake
+       and last R beat.
    * - Error injection
      - ``dv/tb/slv_tb_mem.sv``
      - SLVERR on one or both R beats for a set of channel lines, BRESP SLVERR
@@ -346,6 +349,22 @@ and directed case of the specification.
        Every read matches the reference model, every tag is answered once,
        and the last write of the line in allocation order is read back.
      - passes
+   * - ``completion_storm``, ``_reduced``
+     - For at least 800 cycles in each pipeline, and until the pipeline has
+       answered 1,000 requests, every memory port's read data and write
+       responses for lines of that pipeline are held for 40 cycles and then
+       released together for 24. Random hosts, each sending in 80% of
+       the turns at a random rate, read and write hot lines of a block that
+       every host owns (so reads and writes of one line from several hosts
+       chain behind each other), cooler lines of that block and lines of
+       their own blocks. Four reads on the drained device follow.
+     - More than two host completions reach the pipeline's lines in one cycle
+       at the memory ports (the test logs the largest number). No host AR or
+       AW of a line goes out while a write of that line is outstanding at
+       memory. Every response matches the reference model and every tag is
+       answered once. The idle added latency, measured as ``private_accept``
+       measures it, is at most 14 cycles.
+     - passes
    * - ``one_token_two_pipes``
      - One token and requests in both pipelines, a host streaming into one
        pipeline at a quarter token a cycle
@@ -448,6 +467,24 @@ still to come.
      - RELEASE of a shared block under traffic, flushed before it is
        sanitized, and the next owner reads zeros
      - passes
+   * - ``drs_take_burst``, ``_reduced``
+     - Four fresh lines of one pipeline per host, each given a value of its
+       own by an RdE, a store and a WrBack. The device's DRS credits are
+       spent and the link's grants held, then every host reads its lines with
+       RdS and RdE while memory holds the data. Behind each read, the next
+       host sends RdE for the line (and stores and writes back once it is
+       answered) and the host after it sends RdS. Memory releases the data
+       on every port in one cycle, and every host gets its DRS credits in one
+       cycle. Two rounds in each pipeline. In the reduced build the last RdS
+       comes from the first reader, which sends it once its own read is
+       answered.
+     - Every host port accepts a DRS line of the burst in the same cycle,
+       and the test logs how many ports accept one in each cycle. Each read
+       returns its line's value, every later request completes after the
+       earlier read's data, and no BIInv reaches a reader before that data
+       (the test logs how many readers received one after it).
+       Every fill and copy matches the reference model.
+     - fails (see Known issues)
 
 The snoop filter has a unit testbench of its own in ``dv/unit/sf``. It plays
 the tracker and the hosts at the filter's ports, and its reference model
@@ -1315,7 +1352,7 @@ asks for are listed in Formal proofs and in Coherence models.
    * - Aggregate delivery of at least 1.8 lines a cycle
      - ``private_accept``
    * - Idle added latency of at most 14 cycles
-     - ``private_accept``
+     - ``private_accept``, and ``completion_storm`` after its storms
    * - MOVE under traffic: in-flight requests of the losing host complete or
        get an access error, its later requests are refused, the gaining host
        reads zeros

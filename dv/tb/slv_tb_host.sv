@@ -573,6 +573,9 @@ module slv_tb_host
         bisnp_credit <= 1'b0;
       end
     end
+
+    // Mirror the credits the device holds
+    foreach (link_held[channel]) ctl.device_credits[channel] = link_held[channel];
   end
 
 endmodule

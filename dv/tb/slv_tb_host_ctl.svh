@@ -32,6 +32,8 @@ class slv_tb_host_ctl;
   localparam int LINK_DRS = 1;
   localparam int LINK_BISNP = 2;
   longint link_hold_until[3];
+  // Link credits that the device holds, by channel
+  int device_credits[3];
   int overrun_requests;
   int rwd_overrun_requests;
   int birsp_overrun_requests;
@@ -95,6 +97,7 @@ class slv_tb_host_ctl;
     link_drs_credits = 16;
     link_bisnp_credits = 8;
     foreach (link_hold_until[channel]) link_hold_until[channel] = 0;
+    foreach (device_credits[channel]) device_credits[channel] = 0;
     overrun_requests = 0;
     rwd_overrun_requests = 0;
     birsp_overrun_requests = 0;

@@ -281,6 +281,8 @@ module slv_tb_mem
         if (--write_ids[response.id] == 0) write_ids.delete(response.id);
         if (!response.id[ID_RAS_BIT] && --lines_writing[line] == 0) lines_writing.delete(line);
         if (mem_ctl.first_b_cycle[PORT] < 0) mem_ctl.first_b_cycle[PORT] = cycle;
+        if (mem_ctl.keep_completions && !response.id[ID_RAS_BIT])
+          mem_ctl.completions.push_back('{cycle: cycle, port: PORT, addr: response.addr, write: 1'b1});
         mem_ctl.outstanding[PORT]--;
         model.on_mem_write(PORT, response.addr, response.data, response.poison, error,
                            response.id[ID_RAS_BIT], cycle);
@@ -309,6 +311,8 @@ module slv_tb_mem
           line = burst.addr >> LINE_SHIFT;
           if (!burst.id[ID_RAS_BIT] && --lines_reading[line] == 0) lines_reading.delete(line);
           if (mem_ctl.first_r_done_cycle[PORT] < 0) mem_ctl.first_r_done_cycle[PORT] = cycle;
+          if (mem_ctl.keep_completions && !burst.id[ID_RAS_BIT])
+            mem_ctl.completions.push_back('{cycle: cycle, port: PORT, addr: burst.addr, write: 1'b0});
           if (burst.id[ID_RAS_BIT]) model.ras.on_scrub_done(PORT, cycle);
           model.load.on_complete(PORT, burst.id, 1'b0, cycle);
           mem_ctl.outstanding[PORT]--;

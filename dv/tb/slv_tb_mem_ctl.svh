@@ -37,6 +37,16 @@ class slv_tb_mem_ctl;
   longint first_r_done_cycle[MAX_MPORTS];
   int line_overlaps;
 
+  // Host completions handed over at the ports, kept while a test asks for them
+  typedef struct {
+    longint cycle;
+    int port;
+    longint addr;
+    bit write;
+  } completion_t;
+  bit keep_completions;
+  completion_t completions[$];
+
   // Lines a test places in memory, by channel key, taken by the port at its next cycle
   slv_line_t preload[longint];
 
@@ -52,6 +62,7 @@ class slv_tb_mem_ctl;
     error_beats = 0;
     r_gap_percent = 0;
     check_line_overlap = 1'b0;
+    keep_completions = 1'b0;
     line_overlaps = 0;
     read_errors = 0;
     write_errors = 0;

@@ -40,5 +40,6 @@ package slv_tb_pkg;
   `include "slv_tb_port_tests.svh"
   `include "slv_tb_perf_tests.svh"
   `include "slv_tb_edge_tests.svh"
+  `include "slv_tb_lane_tests.svh"
 
 endpackage
