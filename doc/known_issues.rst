@@ -95,6 +95,18 @@ Failing tests
        the check allows 24.66 and 27.89 plus burst, token and path delay, and
        host 2 passes. The data buffer before its rewrite gave 87 against 81.28
        and 24 against 18.16 in the same run, with host 2 passing.
+   * - ``drs_take_burst``, ``drs_take_burst_reduced``
+     - The test asks that every host port accept a DRS line of the burst in
+       one cycle. At full size at most 4 of the 8 ports do, and the ports
+       alternate in two groups of 4 over the 8 cycles of the burst. In the
+       reduced build the two ports alternate. Beat 0 of every slot lies in
+       bank ``{slot[1:0], 0}`` at full size and in bank 0 in the reduced
+       build, so at most 4 (reduced 1) first beats can be read in a cycle.
+       The alternation suggests that the burst lines wait in the data
+       buffer, not in the ports' DRS staging, until the link's credits arrive
+       together. That was inferred from the ports and not read in the RTL.
+       Every other check of the test passes: data, the order of the later
+       requests and no BIInv ahead of a reader's data.
    * - ``qos_full_supply_loop``
      - Grant-stage unit test. Over a credit loop of 16 cycles for REQ and 28
        for RWD, host 7 (weight 4) gets 89.9% of its weighted share. Its queue
