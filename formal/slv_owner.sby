@@ -21,10 +21,10 @@ move_cover: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
-move: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
-move_cover: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER -D SLV_OWNER_FORMAL_COVER --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
-cover: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER -D SLV_OWNER_FORMAL_COVER -D SLV_OWNER_FORMAL_WRITES --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
+prove: read_slang --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_ffs_index.sv slv_rr_arb.sv slv_rr_pick.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
+move: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_ffs_index.sv slv_rr_arb.sv slv_rr_pick.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
+move_cover: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER -D SLV_OWNER_FORMAL_COVER --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_ffs_index.sv slv_rr_arb.sv slv_rr_pick.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
+cover: read_slang -D SLV_OWNER_FORMAL_SCRIPT -D SLV_OWNER_FORMAL_EAGER -D SLV_OWNER_FORMAL_COVER -D SLV_OWNER_FORMAL_WRITES --top slv_owner_formal slv_pkg.sv slv_ffs.sv slv_ffs_index.sv slv_rr_arb.sv slv_rr_pick.sv slv_fifo.sv slv_ram_1p.sv slv_ram_1r1w.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_decode.sv slv_dcm.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_dbuf_bank.sv slv_dbuf.sv slv_mport_write.sv slv_mport_read.sv slv_mport.sv slv_owner_formal.sv
 prep -flatten -top slv_owner_formal
 memory_map
 opt -fast
@@ -45,7 +45,9 @@ cover: opt_clean
 [files]
 rtl/slv_pkg.sv
 rtl/common/slv_ffs.sv
+rtl/common/slv_ffs_index.sv
 rtl/common/slv_rr_arb.sv
+rtl/common/slv_rr_pick.sv
 rtl/common/slv_fifo.sv
 rtl/common/slv_ram_1p.sv
 rtl/common/slv_ram_1r1w.sv

@@ -14,7 +14,7 @@ prove: abc scorr; dc2; bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top slv_trk_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_ram_1r1w.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_trk_formal.sv
+read_slang --top slv_trk_formal slv_pkg.sv slv_ffs.sv slv_ffs_index.sv slv_rr_arb.sv slv_rr_pick.sv slv_ram_1r1w.sv slv_trk_issue.sv slv_trk_resp.sv slv_trk_entry.sv slv_trk_order.sv slv_trk_evict.sv slv_trk_lookup.sv slv_trk_retire.sv slv_trk_account.sv slv_trk_alloc.sv slv_trk_event.sv slv_trk_table.sv slv_trk_payload.sv slv_trk.sv slv_trk_formal.sv
 prep -flatten -top slv_trk_formal
 memory_map
 opt -fast
@@ -23,7 +23,9 @@ async2sync
 [files]
 rtl/slv_pkg.sv
 rtl/common/slv_ffs.sv
+rtl/common/slv_ffs_index.sv
 rtl/common/slv_rr_arb.sv
+rtl/common/slv_rr_pick.sv
 rtl/common/slv_ram_1r1w.sv
 rtl/trk/slv_trk_issue.sv
 rtl/trk/slv_trk_resp.sv

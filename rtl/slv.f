@@ -2,12 +2,14 @@ rtl/slv_pkg.sv
 rtl/common/slv_credit_rx.sv
 rtl/common/slv_credit_tx.sv
 rtl/common/slv_ffs.sv
+rtl/common/slv_ffs_index.sv
 rtl/common/slv_fifo.sv
 rtl/common/slv_ram_1p.sv
 rtl/common/slv_ram_1r1w.sv
 rtl/common/slv_record_queue.sv
 rtl/common/slv_reset_sync.sv
 rtl/common/slv_rr_arb.sv
+rtl/common/slv_rr_pick.sv
 rtl/hport/slv_hport_credit.sv
 rtl/hport/slv_hport_egress.sv
 rtl/hport/slv_hport_ingress.sv

@@ -44,6 +44,12 @@ TASKS = {
     "slv_rr_bound/n3":                     (("full", "ci"),   120,     1),
     "slv_rr_bound/n4":                     (("full", "ci"),   120,     1),
     "slv_rr_bound/n12":                    (("full", "ci"),   120,     1),
+    "slv_pick_equiv/n4":                   (("full", "ci"),   120,     1),
+    "slv_pick_equiv/n8":                   (("full", "ci"),   120,     1),
+    "slv_pick_equiv/n16":                  (("full", "ci"),   120,     1),
+    "slv_pick_equiv/n32":                  (("full", "ci"),   120,     1),
+    "slv_pick_equiv/n64":                  (("full", "ci"),   120,     2),
+    "slv_pick_equiv/n128":                 (("full", "ci"),   120,     3),
 }
 
 TOOLS = ("sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla")

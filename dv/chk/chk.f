@@ -16,6 +16,7 @@ dv/chk/slv_qos_binds.sv
 dv/chk/slv_decode_chk.sv
 dv/chk/slv_decode_binds.sv
 dv/chk/slv_trk_chk.sv
+dv/chk/slv_trk_account_chk.sv
 dv/chk/slv_trk_binds.sv
 dv/chk/slv_dcm_chk.sv
 dv/chk/slv_ras_chk.sv

@@ -86,3 +86,29 @@ bind slv_trk slv_trk_chk #(
     .record_hold            (u_evict.hold_q),
     .record_watch           (u_evict.watch_q)
 );
+
+// Round-robin checker on the tracker's index-only picks, with the grant decoded from the index
+bind slv_rr_pick slv_rr_arb_chk #(
+    .N(N)
+) u_slv_rr_pick_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .arb_req        (pick_req),
+    .arb_advance    (pick_advance),
+    .arb_grant      ({{(N - 1) {1'b0}}, pick_valid} << pick_idx),
+    .arb_grant_idx  (pick_idx),
+    .arb_grant_valid(pick_valid)
+);
+
+bind slv_trk slv_trk_account_chk #(
+    .ENTRIES  (ENTRIES),
+    .NUM_HOSTS(NUM_HOSTS)
+) u_slv_trk_account_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .alloc_fire    (alloc_fire_a),
+    .alloc_host    (dec_trk_req.host),
+    .entry_owned   (entry_owned),
+    .entry_host    (entry_host),
+    .trk_hport_busy(trk_hport_busy)
+);

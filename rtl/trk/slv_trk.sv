@@ -633,7 +633,6 @@ module slv_trk
       .clk                     (clk),
       .rst_n                   (rst_n),
       .entry_owned             (entry_owned),
-      .entry_host              (entry_host),
       .entry_generation        (entry_generation),
       .alloc_fire              (alloc_fire_a),
       .alloc_host              (dec_trk_req.host),

@@ -11,9 +11,8 @@ module slv_trk_account
     input logic rst_n,
 
     // Entry table view (an eviction entry belongs to no host or generation)
-    input logic [ENTRIES-1:0]             entry_owned,
-    input logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
-    input logic [ENTRIES-1:0]             entry_generation,
+    input logic [ENTRIES-1:0] entry_owned,
+    input logic [ENTRIES-1:0] entry_generation,
 
     // Allocations
     input logic              alloc_fire,
@@ -34,6 +33,7 @@ module slv_trk_account
 );
 
   localparam int unsigned FREE_SUM_W = $clog2(FREES + NUM_HOSTS + 2);
+  localparam int unsigned HOST_COUNT_W = $clog2(ENTRIES + 1);
 
   // Count frees per host
   logic [NUM_HOSTS-1:0][3:0] free_count_e;
@@ -80,24 +80,38 @@ module slv_trk_account
 
   assign trk_qos_occupancy = occupancy_q;
 
-  // Report busy hosts and generations, counting the entry being allocated
+  // Count each host's entries from its allocations and reported frees
+  // The frees above name the host of every entry that leaves, so the count equals the host's
+  // entries without a compare of every entry's host.
   logic [NUM_HOSTS-1:0] host_busy;
   logic [NUM_HOSTS-1:0] host_busy_q;
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host_count
+    logic host_alloc;
+    logic [HOST_COUNT_W-1:0] host_count_q;
+
+    assign host_alloc = alloc_fire && (alloc_host == HOST_W'(host));
+    assign host_busy[host] = (host_count_q != '0) || host_alloc;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        host_count_q <= '0;
+      end else if (host_alloc || (free_count_e[host] != '0)) begin
+        host_count_q <= host_count_q + HOST_COUNT_W'(host_alloc) -
+            HOST_COUNT_W'(free_count_e[host]);
+      end
+    end
+  end
+
+  // Report busy generations, counting the entry being allocated
   logic [1:0] generation_busy;
   logic [1:0] generation_busy_q;
 
   always_comb begin
-    host_busy = '0;
     generation_busy = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      host_busy |= NUM_HOSTS'(entry_owned[entry]) << entry_host[entry];
       if (entry_owned[entry]) begin
         generation_busy[entry_generation[entry]] = 1'b1;
-      end
-    end
-    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      if (alloc_fire && (alloc_host == HOST_W'(host))) begin
-        host_busy[host] = 1'b1;
       end
     end
     if (alloc_fire) begin

@@ -82,10 +82,6 @@ module slv_trk_issue
   logic [LOCAL_W-1:0] release_index_r;
   logic [ENTRIES-1:0] release_onehot_r;
   logic [ENTRIES-1:0] pick_request_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] pick_grant_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOCAL_W-1:0] pick_index_p;
   logic pick_valid_p;
 
@@ -97,16 +93,15 @@ module slv_trk_issue
 
   assign pick_request_p = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot_r;
 
-  slv_rr_arb #(
+  slv_rr_pick #(
       .N(ENTRIES)
   ) u_release_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (pick_request_p),
-      .arb_advance    (issue_ram_grant),
-      .arb_grant      (pick_grant_p),
-      .arb_grant_idx  (pick_index_p),
-      .arb_grant_valid(pick_valid_p)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_req    (pick_request_p),
+      .pick_advance(issue_ram_grant),
+      .pick_idx    (pick_index_p),
+      .pick_valid  (pick_valid_p)
   );
 
   logic issue_ram_ren_p;

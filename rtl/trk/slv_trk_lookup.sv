@@ -70,10 +70,6 @@ module slv_trk_lookup
 
   // Pick a waiting WrBack or eviction
   logic [ENTRIES-1:0] wrback_request_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] wrback_grant_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOCAL_W-1:0] wrback_pick_p;
   logic wrback_pick_valid_p;
   logic wrback_wants_ram_p;
@@ -81,16 +77,15 @@ module slv_trk_lookup
 
   assign wrback_request_p = entry_wrback_candidate;
 
-  slv_rr_arb #(
+  slv_rr_pick #(
       .N(ENTRIES)
   ) u_wrback_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (wrback_request_p),
-      .arb_advance    (wrback_go_p),
-      .arb_grant      (wrback_grant_p),
-      .arb_grant_idx  (wrback_pick_p),
-      .arb_grant_valid(wrback_pick_valid_p)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_req    (wrback_request_p),
+      .pick_advance(wrback_go_p),
+      .pick_idx    (wrback_pick_p),
+      .pick_valid  (wrback_pick_valid_p)
   );
 
   // An eviction keeps its victim line in flops and needs no payload read
@@ -100,26 +95,21 @@ module slv_trk_lookup
 
   // Pick a read at the head of its line
   logic [ENTRIES-1:0] read_request_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] read_grant_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOCAL_W-1:0] read_pick_p;
   logic read_pick_valid_p;
   logic read_go_p;
 
   assign read_request_p = entry_read_candidate;
 
-  slv_rr_arb #(
+  slv_rr_pick #(
       .N(ENTRIES)
   ) u_read_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (read_request_p),
-      .arb_advance    (read_go_p),
-      .arb_grant      (read_grant_p),
-      .arb_grant_idx  (read_pick_p),
-      .arb_grant_valid(read_pick_valid_p)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_req    (read_request_p),
+      .pick_advance(read_go_p),
+      .pick_idx    (read_pick_p),
+      .pick_valid  (read_pick_valid_p)
   );
 
   assign read_go_p = read_pick_valid_p && read_open_l && lookup_ram_grant && !wrback_wants_ram_p;

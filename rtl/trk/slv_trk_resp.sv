@@ -72,19 +72,14 @@ module slv_trk_resp
   logic [LOCAL_W-1:0] error_index_r;
   logic error_found_p;
   logic [LOCAL_W-1:0] error_pick_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the one-hot vector.
-  logic [ENTRIES-1:0] error_pick_onehot_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic error_ram_ren_p;
 
-  slv_ffs #(
+  slv_ffs_index #(
       .N(ENTRIES)
   ) u_error_ffs (
-      .ffs_in    (entry_error_pending),
-      .ffs_valid (error_found_p),
-      .ffs_idx   (error_pick_p),
-      .ffs_onehot(error_pick_onehot_p)
+      .ffs_in   (entry_error_pending),
+      .ffs_valid(error_found_p),
+      .ffs_idx  (error_pick_p)
   );
 
   assign error_ram_want  = error_found_p && !error_busy_r;
@@ -132,19 +127,24 @@ module slv_trk_resp
     end
   end
 
-  slv_rr_arb #(
+  slv_rr_pick #(
       .N(ENTRIES)
   ) u_pick_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (pick_request_p),
-      .arb_advance    (pick_fire_p),
-      .arb_grant      (pick_grant_p),
-      .arb_grant_idx  (pick_index_p),
-      .arb_grant_valid(pick_found_p)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_req    (pick_request_p),
+      .pick_advance(pick_fire_p),
+      .pick_idx    (pick_index_p),
+      .pick_valid  (pick_found_p)
   );
 
   assign pick_fire_p = pick_found_p && !error_ram_ren_p && !release_fire_p;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      pick_grant_p[entry] = (pick_index_p == LOCAL_W'(entry));
+    end
+  end
 
   // Mark picked entries until their take frees them
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,7 +3,9 @@ rtl/common/slv_ram_1p.sv
 rtl/common/slv_ram_1r1w.sv
 rtl/common/slv_fifo.sv
 rtl/common/slv_rr_arb.sv
+rtl/common/slv_rr_pick.sv
 rtl/common/slv_ffs.sv
+rtl/common/slv_ffs_index.sv
 rtl/common/slv_credit_rx.sv
 rtl/common/slv_credit_tx.sv
 rtl/common/slv_reset_sync.sv
@@ -28,6 +30,7 @@ dv/chk/slv_ram_1p_chk.sv
 dv/chk/slv_ram_1r1w_chk.sv
 dv/chk/slv_common_binds.sv
 dv/chk/slv_trk_chk.sv
+dv/chk/slv_trk_account_chk.sv
 dv/chk/slv_trk_binds.sv
 dv/unit/trk/slv_trk_tb.sv
 dv/unit/trk/slv_trk_tb_full.sv
