@@ -60,20 +60,19 @@ module slv_trk_issue
 
   assign issue_free_i = !issue_valid_i || issue_fire_i;
 
-  // Sort released entries by port
+  // Find released entries whose port is open, and those of the new request's port
   logic [ENTRIES-1:0] entry_port_open;
-  logic [NUM_MPORTS-1:0] released_any;
+  logic [ENTRIES-1:0] entry_fresh_port_a;
 
   always_comb begin
     entry_port_open = '0;
-    released_any = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
         if (entry_mport[entry] == MPORT_W'(port)) begin
           entry_port_open[entry] = port_open[port];
-          released_any[port] = released_any[port] || entry_candidate[entry];
         end
       end
+      entry_fresh_port_a[entry] = entry_candidate[entry] && (entry_mport[entry] == fresh_mport);
     end
   end
 
@@ -135,14 +134,14 @@ module slv_trk_issue
   // Take the port and request fields of a released entry from its payload read
   assign release_port_r = ram_mport;
 
+  assign fresh_port_released_a = (entry_fresh_port_a != '0);
+
   always_comb begin
     fresh_port_open_a = 1'b0;
     release_port_open_r = 1'b0;
-    fresh_port_released_a = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       if (fresh_mport == MPORT_W'(port)) begin
         fresh_port_open_a = port_open[port];
-        fresh_port_released_a = released_any[port];
       end
       if (release_port_r == MPORT_W'(port)) begin
         release_port_open_r = port_open[port];
