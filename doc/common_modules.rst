@@ -278,6 +278,43 @@ Find first set
      - ``N``
      - Lowest set bit alone
 
+Index-only pick
+---------------
+
+``slv_ffs_index`` and ``slv_rr_pick`` give the same index and valid outputs as ``slv_ffs`` and ``slv_rr_arb``, without the one-hot vector. Use them where a pick is only read by its index, such as a RAM read address. The find-first tree merges pairs upward and takes the lower half's index when that half has a request, so no one-hot vector is built on the way. Because every module is mapped on its own, an unused one-hot output still costs its cells, and the index-only forms leave it out. At 128 requesters ``slv_rr_pick`` maps to 1,130 cells where ``slv_rr_arb`` maps to 1,682, and ``slv_ffs_index`` to 397 cells where ``slv_ffs`` maps to 602.
+
+``formal/slv_pick_equiv.sby`` proves by induction that each index-only form gives the same outputs as its full form, and that both round-robin pointers stay equal, at 4, 8, 16, 32, 64 and 128 requesters. When no bit is set, ``ffs_idx`` is all ones in both forms.
+
+.. list-table:: ``slv_rr_pick`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and reset
+   * - ``pick_req``
+     - in
+     - ``N``
+     - Requests
+   * - ``pick_advance``
+     - in
+     - 1
+     - Move the pointer past this cycle's winner
+   * - ``pick_idx``
+     - out
+     - ``$clog2(N)``
+     - Index of the picked requester, meaningful while ``pick_valid`` is high
+   * - ``pick_valid``
+     - out
+     - 1
+     - Any request present
+
+``slv_ffs_index`` has the ports of ``slv_ffs`` without ``ffs_onehot``.
+
 Credit channel
 --------------
 
@@ -396,7 +433,7 @@ Checkers
    * - ``slv_fifo_chk``
      - ``fifo_count`` never exceeds ``DEPTH`` and follows every push and pop. ``in_ready`` is high exactly when the FIFO is not full and ``out_valid`` exactly when it is not empty. ``out_data`` and ``out_valid`` hold while ``out_ready`` is low.
    * - ``slv_rr_arb_chk``
-     - The grant is one-hot or zero, a subset of the requests, and matches ``arb_grant_idx``. ``arb_grant_valid`` is high exactly when a request is present. A waiting requester is passed over fewer than ``N`` times.
+     - The grant is one-hot or zero, a subset of the requests, and matches ``arb_grant_idx``. ``arb_grant_valid`` is high exactly when a request is present. A waiting requester is passed over fewer than ``N`` times. ``dv/chk/slv_trk_binds.sv`` also binds it to every ``slv_rr_pick``, with the grant decoded from ``pick_idx``.
    * - ``slv_rr_bound_chk``
      - Bound by the data buffer banks and the memory ports on their own request and grant vectors, so that it does not depend on the arbiter's ``arb_advance``. A requester is passed over at most ``N`` - 1 times before its own grant, counting the grants to others in cycles where it asks. A grant made while it does not ask starts the count again. ``formal/slv_rr_bound.sby`` proves the bound for ``slv_rr_arb`` with its pointer moving on every grant, at 2, 3, 4 and 12 requesters.
    * - ``slv_credit_rx_chk``

@@ -1145,7 +1145,9 @@ Frees come back as per-host counts: the tracker counts an entry at a private
 read's completion, when a coherent read's DRS line is taken or when an NDR is
 taken, and the data buffer counts a slot when it is released, or when the
 last beat of a write slot whose release it held is written. Both counts are registered in their source and again in the grant
-stage.
+stage. The tracker also keeps, for each host, the number of its
+entries from these frees and its allocations. That number gives the host's
+busy flag, ``trk_hport_busy``, so no stage compares the host of every entry.
 
 A host is charged the larger of its use and its minimum. The unused part of a
 reservation thus stays out of the shared pool. With ``S`` the sum of the

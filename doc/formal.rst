@@ -4,7 +4,8 @@ Formal proofs
 Six SymbiYosys jobs prove the ordering and ownership rules of the host port,
 the grant stage, the tracker, the data buffer, the snoop filter and the block
 owner sets at a small size. A seventh proves the round-robin bound that
-``slv_rr_bound_chk`` checks in simulation. Each unit is proved alone inside a harness
+``slv_rr_bound_chk`` checks in simulation, and an eighth proves that the
+index-only find-first and round-robin picks equal their full forms. Each unit is proved alone inside a harness
 (``formal/slv_<unit>_formal.sv``) that drives its inputs freely under the
 assumptions listed below, keeps shadow state built from the unit's ports, and
 states each property as an immediate assertion of one expression. Yosys reads
@@ -169,6 +170,17 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - none
      - PASS
      - about 1 s for the four tasks
+   * - ``slv_ffs_index`` and ``slv_rr_pick`` give the index and valid
+       outputs of ``slv_ffs`` and ``slv_rr_arb`` from the same inputs, and
+       the two round-robin pointers stay equal. The CPU time is from its own
+       run of ``make formal FORMAL_TASKS=slv_pick_equiv``
+     - ``slv_rr_pick``
+     - N 4, 8, 16, 32, 64 and 128, requests, advance and reset free
+     - smtbmc yices
+     - unbounded (k-induction)
+     - 4
+     - PASS
+     - about 5 s for the six tasks
    * - A REQ grant never takes an entry or slot of the RWD reserve, and an
        RWD grant never exceeds the pool
      - ``slv_qos``

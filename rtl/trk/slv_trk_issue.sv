@@ -137,7 +137,7 @@ module slv_trk_issue
   assign fresh_port_released_a = (entry_fresh_port_a != '0);
 
   always_comb begin
-    fresh_port_open_a = 1'b0;
+    fresh_port_open_a   = 1'b0;
     release_port_open_r = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       if (fresh_mport == MPORT_W'(port)) begin
