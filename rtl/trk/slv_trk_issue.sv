@@ -60,20 +60,19 @@ module slv_trk_issue
 
   assign issue_free_i = !issue_valid_i || issue_fire_i;
 
-  // Sort released entries by port
+  // Find released entries whose port is open, and those of the new request's port
   logic [ENTRIES-1:0] entry_port_open;
-  logic [NUM_MPORTS-1:0] released_any;
+  logic [ENTRIES-1:0] entry_fresh_port_a;
 
   always_comb begin
     entry_port_open = '0;
-    released_any = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
         if (entry_mport[entry] == MPORT_W'(port)) begin
           entry_port_open[entry] = port_open[port];
-          released_any[port] = released_any[port] || entry_candidate[entry];
         end
       end
+      entry_fresh_port_a[entry] = entry_candidate[entry] && (entry_mport[entry] == fresh_mport);
     end
   end
 
@@ -82,10 +81,6 @@ module slv_trk_issue
   logic [LOCAL_W-1:0] release_index_r;
   logic [ENTRIES-1:0] release_onehot_r;
   logic [ENTRIES-1:0] pick_request_p;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The index output is used instead of the grant vector.
-  logic [ENTRIES-1:0] pick_grant_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LOCAL_W-1:0] pick_index_p;
   logic pick_valid_p;
 
@@ -97,16 +92,15 @@ module slv_trk_issue
 
   assign pick_request_p = entry_candidate & entry_port_open & ~entry_hold & ~release_onehot_r;
 
-  slv_rr_arb #(
+  slv_rr_pick #(
       .N(ENTRIES)
   ) u_release_arb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .arb_req        (pick_request_p),
-      .arb_advance    (issue_ram_grant),
-      .arb_grant      (pick_grant_p),
-      .arb_grant_idx  (pick_index_p),
-      .arb_grant_valid(pick_valid_p)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_req    (pick_request_p),
+      .pick_advance(issue_ram_grant),
+      .pick_idx    (pick_index_p),
+      .pick_valid  (pick_valid_p)
   );
 
   logic issue_ram_ren_p;
@@ -140,14 +134,14 @@ module slv_trk_issue
   // Take the port and request fields of a released entry from its payload read
   assign release_port_r = ram_mport;
 
+  assign fresh_port_released_a = (entry_fresh_port_a != '0);
+
   always_comb begin
-    fresh_port_open_a = 1'b0;
+    fresh_port_open_a   = 1'b0;
     release_port_open_r = 1'b0;
-    fresh_port_released_a = 1'b0;
     for (int unsigned port = 0; port < NUM_MPORTS; port++) begin
       if (fresh_mport == MPORT_W'(port)) begin
         fresh_port_open_a = port_open[port];
-        fresh_port_released_a = released_any[port];
       end
       if (release_port_r == MPORT_W'(port)) begin
         release_port_open_r = port_open[port];
