@@ -906,8 +906,7 @@ frees without host credit, and the oldest request of a line has no blocker.
    * - Link
      - ``_c``
      - Tail and open WrBacks of the previous allocation found and linked, a
-       WrBack put in front of the oldest unissued entry, eviction holds
-       cancel a pick
+       WrBack put in front of the oldest unissued entry
    * - Eviction allocate
      - ``_v``
      - Eviction entry taken in the cycle after an ``SF_EVICT`` outcome

@@ -383,7 +383,6 @@ module slv_trk
   logic [ENTRIES-1:0] evict_alloc_set_v;
   order_key_t evict_alloc_key_v;
   logic [HOST_W-1:0] evict_alloc_host_v;
-  logic [ENTRIES-1:0] evict_raise_c;
   logic [ENTRIES-1:0] evict_held;
   logic [ENTRIES-1:0] evict_wait;
   logic [EVICT_RESERVE-1:0] record_valid;
@@ -422,7 +421,6 @@ module slv_trk
       .evict_alloc_set    (evict_alloc_set_v),
       .evict_alloc_key    (evict_alloc_key_v),
       .evict_alloc_host   (evict_alloc_host_v),
-      .evict_raise        (evict_raise_c),
       .evict_held         (evict_held),
       .evict_wait         (evict_wait),
       .evict_retire       (evict_retire_e),
@@ -449,7 +447,7 @@ module slv_trk
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_candidate(entry_candidate),
-      .entry_hold     (wrback_pick_hold_c | evict_raise_c),
+      .entry_hold     (wrback_pick_hold_c),
       .entry_mport    (entry_mport),
       .issue_ram_want (issue_ram_want_p),
       .issue_ram_grant(issue_ram_grant_p),

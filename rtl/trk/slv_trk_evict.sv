@@ -49,7 +49,6 @@ module slv_trk_evict
     output logic [ HOST_W-1:0] evict_alloc_host,
 
     // Entries held by an eviction, and evictions that wait for older entries
-    output logic [ENTRIES-1:0] evict_raise,
     output logic [ENTRIES-1:0] evict_held,
     output logic [ENTRIES-1:0] evict_wait,
 
@@ -144,15 +143,6 @@ module slv_trk_evict
   // Wait for passed entries and WrBacks, and hold the others except the requester
   assign passed_match_v = victim_match_v & (entry_passed | entry_wrback);
   assign raise_match_v  = victim_match_v & ~entry_passed & ~entry_wrback & ~requester_onehot_v;
-
-  // Cancel a pick of a held entry that is loading in the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_raise <= '0;
-    end else begin
-      evict_raise <= raise_match_v & {ENTRIES{request_valid_v}};
-    end
-  end
 
   // A request allocated in the same cycle is not in the compare, so pair it here: a WrBack is
   // waited for by the eviction and any other request is held by it
