@@ -199,6 +199,14 @@ module slv_trk_chk
     end
   end
 
+  // Find every watched entry woken once it is free, because an eviction's wait reads only woken
+  for (genvar record = 0; record < EVICT_RESERVE; record++) begin : g_watch_woken
+    watch_free_woken :
+    assert property ((record_watch[record] & entry_free & ~entry_woken) == '0)
+    else $error("eviction record %0d watches free entries %h that are not woken", record,
+                record_watch[record] & entry_free & ~entry_woken);
+  end
+
   // Free only valid entries
   logic [ENTRIES-1:0] issued_read;
   logic [ENTRIES-1:0] issued_write;

@@ -290,16 +290,18 @@ module slv_trk_evict
       end
     end
 
-    // Register the wait to keep the reduction off the lookup pick
-    assign watch_left = watch_q[record] & entry_valid & ~entry_woken;
+    // Register the wait to keep the reduction off the lookup pick. A WrBack watched from this
+    // cycle counts at once, because its entry is not yet in the reduction. An entry is woken
+    // before or as it is freed, so a free entry never counts.
+    assign watch_left = watch_q[record] & ~entry_woken;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_q[record] <= 1'b0;
       end else if (record_load) begin
-        wait_q[record] <= (watch_next != '0);
+        wait_q[record] <= (passed_match_v != '0) || watch_alloc;
       end else begin
-        wait_q[record] <= (watch_left != '0) || ((watch_next & ~watch_q[record]) != '0);
+        wait_q[record] <= (watch_left != '0) || watch_alloc;
       end
     end
   end
