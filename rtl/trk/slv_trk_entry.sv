@@ -336,14 +336,17 @@ module slv_trk_entry
 
   assign entry_release_pending = release_pending_q;
 
-  // Record the response status. It is read only for an entry in the NDR state, which always
-  // loads it first, so it needs no reset.
+  // Record the response status
   status_e status_q;
 
-  always_ff @(posedge clk) begin
-    if (alloc_set || write_done || (result_hit && result_refuse)) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= STATUS_OK;
+    end else if (start || write_done || (result_hit && result_refuse)) begin
       if (alloc_set) begin
         status_q <= alloc_status;
+      end else if (evict_alloc_set) begin
+        status_q <= STATUS_OK;
       end else if (write_done) begin
         status_q <= write_error ? STATUS_WRITE_ERR : STATUS_OK;
       end else begin
