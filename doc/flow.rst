@@ -150,6 +150,8 @@ Every row that left and whose logic is still in the design is back in the table,
 
 When the tracker and data buffer were rewritten for area, every row on their files moved to the line that now does its job, except M083. M083 changed the move request that a coherent WrBack raised at allocation, and the whole move path of the tracker is gone, because no host port took its moves, so the row left the table (it was killed by ``trk_proof_drs`` in its last run). M141 was drawn on the rewritten tracker in its place, so that the tracker keeps its 17 rows. In the first run of the table on the rewritten tracker, ``trk_proof_drs`` passed with the fault of M086, which now lets free entries into the single NDR pick of a half, and ``trk_proof_random`` kills it, so the row names that test. Why the shorter case no longer shows the fault has not been looked into.
 
+In the second area revision of the tracker, M088 left the table. It changed the OR of the WrBack pick hold with the eviction raise vector, and that vector is gone, because the held set already keeps every entry it named out of the next cycle's pick. It was killed by ``trk_proof_random`` in its last run. M142 was drawn on the tracker in its place. It survives every tracker unit test and is proved equivalent at full size (see ``dv/mutants/known_survivors.tsv``).
+
 .. list-table::
    :header-rows: 1
 

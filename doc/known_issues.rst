@@ -17,12 +17,13 @@ Features not built
      - Reason and effect
    * - Mutants that no test can kill
      - These deliberate test bugs survive the tests named in their rows of
-       the mutant table: M021, M045, M048, M054, M062, M063, M067, M096, M116
-       and M121. Every run of ``make mutants`` proves each of them equivalent
+       the mutant table: M021, M045, M048, M054, M062, M063, M067, M096, M116,
+       M121 and M142. Every run of ``make mutants`` proves each of them equivalent
        to the unchanged sources, as described in the Build flow under
        Mutants, so no test can kill them. M121 is proved only while the
        memory returns the two R beats of a burst one after the other, as the
-       Interface description (Memory port) asks. The reasons are in
+       Interface description (Memory port) asks. M142 is proved at full
+       size only. The reasons are in
        ``dv/mutants/known_survivors.tsv``.
    * - Mutant M071 cannot be brought back
      - M071, on the host port egress, survived its test in one run and then
