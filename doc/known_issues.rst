@@ -123,6 +123,14 @@ Failing tests
        keeps one of its 4 entries for evictions, so the testbench never sends
        the second WrBack and reports that it waits behind older requests. The
        same test passes at full size (``trk_full_wrback_pair``).
+   * - ``trk_proof_lane_burst``
+     - Tracker unit test at proof size. The test holds memory completions
+       and releases them together, and checks that some of them waited for
+       their wake lane. The proof-size tracker holds only two requests of the
+       burst, one on each of its two lanes, so none waits and the check
+       fails. The same test passes at full size (``trk_full_lane_burst``),
+       and the order proof's covers reach a completion that waits behind
+       another on its lane.
    * - ``load_class_random_reduced_s22``
      - At a memory latency of 250 cycles the test's twelve rounds, which have
        a fixed length in cycles, carry 4,573 to 5,826 transactions, under the
@@ -327,9 +335,9 @@ Weaknesses found by reading
    * - ``slv_trk``
      - In the link stage a WrBack selects the successor of the issued entry
        of its line through a 128-way select and decodes it into the count of
-       the entry it holds. In the wake stage each completion lane reads its
-       entry's successor pointer through a 128-way select and decodes it.
-       Neither path has been timed.
+       the entry it holds. In the wake stage each of the two wake lanes reads
+       its winner's successor pointer through a 64-way select and decodes
+       it. Neither path has been timed.
    * - ``slv_trk``
      - The pipeline model behind ``make model`` has one table entry and one
        eviction entry. A read that has not passed the filter therefore never
@@ -405,10 +413,40 @@ Weaknesses found by reading
        first, so a steady stream of refusals on lower entries could hold
        back a higher entry's release and its NDR.
    * - ``slv_trk``
-     - The entries keep class bits in place of the opcode. The opcode that
-       the bound checker reads is rebuilt from them and is exact only for
-       entries that pass the filter (coherent reads, coherent WrBacks and
-       evictions), which are the only ones it is read for.
+     - A completion that arrives for a free wake lane wins it in the same
+       cycle. The select takes the first of the eight completion sources of
+       that lane without looking at whether its entry is a coherent read, so
+       when that first source is a coherent read's data, which does not wake,
+       the private completions behind it wait one cycle for the lane's pick.
+       The arrival select adds about 14 gate levels from the completion's
+       entry bits to the lane win, and from there about 9 more through the
+       allocation compare to the request's blocked flag. The count is by
+       hand; the path has not been timed.
+   * - ``slv_trk``
+     - The take stage keeps one row per slot of the half, so a half's slot
+       pool may not be larger than its entries. That holds in both builds
+       and the bound checker asserts it. A take that finds its lane busy
+       waits, and one still waiting when its slot is allocated again is
+       forced onto its lane in that cycle. The bound checker's limit of 256
+       cycles for a take to reach its entry was chosen, not derived: forced
+       serves do not move the round-robin pointer, and no proof shows that
+       they cannot starve a waiting take. The order proof's harness lets a
+       take name only the slot of a finished read, and not in the cycle that
+       slot is allocated again, as the data buffer's slot rules imply.
+   * - ``slv_trk``
+     - Each host's busy flag comes from a count of its entries, raised at
+       allocation and lowered by the per-host frees. It is right only while
+       every entry that leaves is reported once, with its host, as a free.
+       The accounting checker compares the flags with every entry's owner
+       and host in every test, but a later free path that skips the counts
+       would break them.
+   * - Common modules
+     - ``slv_rr_pick`` and ``slv_ffs_index`` repeat the pointer mask and the
+       find-first tree of ``slv_rr_arb`` and ``slv_ffs`` without the one-hot
+       grant, because ``make area`` maps every module on its own and so pays
+       for an output that no reader uses. ``formal/slv_pick_equiv.sby``
+       proves each pair equal for every width the design uses, but a change
+       to one must be made to the other as well.
    * - ``slv_trk``
      - The issue stage now takes a released entry's memory port, slot and
        write flag from the payload RAM's read data, a regfile output about
