@@ -233,15 +233,23 @@ the whole plan with its area section.
      - An event changes an entry only in the cycle in which it wins its
        lane. Woken, the wake broadcast and a read's free happen in that cycle,
        a write is never freed before its wake, and a queued wake carries its
-       class and line hash. The tracker today has one wake lane for every
-       source (four read, four write and two retire lanes at full size), so
-       no wake ever waits.
+       class and line hash. Each tracker half has two wake lanes, each
+       serving the entries of one index parity. A completion that waits for
+       its lane stays in its entry, valid and not woken, so a request of the
+       same line that allocates meanwhile counts it as a blocker, and the
+       entry is not reused before its wake goes out.
      - Top-level tests ``completion_burst`` and ``completion_burst_reduced``
        (every memory port completes for one pipeline in the same cycle while
-       a request to the line of one of those writes arrives), and the
-       same-line order proof ``slv_trk_order``. The proof of a design with
-       fewer lanes than sources is not run, because no such design exists
-       yet (see Known issues).
+       a request to the line of one of those writes arrives) and
+       ``completion_storm`` and ``completion_storm_reduced`` (more than two
+       completions a cycle at one pipeline for hundreds of cycles, with
+       same-line chains allocating during the bursts). The same-line order
+       proof ``slv_trk_order`` runs on the two-lane design with three kinds
+       of wake source (read completions, write completions and
+       retirements), and its covers reach a completion waiting behind
+       another on its lane and an allocation while an entry waits. The
+       tracker bound checker asserts that a waiting entry stays valid and
+       not woken until it wins.
    * - A2
      - With a slot's host moved out of flops, the DRS egress cannot see its
        host's ready slots until a RAM read after the last beat, which takes
