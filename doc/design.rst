@@ -1263,7 +1263,11 @@ from its allocation. The held entries are released when the eviction retires.
 
 A waiting read of a line issues its AR 9 cycles after the last R beat of the
 read before it, and 8 cycles after the write response of a write before it,
-when the earlier request finds its wake lane free.
+when the earlier request finds its wake lane free. These figures add the
+lane's registered pick to the 8 and 7 cycles that were counted before the
+wake lanes; they were not measured again at the top level. In the tracker
+unit tests the shortest gap from a private read's completion to its
+successor's issue grew from 4 cycles to 5.
 
 Data paths
 ----------

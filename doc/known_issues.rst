@@ -413,15 +413,19 @@ Weaknesses found by reading
        first, so a steady stream of refusals on lower entries could hold
        back a higher entry's release and its NDR.
    * - ``slv_trk``
-     - A completion that arrives for a free wake lane wins it in the same
-       cycle. The select takes the first of the eight completion sources of
-       that lane without looking at whether its entry is a coherent read, so
-       when that first source is a coherent read's data, which does not wake,
-       the private completions behind it wait one cycle for the lane's pick.
-       The arrival select adds about 14 gate levels from the completion's
-       entry bits to the lane win, and from there about 9 more through the
-       allocation compare to the request's blocked flag. The count is by
-       hand; the path has not been timed.
+     - Each wake lane registers its pick, so a completion that finds its lane
+       free still wins it one cycle later, where the architecture asks that it
+       take the lane in its arrival cycle. Every private read's and write's
+       wake, and a read's free, come one cycle later than before the lanes.
+       The shortest gap from a private read's completion to its successor's
+       issue grew from 4 cycles to 5 in the tracker unit tests, and the idle
+       added latency of ``private_accept`` stays at 13 cycles. A version in
+       which an arriving completion wins a free lane in its arrival cycle
+       passed the tracker unit tests, the order proof and 15 top-level tests,
+       but failed ``coherent_evict_rde_reduced`` in the full test list, where
+       the filter inclusion checker saw a request proceed on a line that
+       another host held. That version is not in the design, and the cause
+       of its failure was not looked into.
    * - ``slv_trk``
      - The take stage keeps one row per slot of the half, so a half's slot
        pool may not be larger than its entries. That holds in both builds
