@@ -307,7 +307,7 @@ Flip-flops and area
 ~~~~~~~~~~~~~~~~~~~
 
 The full build must hold at most 100,000 flip-flops, and ``make area``
-counts 71,554. The tables below give each unit's flip-flops, standard cells
+counts 71,093. The tables below give each unit's flip-flops, standard cells
 and macros as measured by ``make area`` on this RTL. That target maps every
 module on its own with the ABC area script, so no logic is optimized across
 module boundaries, and its counts run higher than those of a flattened
@@ -315,15 +315,14 @@ synthesis. On the reduced build before the RWD buffer moved into regfiles, it
 counted 28,646 flip-flops and 262,622 cells, where the flattened synthesis of
 ``make pnr`` with ``ABC_AREA=1`` counted 27,592 flip-flops and 206,496 cells.
 
-The tracker was rewritten for area. The table below gives its submodules,
-both halves together, from ``make area`` before and after. ``slv_trk_move``
+The tracker and the data buffer were rewritten for area. The tables below
+give their submodules at full size, both tracker halves together, from
+``make area`` on the RTL before the rewrite and on this RTL. ``slv_trk_move``
 is gone, because the host ports copy write data into their slots from the
-grant and took none of its moves. The data buffer is unchanged, at 266,219
-cells before and 263,825 after, the difference being the mapping of the
-shared arbiter and find-first modules. In the reduced build the tracker went
-from 77,838 to 71,783 cells and from 5,396 to 6,524 flip-flops, because its
-field RAM is too small for a macro there and the retirement stage keeps its
-own copy of each entry's slot.
+grant and took none of its moves. ``slv_trk_retire`` is gone too. Its
+retirement pick is now part of the wake lanes in ``u_event``, and ``u_take``
+matches the DRS takes. In the reduced build the tracker went from 77,838
+to 63,418 cells and the data buffer from 23,150 to 16,797.
 
 .. list-table:: Tracker submodules at full size (``make area``)
    :header-rows: 1
@@ -331,49 +330,79 @@ own copy of each entry's slot.
    * - Submodule
      - Std cells before
      - Std cells after
-
    * - ``u_table`` (entries)
      - 117,186
-     - 92,654
+     - 93,234
+   * - ``u_take`` (DRS take match)
+     - none
+     - 31,586
    * - ``u_order`` (same-line order)
      - 69,241
-     - 64,932
-   * - ``u_retire`` (coherent read retirement)
-     - 41,650
-     - 48,156
+     - 26,437
    * - ``u_evict`` (eviction entries)
      - 28,694
-     - 27,826
+     - 21,146
    * - ``u_resp`` (NDR offers, error records, slot releases)
      - 72,616
-     - 20,808
-   * - ``u_event`` (completion decode)
+     - 19,130
+   * - ``u_event`` (completion decode and wake lanes)
      - 20,547
-     - 17,404
-   * - ``u_move`` (data moves, slot releases)
-     - 17,612
-     - removed
-   * - ``u_issue``
-     - 14,211
-     - 11,537
+     - 14,744
    * - ``u_lookup``
      - 13,453
-     - 10,889
+     - 8,514
+   * - ``u_issue``
+     - 14,211
+     - 8,352
    * - ``u_account``
      - 5,169
-     - 5,169
+     - 1,988
    * - ``u_alloc``
      - 1,800
      - 1,780
    * - ``u_payload``
      - 166
      - 160
+   * - ``u_retire`` (coherent read retirement)
+     - 41,650
+     - removed
+   * - ``u_move`` (data moves, slot releases)
+     - 17,612
+     - removed
    * - ``slv_trk`` itself
      - 770
-     - 770
+     - 2
    * - Total
      - 403,115
-     - 302,085
+     - 227,073
+
+.. list-table:: Data buffer submodules at full size (``make area``)
+   :header-rows: 1
+
+   * - Submodule
+     - Std cells before
+     - Std cells after
+   * - ``slv_dbuf`` itself (slot state, lanes, read return)
+     - 182,964
+     - 76,350
+   * - ``g_bank`` (eight banks with their arbiters)
+     - 52,928
+     - 52,816
+   * - ``g_drs`` (a DRS arbiter per host)
+     - 27,899
+     - removed
+   * - ``g_drs_lane`` (two DRS pick lanes)
+     - none
+     - 6,406
+   * - ``g_pool`` (free-slot picks)
+     - 1,224
+     - 1,204
+   * - ``u_error_ffs``
+     - 1,204
+     - 1,201
+   * - Total
+     - 266,219
+     - 137,977
 
 .. list-table:: Full build (``make area AREA_BUILDS=full``)
    :header-rows: 1
@@ -386,14 +415,14 @@ own copy of each entry's slot.
      - Macro area (um²)
    * - ``slv_csr``
      - 4,854
-     - 46,549
-     - 5,903.6
+     - 46,272
+     - 5,891.2
      - 0
      - 0
    * - ``slv_dbuf``
-     - 5,381
-     - 263,825
-     - 26,049.3
+     - 5,184
+     - 137,977
+     - 14,509.4
      - 32
      - 7,338.4
    * - ``slv_dcm``
@@ -404,14 +433,14 @@ own copy of each entry's slot.
      - 6,700.0
    * - ``slv_decode``
      - 330
-     - 16,032
-     - 1,638.1
+     - 15,852
+     - 1,616.7
      - 0
      - 0
    * - ``slv_hport``
      - 18,352
-     - 121,632
-     - 16,640.4
+     - 121,969
+     - 16,716.2
      - 32
      - 7,338.4
    * - ``slv_mport``
@@ -428,8 +457,8 @@ own copy of each entry's slot.
      - 0
    * - ``slv_ras``
      - 1,309
-     - 19,862
-     - 2,361.9
+     - 21,068
+     - 2,449.3
      - 0
      - 0
    * - ``slv_reset_sync``
@@ -440,8 +469,8 @@ own copy of each entry's slot.
      - 0
    * - ``slv_sf``
      - 9,704
-     - 107,764
-     - 12,839.4
+     - 107,848
+     - 12,829.2
      - 8
      - 22,000.0
    * - ``slv_top``
@@ -451,15 +480,15 @@ own copy of each entry's slot.
      - 0
      - 0
    * - ``slv_trk``
-     - 19,100
-     - 302,085
-     - 34,267.2
+     - 18,836
+     - 227,073
+     - 26,622.4
      - 6
      - 1,651.1
    * - Total
-     - 71,554
-     - 970,903
-     - 112,114.4
+     - 71,093
+     - 771,213
+     - 93,056.4
      - 80
      - 45,060.0
 
@@ -474,14 +503,14 @@ own copy of each entry's slot.
      - Macro area (um²)
    * - ``slv_csr``
      - 1,938
-     - 16,650
-     - 2,189.3
+     - 16,553
+     - 2,180.3
      - 0
      - 0
    * - ``slv_dbuf``
-     - 1,347
-     - 23,022
-     - 2,603.1
+     - 1,284
+     - 16,797
+     - 1,982.4
      - 8
      - 1,834.6
    * - ``slv_dcm``
@@ -492,14 +521,14 @@ own copy of each entry's slot.
      - 6,700.0
    * - ``slv_decode``
      - 330
-     - 7,340
-     - 784.8
+     - 7,347
+     - 794.2
      - 0
      - 0
    * - ``slv_hport``
      - 4,588
-     - 29,988
-     - 4,148.1
+     - 30,233
+     - 4,179.3
      - 8
      - 1,834.6
    * - ``slv_mport``
@@ -510,14 +539,14 @@ own copy of each entry's slot.
      - 0
    * - ``slv_qos``
      - 431
-     - 6,520
-     - 783.6
+     - 6,523
+     - 784.1
      - 0
      - 0
    * - ``slv_ras``
      - 1,128
-     - 13,855
-     - 1,648.0
+     - 13,203
+     - 1,606.3
      - 0
      - 0
    * - ``slv_reset_sync``
@@ -528,8 +557,8 @@ own copy of each entry's slot.
      - 0
    * - ``slv_sf``
      - 3,724
-     - 34,299
-     - 4,249.3
+     - 34,252
+     - 4,244.2
      - 2
      - 3,040.0
    * - ``slv_top``
@@ -539,15 +568,15 @@ own copy of each entry's slot.
      - 0
      - 0
    * - ``slv_trk``
-     - 6,524
-     - 71,783
-     - 8,630.8
+     - 6,308
+     - 63,418
+     - 7,813.4
      - 4
      - 917.3
    * - Total
-     - 25,682
-     - 236,442
-     - 29,707.8
+     - 25,403
+     - 221,311
+     - 28,261.5
      - 24
      - 14,326.5
 

@@ -208,29 +208,31 @@ Missed targets
        of the cells, and 6 back-invalidate entries in place of 8 less than 1%.
    * - ``slv_trk`` at most 200,000 standard cells at full size, both halves
        (``make area``)
-     - Missed after one attempt. Best figure 302,085 cells, from 403,115 (71,783 in the reduced build, from 77,838).
-       Each kind of per-line event now reads its fields through one path per
-       half, and the NDR offers, the slot release and the pick stages share
-       one pick each, but every completion and retirement source still has
-       its own wake lane (ten a half), and each lane reads its entry's
-       successor through its own 128-way select (about 24,000 cells of
-       ``u_order`` a half). The rule that lanes are set by throughput, with
-       queued wakes that carry their class and line hash, is not built yet.
-       DRS takes are still matched against every entry's slot copy in
-       ``u_retire`` (about 24,000 cells a half).
+     - Missed after two attempts. Best figure 227,073 cells, from 403,115
+       before the rewrite and 302,085 after the first attempt (63,418 in the
+       reduced build, from 77,838). Each half now has two wake lanes, with
+       completions waiting in their entries, a take stage with two lanes in
+       place of a compare of every entry's slot with every host's take, and
+       index-only picks. The largest parts left are the entries (``u_table``,
+       93,234, about 364 cells an entry, of which the blocker count takes
+       about 68 and the key, port, host and generation flops about 75), the
+       take stage (``u_take``, 31,586, with its slot table of 1,024 flops a
+       half and a decode of every host's take), the order stage
+       (``u_order``, 26,437) and the eviction records (``u_evict``,
+       21,146). These shares come from mappings of single submodules, not
+       from ``make area``.
    * - ``slv_dbuf`` at most 130,000 standard cells at full size
        (``make area``)
-     - Missed after two attempts. ``make area`` has not been run on the
-       current data buffer. A run of its mapping on the data buffer alone
-       gives 137,934 cells at full size, from 263,825 in ``make area`` before
-       the rewrite, and 16,781 cells in the reduced build, from 23,022. The
-       eight banks' write selects take 52,816 of them (6,602 a bank), and
-       76,307 cells lie outside the banks and the lane arbiters. Of those, the
+     - Missed after two attempts. Best figure 137,977 cells in ``make
+       area``, from 266,219 before the rewrite, and 16,797 cells in the
+       reduced build, from 23,150. The eight banks take 52,816 of them, the
+       two DRS pick lanes 6,406 and the data buffer's own logic 76,350. Of
+       that, the
        first rewrite estimated about 15,000 for the read return, 6,000 for the
        written-bit lookups of the read requests and about 100 a slot for the
        slot state's next state and enables. These shares were not measured
-       again. The two DRS pick lanes over all 256 slots take 6,406 cells in
-       their arbiters, against 3,364 for one lane per pool over 128 slots.
+       again. One DRS pick lane per pool over 128 slots each took 3,364 cells
+       in a mapping of the data buffer alone.
 
        The first rewrite, with one DRS pick lane per pool, lowered the reduced
        build's private delivery beside coherent reads
@@ -268,7 +270,7 @@ Not run
    * - ``make synth``
      - Not run on the current RTL, so the 450 MHz clock is not shown for it
        and the worst path of each unit is not known. The flip-flop limit is
-       checked by ``make area`` instead (71,554 at full size), which maps each
+       checked by ``make area`` instead (71,093 at full size), which maps each
        module on its own and times nothing. The last ``make synth`` run was on
        a revision before the host ports' shared header stores, link credit
        registers and RWD beat regfiles. It counted 101,580 flip-flops, met

@@ -91,10 +91,10 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size | at most 100,000 | 71,554 | `make area` |
-| Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 970,903 cells (112,114.4 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
-| Tracker, both halves, full size | at most 200,000 cells | missed: 302,085 (from 403,115) | `make area` |
-| Data buffer, full size | at most 130,000 cells | missed: 263,825 | `make area` |
+| Flip-flops at full size | at most 100,000 | 71,093 | `make area` |
+| Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 771,213 cells (93,056.4 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
+| Tracker, both halves, full size | at most 200,000 cells | missed after two attempts: 227,073 (from 403,115), reduced build 63,418 (from 77,838) | `make area` |
+| Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 (from 266,219), reduced build 16,797 (from 23,150) | `make area` |
 | Worst setup slack at 450 MHz, slow corner, full size | 0 ps or more | not measured on the current RTL (see Known issues) | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
 | Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
@@ -125,18 +125,18 @@ regfiles, against 28,646 and 262,622 from `make area` on that revision.
 
 | Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
 |---|---|---|---|---|
-| `slv_csr` | 4,854 | 46,549 | 1,938 | 16,650 |
-| `slv_dbuf` | 5,381 | 263,825 | 1,347 | 23,022 |
+| `slv_csr` | 4,854 | 46,272 | 1,938 | 16,553 |
+| `slv_dbuf` | 5,184 | 137,977 | 1,284 | 16,797 |
 | `slv_dcm` | 208 | 1,614 | 126 | 939 |
-| `slv_decode` | 330 | 16,032 | 330 | 7,340 |
-| `slv_hport` | 18,352 | 121,632 | 4,588 | 29,988 |
+| `slv_decode` | 330 | 15,852 | 330 | 7,347 |
+| `slv_hport` | 18,352 | 121,969 | 4,588 | 30,233 |
 | `slv_mport` | 11,088 | 64,016 | 5,544 | 32,026 |
-| `slv_qos` | 1,226 | 27,474 | 431 | 6,520 |
-| `slv_ras` | 1,309 | 19,862 | 1,128 | 13,855 |
-| `slv_sf` | 9,704 | 107,764 | 3,724 | 34,299 |
-| `slv_trk` | 19,100 | 302,085 | 6,524 | 71,783 |
+| `slv_qos` | 1,226 | 27,474 | 431 | 6,523 |
+| `slv_ras` | 1,309 | 21,068 | 1,128 | 13,203 |
+| `slv_sf` | 9,704 | 107,848 | 3,724 | 34,252 |
+| `slv_trk` | 18,836 | 227,073 | 6,308 | 63,418 |
 | slv_reset_sync and top | 2 | 50 | 2 | 20 |
-| Total | 71,554 | 970,903 | 25,682 | 236,442 |
+| Total | 71,093 | 771,213 | 25,403 | 221,311 |
 
 ## Known issues
 
@@ -146,13 +146,14 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   over three times the roughly 60,000 cells that a layout fits in the build
   machine's memory. Its layout met setup after the clock tree and stopped
   there, because the hold repair's buffers could not all be placed.
-- The area budgets are missed. The tracker's two halves map to 302,085 cells
-  against 200,000, because each completion and retirement source still has
-  a wake lane of its own, and the data buffer to 263,825 against 130,000.
-  The whole design maps to 970,903 cells against 650,000.
+- The area budgets are missed. After two attempts the tracker's two halves
+  map to 227,073 cells against 200,000, and the data buffer to 137,977
+  against 130,000. The whole design maps to 771,213 cells against 650,000.
+- Each tracker wake lane registers its pick, so a completion that finds its
+  lane free wins it one cycle later than the architecture asks.
 - `make synth` has not run on the current RTL, so the 450 MHz clock is not
   shown at full size and the per-unit worst paths are not known. `make area`
-  counts 71,554 flip-flops, within the limit of 100,000.
+  counts 71,093 flip-flops, within the limit of 100,000.
 - The tracker, host port, filter inclusion and owner-set proofs are bounded.
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
