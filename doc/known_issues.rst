@@ -552,7 +552,7 @@ Weaknesses found by reading
        branches only. A code waiver may cover any range of a file. The 24
        unreached points in ``build/coverage/holes.txt`` include the data
        buffer's branches for one pipeline or one bank (``slv_dbuf`` lines
-       101, 108, 113 and 119), default arms in ``slv_dcm`` (lines 276 and
+       103, 110, 115 and 121), default arms in ``slv_dcm`` (lines 276 and
        491) and lines of the RAS walkers (``slv_ras_sanitize`` 61,
        ``slv_ras_scrub`` 141), which may be unreachable but are not excluded,
        because that has not been shown for each.

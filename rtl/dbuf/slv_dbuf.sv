@@ -129,13 +129,13 @@ module slv_dbuf
 
   // Take the pipeline of a bank row from its top bit, which is the slot's
   function automatic logic pipe_at(input logic [ROW_W-1:0] row);
-    return (NUM_PIPES > 1) ? row[ROW_W-1] : 1'b0;
+    return row[ROW_W-1] && (NUM_PIPES > 1);
   endfunction
 
   // Serve odd and even hosts on separate DRS lanes
   /* verilator lint_off UNUSEDSIGNAL */  // The lane takes the host's low bit only.
   function automatic logic [LANE_W-1:0] lane_of(input logic [HOST_W-1:0] host);
-    return (DRS_LANES > 1) ? host[LANE_W-1:0] : '0;
+    return host[LANE_W-1:0] & {LANE_W{DRS_LANES > 1}};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
