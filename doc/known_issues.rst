@@ -175,15 +175,11 @@ Missed targets
        with coverage, proofs, models and mutants.
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
-     - Missed after two attempts, and met since only in a run that failed:
-       1,767 s of wall clock and 8,823 s of CPU time, in a run of the
-       rewritten tracker that failed only on the test column of mutant M086,
-       with lint after the proofs.
-       The run before that took 1,780 s and 11,843 s, with lint in the
-       checks lane. With lint after
-       the proofs the last run took 2,166 s and 15,797 s, because the proofs
-       took 2,067 s against 1,524 s in the best run, on the same tasks. The
-       proofs' time follows the machine's load.
+     - Missed after two attempts, and met since. The last clean-checkout run
+       took 1,382 s of wall clock and 8,600 s of CPU time, with the proofs
+       lane at 1,301 s. Earlier runs took from 1,718 s to 2,166 s of wall
+       clock, because the proofs' time follows the machine's load, so a
+       loaded machine can still take the run past half an hour.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
        at 450 MHz at the slow corner and hold at the fast corner
        (``make pnr``)

@@ -108,10 +108,10 @@ its target is listed in Known issues.
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way, at the RAS unit's ports, and at the top level | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) and `make test-long` (`sanitize_full_block`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 116 s on two threads | `make model` |
 | Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 120 s on two threads | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, round-robin bound, filter inclusion, owner sets | all pass, each task within its limit | 21 of 21 tasks pass in the CI run, two at a time, in 2,067 s of wall clock and 3,679 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here and by `abc pdr` in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
-| Mutant table, 129 deliberate test bugs (120 distinct faults) | each killed or proved equivalent, at most two waived | 118 killed by their tests, 10 proved equivalent and M086 surviving its old test in the last clean-checkout run (771 s with the proofs), none waived. M086 now names `trk_proof_random`, which kills it in `python3 scripts/mutants.py run --ids M086` | `make mutants` (in `make ci`) |
-| Line and branch coverage of each unit, and cover point bins, over the 302 tests of `dv/tests.list` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 38 of 42, 90.5%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
-| `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | 1,767 s of wall clock and 8,823 s of CPU time (147 CPU-minutes) in a clean-checkout run of the rewritten tracker, which failed only on the test column of mutant M086, since corrected; the proofs lane took 1,697 s of it. The run before took 2,166 s and 15,797 s (see Known issues) | `.ci/run` (`make ci`) |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, round-robin bound, index-only pick equivalence, filter inclusion, owner sets | all pass, each task within its limit | 27 of 27 tasks pass in the last clean-checkout CI run, two at a time, in 1,300 s of wall clock and 2,456 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here and by `abc pdr` in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
+| Mutant table, 129 deliberate test bugs (120 distinct faults) | each killed or proved equivalent, at most two waived | 118 killed by their tests and 11 proved equivalent in the last clean-checkout run (736 s of wall clock before the proofs, 1,788 s of CPU with them), none waived | `make mutants` (in `make ci`) |
+| Line and branch coverage of each unit, and cover point bins, over the 312 tests of `make test` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 48 of 52, 92.3%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
+| `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | 1,382 s of wall clock and 8,600 s of CPU time (143 CPU-minutes) in the last clean-checkout run; the proofs lane took 1,301 s of it | `.ci/run` (`make ci`) |
 | Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of `make pnr` before the NDR tie and grant-stage changes | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
