@@ -170,11 +170,16 @@ module slv_sf_walk
   logic [BLOCK_IDX_W-1:0] flush_block_q;
   logic flush_request_s0;
   logic flush_grant_s0;
+  logic flush_revisit;
   logic flush_settled;
 
   assign flush_request_s0 = (flush_state_q == FLUSH_WALK) && table_free_s0;
   assign flush_grant_s0 = lookup_walk_grant_s0 && !reset_request_s0;
   assign flush_settled = !lookup_flush_busy && !lookup_walk_block_busy && !table_walk_block_busy;
+
+  // Step back only to a set behind the walk position. A report for a later set needs nothing,
+  // because the walk reaches that set again, and obeying it would skip a revisit still waiting.
+  assign flush_revisit = lookup_walk_more_valid_s3 && (lookup_walk_more_set_s3 < flush_set_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,7 +194,7 @@ module slv_sf_walk
           end
         end
         FLUSH_WALK: begin
-          if (lookup_walk_more_valid_s3) begin
+          if (flush_revisit) begin
             flush_set_q <= lookup_walk_more_set_s3;
           end else if (flush_grant_s0) begin
             flush_set_q <= flush_set_q + 1'b1;
