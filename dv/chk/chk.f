@@ -34,5 +34,6 @@ dv/chk/slv_qos_proof_chk.sv
 dv/chk/slv_owner_chk.sv
 dv/chk/slv_sf_chk.sv
 dv/chk/slv_sf_binds.sv
+dv/chk/slv_sf_walk_chk.sv
 dv/chk/slv_sf_inclusion_chk.sv
 dv/chk/slv_sf_inclusion_binds.sv

@@ -25,6 +25,7 @@ dv/chk/slv_ram_1r1w_chk.sv
 dv/chk/slv_common_binds.sv
 dv/chk/slv_sf_inclusion_chk.sv
 dv/chk/slv_sf_inclusion_binds.sv
+dv/chk/slv_sf_walk_chk.sv
 dv/unit/sf/slv_sf_model_pkg.sv
 dv/unit/sf/slv_sf_tb.sv
 dv/unit/sf/slv_sf_tb_full.sv

@@ -107,6 +107,11 @@ module slv_sf_tb
     longint cycle;
   } bi_log_t;
 
+  typedef struct {
+    int set;
+    longint cycle;
+  } walk_event_t;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -228,6 +233,9 @@ module slv_sf_tb
   bit flush_sets[int];
   longint flush_drop_cycle;
   int flushes_done;
+  bit walk_watch;
+  walk_event_t walk_grants[$];
+  walk_event_t walk_reports[$];
 
   line_t pool[$];
   bit traffic_on;
@@ -613,7 +621,13 @@ module slv_sf_tb
   function automatic int held_entries();
     int held;
     bit tags [int];
-    held = model.open_groups.size() + evict_pending;
+    held = evict_pending;
+    // Skip a flush entry with no BIInv sent yet. The model opens every entry of a flush at its
+    // start, but the filter takes a table entry only when the walker reaches the line's set.
+    foreach (model.open_groups[index]) begin
+      if ((model.open_groups[index].kind != GROUP_FLUSH) || (model.open_groups[index].sent != 0))
+        held++;
+    end
     foreach (model.unmatched[index]) begin
       if (!model.unmatched[index].acked) tags[model.unmatched[index].tag] = 1'b1;
     end
@@ -694,6 +708,7 @@ module slv_sf_tb
     if (sf_trk_bi_done_valid) observe_bi_done();
     observe_walkers();
     observe_flush();
+    if (walk_watch) observe_walk();
     model.check_unmatched((inflight.size() != 0) ? inflight[0].info.accept_cycle : cycle);
     drain_model_errors();
     if ((cycle % 64) == 0) check_inclusion();
@@ -1058,6 +1073,27 @@ module slv_sf_tb
       fail("sf_dcm_flush_done high without a flush");
     end
   endtask
+
+  // Log the flush grants and revisit reports of the set pipeline
+  // Only the directed flush tests read them, through the filter's hierarchy, to time their lookups.
+  task automatic observe_walk();
+    if (u_sf.lookup_walk_grant_s0 && u_sf.walk_flush_s0) begin
+      walk_grants.push_back('{set: int'(u_sf.walk_set_s0), cycle: cycle});
+    end
+    if (u_sf.lookup_walk_more_valid_s3) begin
+      walk_reports.push_back('{set: int'(u_sf.lookup_walk_more_set_s3), cycle: cycle});
+      if (trace) begin
+        $display("[%0d] revisit report for set %0d", cycle, u_sf.lookup_walk_more_set_s3);
+      end
+    end
+  endtask
+
+  function automatic longint walk_event_cycle(walk_event_t events[$], int set, longint from);
+    foreach (events[index]) begin
+      if ((events[index].set == set) && (events[index].cycle >= from)) return events[index].cycle;
+    end
+    return -1;
+  endfunction
 
   // Every host that holds a line is named by the model
   function automatic void check_inclusion();
@@ -1637,6 +1673,9 @@ module slv_sf_tb
     flush_groups.delete();
     flush_sets.delete();
     flush_done_seen = 1'b0;
+    walk_watch = 1'b0;
+    walk_grants.delete();
+    walk_reports.delete();
     evict_hold = 1'b0;
   endfunction
 
@@ -2391,6 +2430,137 @@ module slv_sf_tb
     wait_quiet();
   endtask
 
+  // Directed: two neighbouring sets that both need a second flush visit, with a lookup between
+  // The lookup is held until the first set's revisit report has been seen and then takes the next
+  // slot, so the second set's report arrives while the first set still waits for its revisit.
+  task automatic run_flush_revisit();
+    int starts[$];
+    int saved_idle_rate;
+
+    // Present the lookup in every cycle once it is released
+    saved_idle_rate = idle_rate;
+    idle_rate = 0;
+    starts.push_back(1 + draw(SETS - 3));
+    starts.push_back(SETS - 2);
+    starts.push_back(0);
+    foreach (starts[round]) begin
+      int set;
+      set = starts[round];
+      while ((set < SETS - 1) && !(set_usable(set) && set_usable(set + 1))) set++;
+      if (set >= SETS - 1) begin
+        fail($sformatf("flush_revisit: no two neighbouring sets from set %0d", starts[round]));
+        continue;
+      end
+      flush_revisit_round(round, set);
+    end
+    idle_rate = saved_idle_rate;
+    wait_quiet();
+  endtask
+
+  task automatic flush_revisit_round(int round, int set);
+    int block;
+    int other_set;
+    int requester;
+    line_t lines[4];
+    logic [MAX_HOSTS-1:0] holders[4];
+    trk_req lookup;
+    longint start;
+    longint report_cycle;
+    longint second_report;
+    longint revisit_grant;
+    block = WINDOW_BASE + 4 + round;
+
+    // Fill two ways of the block in each set, two holders on the first line of each
+    for (int index = 0; index < 4; index++) begin
+      int host;
+      host = index % NUM_HOSTS;
+      lines[index] = fresh_line_in(set + index / 2, block);
+      take_line(host, OP_RDS, lines[index]);
+      holders[index] = host_bit(host);
+      if (((index % 2) == 0) && (NUM_HOSTS > 1)) begin
+        take_line((host + 1) % NUM_HOSTS, OP_RDS, lines[index]);
+        holders[index] |= host_bit((host + 1) % NUM_HOSTS);
+      end
+    end
+
+    // Hold a read of another block in a set away from the pair
+    other_set = (set + SETS / 2) % SETS;
+    while (!set_usable(other_set) || (other_set == set) || (other_set == set + 1)) begin
+      other_set = (other_set + 1) % SETS;
+    end
+    lookup = issue(1 % NUM_HOSTS, OP_RDS, fresh_line_in(other_set, WINDOW_BASE + 16));
+    lookup.hold = 1'b1;
+    ticks(20);
+    $display("[%0d] flush_revisit: round %0d, block %0d in sets %0d and %0d, lookup in set %0d",
+             cycle, round, block, set, set + 1, other_set);
+
+    // Flush, and release the read once the first set's report is seen
+    walk_grants.delete();
+    walk_reports.delete();
+    walk_watch = 1'b1;
+    start = cycle;
+    report_cycle = -1;
+    fork
+      flush_block_now(block);
+      begin
+        for (int step = 0; (step < FLUSH_BOUND) && (report_cycle < 0); step++) begin
+          tick();
+          report_cycle = walk_event_cycle(walk_reports, set, start);
+        end
+        lookup.hold = 1'b0;
+      end
+    join
+    walk_watch = 1'b0;
+    wait_retired(lookup);
+
+    // Check the slot order around the two reports
+    if (report_cycle < 0) begin
+      fail($sformatf("flush_revisit: no revisit report for set %0d", set));
+    end else begin
+      second_report = walk_event_cycle(walk_reports, set + 1, report_cycle);
+      revisit_grant = walk_event_cycle(walk_grants, set, report_cycle);
+      $display("[%0d] flush_revisit: reports at %0d and %0d, lookup at %0d, revisit at %0d",
+               cycle, report_cycle, second_report, lookup.first_accept, revisit_grant);
+      if (lookup.first_accept != report_cycle + 1) begin
+        fail($sformatf("flush_revisit: lookup accepted at cycle %0d, not after the report at %0d",
+                       lookup.first_accept, report_cycle));
+      end
+      if (second_report != report_cycle + 2) begin
+        fail($sformatf("flush_revisit: report for set %0d at cycle %0d, expected %0d", set + 1,
+                       second_report, report_cycle + 2));
+      end
+      if ((revisit_grant < 0) || (revisit_grant > flush_done_cycle)) begin
+        fail($sformatf("flush_revisit: set %0d not visited again before the flush was done", set));
+      end
+    end
+
+    // Every holder took its BIInv before the flush was done
+    // The reference model checks the BIAcks when the flush reports done.
+    foreach (lines[index]) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (holders[index][host]) begin
+          expect_flushed_first(lines[index], host, start, $sformatf("round %0d, line %0d", round,
+                                                                    index));
+        end
+      end
+    end
+
+    // No host keeps a line, and the filter keeps no way of the block
+    foreach (lines[index]) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (cache_state(host, lines[index]) != HOST_I) begin
+          fail($sformatf("flush_revisit: host %0d still holds line %h of set %0d after the flush",
+                         host, lines[index], set_of(lines[index])));
+        end
+      end
+    end
+    foreach (lines[index]) begin
+      requester = (index + 1) % NUM_HOSTS;
+      expect_req(issue(requester, OP_RDE, lines[index]), SF_PROCEED, '0, $sformatf(
+                 "round %0d, RdE of line %0d after the flush", round, index));
+    end
+  endtask
+
   // Directed: a reset clears a full filter
   task automatic run_reinit();
     int sets_used[$];
@@ -2543,6 +2713,7 @@ module slv_sf_tb
       "port_reset": run_port_reset();
       "flush": run_flush();
       "flush_drain": run_flush_drain();
+      "flush_revisit": run_flush_revisit();
       "reinit": run_reinit();
       "random": run_random(requests, set_count, per_set, resets, flushes);
       default: fail($sformatf("unknown test %s", test_name));
