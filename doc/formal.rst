@@ -5,7 +5,9 @@ Six SymbiYosys jobs prove the ordering and ownership rules of the host port,
 the grant stage, the tracker, the data buffer, the snoop filter and the block
 owner sets at a small size. A seventh proves the round-robin bound that
 ``slv_rr_bound_chk`` checks in simulation, and an eighth proves that the
-index-only find-first and round-robin picks equal their full forms. Each unit is proved alone inside a harness
+index-only find-first and round-robin picks equal their full forms. A ninth
+proves that the snoop filter's flush walker never reports a flush done while a
+set still waits for a revisit. Each unit is proved alone inside a harness
 (``formal/slv_<unit>_formal.sv``) that drives its inputs freely under the
 assumptions listed below, keeps shadow state built from the unit's ports, and
 states each property as an immediate assertion of one expression. Yosys reads
@@ -161,6 +163,18 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - none
      - PASS
      - 8 s
+   * - ``sf_dcm_flush_done`` is never asserted while a set is pending, that
+       is, reported by ``lookup_walk_more_valid_s3`` and not yet granted
+       again to a flush operation (see `Assumptions and what is not
+       covered`_)
+     - ``slv_sf_walk``
+     - SETS 4 and NUM_HOSTS 2 (``prove``), SETS 8 and NUM_HOSTS 8
+       (``sets8``), filter pipeline modelled in the harness
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - about 1 s for each task
    * - A requester of ``slv_rr_arb``, whose pointer moves past every
        winner, is passed over at most N - 1 times before its own grant,
        counting the grants to others in cycles where it asks
@@ -436,6 +450,24 @@ run ended within them.
      - 1,062 s
      - 1,743 s
      - 3,240 s
+   * - ``slv_sf_walk``
+     - cover
+     - PASS
+     - 1 s
+     - 2 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - prove
+     - PASS
+     - 1 s
+     - 1 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - sets8
+     - PASS
+     - 1 s
+     - 2 s
+     - 120 s
 
 The tracker ``prove`` task doubled its run time when the tracker half moved
 its response offers into two-deep host queues and its picked fields into a
@@ -443,6 +475,14 @@ field RAM. ``make formal FORMAL_TASKS=slv_trk_order/prove`` then took 1,120 s
 of CPU time and 1,121 s of wall clock at a load average of about 7, so its
 row and its limit in ``scripts/run_formal.py`` give that run, with the limit
 at three times its time as for the other tasks.
+
+The ``slv_sf_walk`` rows are not from that run. They come from a later run of
+its three tasks alone, with ``scripts/run_formal.py --form ci --jobs 2 --only
+slv_sf_walk``, which is the command that
+``make formal-ci FORMAL_JOBS=2 FORMAL_TASKS=slv_sf_walk`` runs, at a load
+average of about 6. The script rounds to whole seconds, and the three tasks
+took 3 s of CPU time and 3 s of wall clock together. Their limits are the
+120 s minimum.
 
 Every task passed. The run took 2,660 s of wall clock and 3,487 s of CPU time
 in all, of which the tracker and owner-set ``prove`` tasks took 2,562 s. The
@@ -563,8 +603,9 @@ a request. In simulation, ``slv_owner_chk.sv`` follows such MOVEs at full size
 Induction
 ---------
 
-The data buffer proof and the grant-stage ``reserve`` and ``progress`` tasks
-use ``abc pdr`` and are unbounded, without helper invariants. The data buffer
+The data buffer proof, the walker proof and the grant-stage ``reserve`` and
+``progress`` tasks use ``abc pdr`` and are unbounded, without helper
+invariants. The data buffer
 task passed in the run above, and the two grant-stage tasks in the runs given
 under Results.
 
@@ -773,6 +814,21 @@ statement is reached.
      - The gaining host reads such data after a MOVE during which the losing
        host's read line was handed over
      - 59
+   * - ``slv_sf_walk``
+     - A report for set s + 1 arrives while set s is pending
+     - 11
+   * - ``slv_sf_walk``
+     - Two sets are pending at once
+     - 12
+   * - ``slv_sf_walk``
+     - A flush is done after one of its flush grants went to a pending set
+     - 21
+   * - ``slv_sf_walk``
+     - As above, while a port reset keeps ``sf_hport_busy`` asserted
+     - 21
+   * - ``slv_sf_walk``
+     - A flush is done after two neighbouring sets were pending at once
+     - 23
 
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
@@ -886,7 +942,7 @@ WrBack.
 
 * ``NUM_PIPES`` is 1, so the pipeline bit of entries and tags is always zero.
   Port reset and block flush are never requested, so the walkers are not
-  covered.
+  covered here. The flush walker has its own proof, described below.
 * Three lines of set 0 are used, two in one DPA block and one in the next,
   with fixed tags. Each host maps both blocks through its own range at a
   host-specific HPA, and also has an enabled range to another DPA block and
@@ -927,6 +983,57 @@ RdS and RdE, and a request is allocated only while fewer than two entries,
 evictions included, are valid. WrBacks and RdNC therefore do not occur in that task, and its cover
 task (``narrow_cover``) has only the five cover points that need no WrBack,
 eviction or third request.
+
+Snoop filter walkers (``formal/slv_sf_walk_formal.sv``):
+
+The harness instantiates ``slv_sf_walk`` alone and plays the filter set
+pipeline around it. The property is stated on the walker's ports, with one
+pending bit per set:
+
+* A set becomes pending in the cycle after ``lookup_walk_more_valid_s3`` is
+  asserted with ``lookup_walk_more_set_s3`` equal to the set.
+* It stops pending in the cycle after a flush grant on it, that is, a cycle in
+  which ``lookup_walk_grant_s0`` and ``walk_flush_s0`` are asserted and
+  ``walk_set_s0`` equals the set. Only a grant in a later cycle than the
+  report counts, although the port rule never allows a grant in the cycle of
+  a report.
+* ``sf_dcm_flush_done`` must never be asserted while any set is pending.
+
+The port rule that no walker grant comes in the cycle of a report is part of
+the pipeline model here, so the proof takes it as given. In simulation
+``walk_grant_not_at_report`` checks it against ``slv_sf_lookup``.
+
+The environment is constrained as follows.
+
+* The pipeline is modelled by a valid bit, the kind of operation (lookup,
+  reset or flush) and the set in each of s1, s2 and s3. An operation starts
+  at s0 only while no operation is in s1 or s3 and ``walk_init_active`` is
+  low, as in ``slv_sf_lookup``.
+* A lookup may take any such slot, and the walker is granted every such slot
+  that no lookup takes while it offers (``walk_valid_s0``). The alternation of
+  the real port (``walk_turn_q``) is not modelled, so lookups can pass the
+  walker over without limit, which allows more schedules than the filter does.
+* A flush operation may report further ways of its own set at s3, in any
+  cycle the solver picks. Lookups and reset operations never report.
+  ``lookup_flush_busy`` and ``lookup_reset_busy`` are asserted while an
+  operation of their kind is in s1, s2 or s3.
+* ``table_free_s0``, ``lookup_walk_block_busy``, ``table_walk_block_busy``,
+  ``dcm_sf_flush_valid`` and ``dcm_sf_flush_block`` are free in every cycle.
+  The flush request can therefore fall before the flush is done, which
+  ``slv_dcm`` never does.
+* Port resets are free as well. ``hport_sf_reset_active`` and
+  ``trk_sf_host_busy`` of every host change in any cycle, so reset passes
+  start, take slots ahead of the flush and end at any time.
+* No fairness is assumed, and progress is not proved. A flush that never ends
+  does not fail the proof. The proof also does not show that the first pass
+  visits every set, that operations carry the right block and hosts, or that
+  reset passes and the clear after reset are correct. Those walkers only
+  share the port with the flush here.
+
+The ``prove`` task uses 4 sets and 2 hosts, and the ``sets8`` task 8 sets and
+8 hosts. The cover task uses the sizes of ``prove`` with ``smtbmc yices`` to
+a depth of 24. A flush cannot start before the 4 sets are cleared, so the
+first flush grant comes at step 6 at the earliest.
 
 Owner sets (``formal/slv_owner_formal.sv``):
 
@@ -1038,6 +1145,9 @@ files listed are in ``dv/chk/chk.f``.
      - ``dv/chk/slv_owner_chk.sv``
      - ``drs_to_owner``, ``write_by_owner``, ``write_outside_sanitize``,
        ``read_outside_sanitize``
+   * - Flush walker revisits
+     - ``dv/chk/slv_sf_walk_chk.sv``
+     - ``flush_done_after_revisits``, ``walk_grant_not_at_report``
 
 A few harness assertions have no concurrent counterpart yet. They were
 found by reading each harness assertion against the checkers listed above,
@@ -1190,7 +1300,24 @@ can fail. The RTL in ``rtl/`` was not changed.
      - ``slv_decode``: the owner mask is ignored
      - FAIL at step 29, host 0 receives a line of block 1 after an ADD gave
        the block to host 1 only
+   * - ``slv_sf_walk`` prove
+     - ``slv_sf_walk`` as it was before ``flush_revisit``: every report moves
+       the walk position to the reported set
+     - FAIL at step 36, a report for set 1 overwrites the step back to
+       set 0, and the flush is done with set 0 pending
+   * - ``slv_sf_walk`` sets8
+     - as above
+     - FAIL, the flush is done with a set pending (at step 110 in one run
+       and step 77 in another, because the trace of ``abc pdr`` depends on
+       its schedule)
+   * - ``slv_sf_walk`` prove
+     - ``slv_sf_walk``: ``flush_settled`` ignores ``lookup_flush_busy``
+     - FAIL at step 31, the flush is done while a flush operation is still
+       in the pipeline, and its report comes too late
 
 The snoop filter fault sits at the unit's ports rather than in a copy of the
-RTL. The filter's ``narrow`` task and the owner-set ``move`` task have not
+RTL. The walker faults were run with ``sby`` directly on a copy of the tree
+that held the faulty ``slv_sf_walk.sv``. ``abc pdr`` does not look for the
+shortest trace. A BMC run (``smtbmc yices``) of the ``prove`` task against the
+walker before ``flush_revisit`` fails at step 21. The filter's ``narrow`` task and the owner-set ``move`` task have not
 been run against a fault.
