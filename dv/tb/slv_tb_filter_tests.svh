@@ -17,6 +17,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       "coherent_bi_port_reset": test_coherent_bi_port_reset();
       "coherent_port_reset_64": test_coherent_port_reset_64();
       "coherent_release": test_coherent_release();
+      "coherent_flush_revisit": test_coherent_flush_revisit();
       default: super.run_test(name);
     endcase
   endtask
@@ -718,6 +719,264 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       end
     end
     wait_quiet(20_000, "after the commands");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  bit lookups_on;
+  int lookups_sent;
+
+  // Offsets of a block's lines in one set of one filter half, in random order
+  function void lines_in_set(int set, int half, int set_bits, ref longint offsets[$]);
+    longint found[$];
+    offsets.delete();
+    for (longint upper = 0; upper < (longint'(1) << (lines_shift - set_bits)); upper++) begin
+      longint offset;
+      offset = (upper << set_bits) | longint'(set);
+      if (pipe_of(offset) == half) found.push_back(offset);
+    end
+    while (found.size() > 0) begin
+      int pick;
+      pick = int'(rng.below(found.size()));
+      offsets.push_back(found[pick]);
+      found.delete(pick);
+    end
+  endfunction
+
+  // RdNC and RdS of the second block's lines at irregular gaps until lookups_on falls
+  task start_lookups(input longint offsets[$], input int max_gap, input int stream);
+    lookups_on = 1'b1;
+    fork
+      begin
+        slv_tb_rng gaps;
+        gaps = new(seed, 400 + stream);
+        while (lookups_on) begin
+          int host;
+          longint line;
+          bit queued;
+          repeat (gaps.range(1, max_gap)) @(posedge vif.clk);
+          host = int'(gaps.below(2));
+          line = shared_line(host, 1, offsets[gaps.below(offsets.size())]);
+          queued = 1'b0;
+          foreach (caches[host].request_queue[i])
+            if (longint'(caches[host].request_queue[i].addr) == line) queued = 1'b1;
+          if (queued || caches[host].line_busy(line) || caches[host].request_queue.size() >= 4)
+            continue;
+          if (caches[host].state_of(line) == COPY_SHARED) caches[host].drop(line);
+          void'(caches[host].request(line, gaps.percent(50) ? REQ_RDNC : REQ_RDS));
+          lookups_sent++;
+        end
+      end
+    join_none
+  endtask
+
+  // Copies and unanswered BIInvs of a block's lines
+  function int block_copies(int block, output string text);
+    int found;
+    found = 0;
+    text = "";
+    for (int host = 0; host < num_hosts; host++) begin
+      foreach (caches[host].state[line]) begin
+        longint dpa_line;
+        dpa_line = caches[host].device_line(line);
+        if (dpa_line < 0 || model.coherent.block_of(dpa_line) != block
+            || caches[host].state[line] == COPY_INVALID)
+          continue;
+        found++;
+        text = {text, $sformatf("\n  host %0d holds line %0d of the block %0s, %0d BIInvs of it so far",
+                                host, dpa_line & ((longint'(1) << lines_shift) - 1),
+                                copy_name(caches[host].state[line]), caches[host].snoops_of(line))};
+      end
+      foreach (caches[host].snoop_line[tag]) begin
+        longint dpa_line;
+        dpa_line = caches[host].device_line(caches[host].snoop_line[tag]);
+        if (dpa_line < 0 || model.coherent.block_of(dpa_line) != block) continue;
+        found++;
+        text = {text, $sformatf("\n  host %0d has not answered BIInv tag %0d of line %0d", host, tag,
+                                dpa_line & ((longint'(1) << lines_shift) - 1))};
+      end
+    end
+    return found;
+  endfunction
+
+  // RELEASE of a block with two held lines in each of two neighbouring sets of a filter half,
+  // while lookups of another block take the filter at irregular gaps
+  task test_coherent_flush_revisit();
+    bit [7:0] owners;
+    int block;
+    int set_bits;
+    int sets;
+    int stride;
+    int result;
+    longint lookup_offsets[$];
+    bit used[longint];
+    required = '{"coherent fills checked", "coherent RdNC data checked", "BISNP checked",
+                 "back-invalidates answered", "forced write-backs", "sanitized blocks checked",
+                 "flushes checked at the first sanitize write", "directed checks"};
+    min_transactions = 400;
+    owners = 8'b0011;
+
+    // The filter has 1024 sets a half at full size and 64 in the reduced build. With 64 KB blocks
+    // at full size a block has one line in a set, so no set of the flush is visited twice there.
+    set_bits = (num_hosts >= 8) ? 10 : 6;
+    sets = 1 << set_bits;
+    stride = sets / 16;
+    setup_coherent(2, owners, 1'b0);
+    block = shared_base;
+
+    // Lines of the second block in both halves, for the lookups
+    while (lookup_offsets.size() < 64) begin
+      longint offset;
+      offset = longint'(rng.below(1 << lines_shift));
+      if (used.exists(offset) || pipe_of(offset) != lookup_offsets.size() % 2) continue;
+      used[offset] = 1'b1;
+      lookup_offsets.push_back(offset);
+    end
+
+    for (int round = 0; round < 6; round++) begin
+      longint offsets[$];
+      slv_model_txn txns[$];
+      slv_model_txn holds[$];
+      int max_gap;
+      int pairs;
+      int doubled;
+      int snoops_before;
+      int snoops_after;
+      int forced_before;
+      int forced_after;
+      int copies;
+      string text;
+      longint written;
+      longint first_cycle;
+
+      // Two lines in each set of neighbouring pairs, in both halves
+      pairs = 0;
+      doubled = 0;
+      for (int half = 0; half < 2; half++) begin
+        for (int window = 0; window < 16; window++) begin
+          int start;
+          start = window * stride + int'(rng.below(stride - 1));
+          for (int set = start; set < (window + 1) * stride - 1; set++) begin
+            longint first[$];
+            longint second[$];
+            lines_in_set(set, half, set_bits, first);
+            lines_in_set(set + 1, half, set_bits, second);
+            if (first.size() == 0 || second.size() == 0) continue;
+            for (int index = 0; index < 2 && index < first.size(); index++)
+              offsets.push_back(first[index]);
+            for (int index = 0; index < 2 && index < second.size(); index++)
+              offsets.push_back(second[index]);
+            if (first.size() >= 2 && second.size() >= 2) doubled++;
+            pairs++;
+            break;
+          end
+        end
+      end
+      if (round == 0 && doubled == 0)
+        notes.push_back("a block has fewer than two lines in a set of a filter half in this build, so no flushed set holds two lines");
+
+      // Each line held by an owner, some shared by both, some modified
+      foreach (offsets[i]) begin
+        int holder;
+        bit exclusive;
+        holder = int'(rng.below(2));
+        exclusive = rng.percent(50);
+        holds.push_back(caches[holder].request(shared_line(holder, 0, offsets[i]),
+                                               exclusive ? REQ_RDE : REQ_RDS));
+        if (!exclusive && rng.percent(40))
+          holds.push_back(caches[1 - holder].request(shared_line(1 - holder, 0, offsets[i]), REQ_RDS));
+      end
+      wait_all(holds, 40_000);
+      foreach (holds[i]) expect_data(holds[i], '0, "first read of a line after the block's ADD");
+      foreach (offsets[i]) begin
+        for (int host = 0; host < 2; host++) begin
+          longint line;
+          line = shared_line(host, 0, offsets[i]);
+          if (caches[host].state_of(line) == COPY_EXCLUSIVE && rng.percent(40)) caches[host].store(line);
+        end
+      end
+      wait_quiet(20_000, "holding the lines");
+      $display("cycle %0d: round %0d: %0d lines of block %0d held in %0d pairs of neighbouring sets, %0d pairs with two lines a set",
+               cycle, round, offsets.size(), block, pairs, doubled);
+
+      // Lookups of the second block during the RELEASE
+      max_gap = 3 + 2 * (round % 4);
+      lookups_sent = 0;
+      start_lookups(lookup_offsets, max_gap, round);
+      repeat (200) @(posedge vif.clk);
+      snoops_before = 0;
+      forced_before = 0;
+      for (int host = 0; host < num_hosts; host++) begin
+        snoops_before += caches[host].snoops_seen;
+        forced_before += caches[host].forced_wrbacks;
+      end
+      mem_ctl.sanitize_offers.delete();
+      mem_ctl.keep_sanitize_offers = 1'b1;
+      first_cycle = -1;
+      copies = 0;
+      written = cycle;
+
+      // Check the copies when the first sanitize write of the block reaches a port
+      fork
+        begin
+          while (first_cycle < 0 && cycle - written < 200_000) begin
+            @(posedge vif.clk);
+            foreach (mem_ctl.sanitize_offers[i]) begin
+              longint dpa_line;
+              dpa_line = model.map.to_device(mem_ctl.sanitize_offers[i].port,
+                                             mem_ctl.sanitize_offers[i].addr);
+              if (model.coherent.block_of(dpa_line) != block) continue;
+              first_cycle = mem_ctl.sanitize_offers[i].cycle;
+              copies = block_copies(block, text);
+              model.bump("flushes checked at the first sanitize write");
+              if (copies > 0)
+                model.error($sformatf("round %0d: first sanitize write of block %0d offered at port %0d at cycle %0d while %0d copies or BIInvs of its lines are left:%0s",
+                                      round, block, mem_ctl.sanitize_offers[i].port, first_cycle, copies, text));
+              break;
+            end
+            mem_ctl.sanitize_offers.delete();
+          end
+        end
+      join_none
+      fm_command(CMD_RELEASE, block, '0, 1'b0, WAYS_1, 0, result);
+      lookups_on = 1'b0;
+      wait fork;
+      mem_ctl.keep_sanitize_offers = 1'b0;
+      model.bump("directed checks");
+      if (result != CMD_DONE)
+        model.error($sformatf("round %0d: RELEASE of block %0d gave %0d", round, block, result));
+      if (first_cycle < 0) model.error($sformatf("round %0d: no sanitize write of block %0d seen", round, block));
+      wait_quiet(50_000, "after the release");
+      snoops_after = 0;
+      forced_after = 0;
+      for (int host = 0; host < num_hosts; host++) begin
+        snoops_after += caches[host].snoops_seen;
+        forced_after += caches[host].forced_wrbacks;
+      end
+      $display("cycle %0d: round %0d: RELEASE done, first sanitize write at cycle %0d, %0d BIInvs, %0d forced WrBacks, %0d lookups of block %0d at gaps of 1 to %0d cycles",
+               cycle, round, first_cycle, snoops_after - snoops_before, forced_after - forced_before,
+               lookups_sent, block + 1, max_gap);
+
+      // Nothing of the block is left once the command ends
+      model.bump("directed checks");
+      if (block_copies(block, text) > 0)
+        model.error($sformatf("round %0d: copies or BIInvs of block %0d left after its RELEASE:%0s", round,
+                              block, text));
+      for (int host = 0; host < num_hosts; host++) caches[host].forget_block(block);
+      fm_command(CMD_ADD, block, owners, 1'b1, WAYS_1, 0, result);
+      model.bump("directed checks");
+      if (result != CMD_DONE)
+        model.error($sformatf("round %0d: ADD of block %0d gave %0d", round, block, result));
+
+      // The last round's lines read as zeros after the ADD
+      if (round == 5) begin
+        foreach (offsets[i])
+          txns.push_back(caches[i % 2].request(shared_line(i % 2, 0, offsets[i]), REQ_RDNC));
+        wait_all(txns, 40_000);
+        foreach (txns[i]) expect_data(txns[i], '0, "RdNC of a line after the block's RELEASE and ADD");
+      end
+    end
+    wait_quiet(20_000, "after the rounds");
     record_cache_counts();
     check_logs();
   endtask

@@ -171,6 +171,10 @@ module slv_tb_mem
         end
       end
 
+      // Note the first cycle of each sanitize AW offer
+      if (mem_ctl.keep_sanitize_offers && aw_valid && aw.id[ID_RAS_BIT] && !aw_was_waiting)
+        mem_ctl.sanitize_offers.push_back('{cycle: cycle, port: PORT, addr: longint'(aw.addr)});
+
       // Valid and payload stay until the handshake
       if (ar_was_waiting && (!ar_valid || ar != ar_last)) fail("AR changed before its handshake");
       if (aw_was_waiting && (!aw_valid || aw != aw_last)) fail("AW changed before its handshake");

@@ -47,6 +47,16 @@ class slv_tb_mem_ctl;
   bit keep_completions;
   completion_t completions[$];
 
+  // Sanitize writes in the cycle their AW is first offered, kept while a test asks for them. W
+  // carries no ID, so a sanitize write is known only by its AW.
+  typedef struct {
+    longint cycle;
+    int port;
+    longint addr;
+  } offer_t;
+  bit keep_sanitize_offers;
+  offer_t sanitize_offers[$];
+
   // Lines a test places in memory, by channel key, taken by the port at its next cycle
   slv_line_t preload[longint];
 
@@ -63,6 +73,7 @@ class slv_tb_mem_ctl;
     r_gap_percent = 0;
     check_line_overlap = 1'b0;
     keep_completions = 1'b0;
+    keep_sanitize_offers = 1'b0;
     line_overlaps = 0;
     read_errors = 0;
     write_errors = 0;
