@@ -2019,7 +2019,10 @@ ready during a pass waits for the next one. A pass goes ahead of a flush.
 The flush walker serves ``dcm_sf_flush_valid`` for one block. It visits every
 set, and each operation reserves a table entry, empties the first way of the
 block in the set and sends BIInv to all of its holders. A set that still holds
-ways of the block is visited again. After the last set the walker waits until
+ways of the block is visited again. The decide stage reports such a set, and
+the walker steps back to it only if it lies behind the walk position, because
+every set at or after the position is still to come. The walk therefore always
+goes on from the lowest set that waits for a visit. After the last set the walker waits until
 no flush operation is in the pipeline, no eviction record has a victim in the
 block and no table entry for a line of the block is active or waiting to
 report. It then raises ``sf_dcm_flush_done`` and holds it while

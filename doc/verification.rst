@@ -109,6 +109,12 @@ grants, BIAcks, accepted WrBacks and port resets. It fails when a grant
 leaves another host with a conflicting copy, when an owned line has a second
 holder once no BIInv for it is waiting, and when a BIInv goes out twice for
 one line, to the host whose read caused it or outside the host's ranges.
+Among the checkers of the units, the flush walker checker
+(``dv/chk/slv_sf_walk_chk.sv``, bound into each ``slv_sf_walk`` and also
+built into the filter's unit testbench) keeps the
+sets that the filter reported as still holding lines of the flushed block. It
+fails when the flush is done while such a set has not been visited again, and
+when a walker operation is granted in the cycle of a report.
 
 The bound checkers run in every cycle of every top-level test, so they are
 written to cost little in Verilator. A check that concerns one entry, slot or
@@ -467,6 +473,18 @@ still to come.
      - RELEASE of a shared block under traffic, flushed before it is
        sanitized, and the next owner reads zeros
      - passes
+   * - ``coherent_flush_revisit``, ``_reduced``
+     - Six rounds of RELEASE and ADD of a shared block. Before each RELEASE
+       the owners hold two lines in each of two neighbouring sets of a
+       filter half, for 16 pairs of sets in each half, some shared and some
+       modified, and during it both hosts read lines of a second shared
+       block at random gaps of 1 to 9 cycles. At full size a 64 KB block has
+       one line in a set, so only the reduced build holds two.
+     - When the first sanitize write of the block is offered at a memory
+       port, no host holds a line of the block and every BIInv of it is
+       answered. Every command ends DONE, and the lines read as zeros after
+       the last ADD.
+     - passes
    * - ``drs_take_burst``, ``_reduced``
      - Four fresh lines of one pipeline per host, each given a value of its
        own by an RdE, a store and a WrBack. The device's DRS credits are
@@ -493,8 +511,9 @@ specification. Its tests cover hits, misses, evictions, WrBack legal through
 the filter or the table, illegal WrBack, a full table, an eviction whose
 victim shares its requester's hash, a marked way, the port-reset walk, the
 block flush, a flush whose last operations are still in the set pipeline
-when the table empties (``flush_drain``), the clear after reset and random
-traffic. Each parameter set of ``slv_sf`` is its own model, because every
+when the table empties (``flush_drain``), a flush in which two neighbouring
+sets each need a second visit and a lookup takes the slot after the first
+report (``flush_revisit``), the clear after reset and random traffic. Each parameter set of ``slv_sf`` is its own model, because every
 parameter below changes the RTL.
 
 .. list-table::
