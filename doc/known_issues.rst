@@ -157,6 +157,28 @@ Failing tests
        cycle. The seed also gives the shared block one interleave way, and
        one memory port's data bus carries 0.5 lines a cycle for both
        pipelines together.
+   * - ``coherent_port_reset_pulse``
+     - A link reset request (``lnk_slv_port_reset_req``) held high for one
+       cycle on an idle port whose host holds five lines takes the port into
+       reset and out again after 2 cycles, but the snoop filter still names
+       the host. When another host then takes the lines with RdE, each of
+       them sends the reset host a BIInv, the first at cycle 30,653 in
+       ``make test``. The Interface description (Host port reset) asks that
+       the filter removes the host from every line and does not ask for a
+       request longer than one cycle. The fault lies in how the filter's
+       port-reset pass learns that the host has no request left. The filter
+       sees the reset only from the cycle after it starts, and a one-cycle
+       reset of an idle port has ended by then.
+   * - ``coherent_port_reset_inflight``
+     - The test requests a port reset 0 to 23 cycles after the host sends an
+       RdS, and then lets another host take the line with RdE. Only the
+       reset requested one cycle after the RdS fails. That RdS is granted but
+       not yet allocated in the tracker when the filter's port-reset pass
+       starts, and the pass clears the set before the RdS adds the host back.
+       The RdE then sends the reset host a BIInv, at cycle 34,335 in
+       ``make test``. The fault lies in how the port-reset pass learns that
+       the host has no request left, because a request that is granted but
+       not yet allocated in the tracker is not counted.
 
 Missed targets
 --------------
@@ -350,6 +372,13 @@ Weaknesses found by reading
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.
+   * - ``slv_sf``
+     - The flush walker proof (``formal/slv_sf_walk.sby``) proves the walker
+       against a model of the set pipeline in its harness. That the pipeline
+       behaves as the model (reports three cycles after a grant, no grant in
+       a report's cycle) is checked only in simulation, by the walker
+       checker. The proof shows no progress, and it does not show that the
+       first pass visits every set.
    * - ``slv_dbuf``
      - A second write to a beat that is already written is not refused in the
        RTL. Only the bound checker catches it.
@@ -533,6 +562,14 @@ Weaknesses found by reading
        a latency. With the minimum set to 0 in a copy of the test, the
        reduced run had 39 of 146 requests later than the bound (worst 464
        cycles), so in this setting the check tells a minimum from none.
+   * - Top-level checks
+     - The reference model looks for copies of a released block that are
+       left behind only when the command's result is read, so a host that
+       drops a stale clean copy before then hides a missed BIInv. Only
+       ``coherent_flush_revisit`` checks the copies at the first sanitize
+       write. At full size with 64 KB blocks that test cannot place two
+       lines of a block in one filter set, so only its reduced build reaches
+       a set that needs a second visit.
    * - Top-level checks
      - The load class check allows the class of any cycle in the last four
        before a response (``+load_lag``), and its upper bound is loose, so it

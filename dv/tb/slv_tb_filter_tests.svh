@@ -16,6 +16,8 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       "coherent_evict_emptied_way": test_coherent_evict_older(1'b1);
       "coherent_bi_port_reset": test_coherent_bi_port_reset();
       "coherent_port_reset_64": test_coherent_port_reset_64();
+      "coherent_port_reset_pulse": test_coherent_port_reset_pulse();
+      "coherent_port_reset_inflight": test_coherent_port_reset_inflight();
       "coherent_release": test_coherent_release();
       "coherent_flush_revisit": test_coherent_flush_revisit();
       default: super.run_test(name);
@@ -622,6 +624,105 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     repeat (20) @(posedge vif.clk);
     check_credits(reset_host);
     record_cache_counts();
+    check_logs();
+  endtask
+
+  // Link reset request of one cycle on an idle port that holds lines
+  task test_coherent_port_reset_pulse();
+    slv_model_txn txn;
+    int owner;
+    int taker;
+    int prior[5];
+    longint started;
+    longint active_cycles;
+    required = '{"coherent fills checked", "directed checks"};
+    min_transactions = 5;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
+    owner = 0;
+    taker = 1;
+
+    // Take shared and exclusive copies, then idle
+    for (int index = 0; index < 5; index++)
+      take(owner, 0, 200 + index, (index % 2 == 0) ? REQ_RDS : REQ_RDE, txn);
+    wait_quiet(10_000, "before the reset");
+    repeat (50) @(posedge vif.clk);
+
+    // Pulse the link reset request
+    $display("cycle %0d: one-cycle reset request on host port %0d", cycle, owner);
+    vif.port_reset_req[owner] <= 1'b1;
+    @(posedge vif.clk);
+    vif.port_reset_req[owner] <= 1'b0;
+    started = cycle;
+    active_cycles = 0;
+    while (!vif.port_reset_active[owner]) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100) fail_now("the owner's port did not enter reset");
+    end
+    while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
+      @(posedge vif.clk);
+      active_cycles++;
+      if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
+    end
+    $display("cycle %0d: reset ended after %0d cycles", cycle, active_cycles);
+    repeat (20) @(posedge vif.clk);
+
+    // Take every line exclusively from the other host
+    for (int index = 0; index < 5; index++) prior[index] = snoops_at(owner, 0, 200 + index);
+    for (int index = 0; index < 5; index++) take(taker, 0, 200 + index, REQ_RDE, txn);
+    wait_quiet(10_000, "after the reset");
+    for (int index = 0; index < 5; index++) begin
+      model.bump("directed checks");
+      if (snoops_at(owner, 0, 200 + index) != prior[index])
+        model.error($sformatf("line %0d: the reset host received a BIInv for a line it held before the reset",
+                              200 + index));
+    end
+    check_logs();
+  endtask
+
+  // Port reset requested 0 to 23 cycles after an RdS of the host
+  task test_coherent_port_reset_inflight();
+    slv_model_txn txn;
+    int owner;
+    int taker;
+    longint started;
+    required = '{"coherent fills checked", "directed checks"};
+    min_transactions = 5;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
+    owner = 0;
+    taker = 1;
+    for (int delay = 0; delay < 24; delay++) begin
+      int index;
+      int prior;
+      index = delay % 2;
+
+      // Send the RdS, then hold the reset request for two cycles
+      txn = caches[owner].request(shared_line(owner, index, 0), REQ_RDS);
+      repeat (delay) @(posedge vif.clk);
+      vif.port_reset_req[owner] <= 1'b1;
+      repeat (2) @(posedge vif.clk);
+      vif.port_reset_req[owner] <= 1'b0;
+      started = cycle;
+      while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
+        @(posedge vif.clk);
+        if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
+      end
+      wait_quiet(20_000, "after the reset");
+      repeat (20) @(posedge vif.clk);
+
+      // Empty the event log, which holds fewer entries than the resets of the sweep
+      drain_events();
+
+      // Take the line from the other host
+      prior = snoops_at(owner, index, 0);
+      take(taker, index, 0, REQ_RDE, txn);
+      wait_quiet(10_000, "after the RdE");
+      model.bump("directed checks");
+      $display("cycle %0d: reset %0d cycles after the RdS, BIInvs to the reset host %0d", cycle,
+               delay, snoops_at(owner, index, 0) - prior);
+      if (snoops_at(owner, index, 0) != prior)
+        model.error($sformatf("reset %0d cycles after the RdS: the reset host was snooped for the line",
+                              delay));
+    end
     check_logs();
   endtask
 
