@@ -158,7 +158,7 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
 - Mutant M071 survived one run and left the table before its fault was
-  recorded, so it could not be brought back. Ten mutants survive their tests
+  recorded, so it could not be brought back. Eleven mutants survive their tests
   and are proved equivalent in every run.
 - The grant-stage `progress` and `reserve` proofs on `abc pdr` run in
   `make formal` only, because their run time follows the machine's load
@@ -168,8 +168,10 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   port-rate tests and the coherent hit rates of the reduced build, the
   regulated rate at full size, a grant-stage case with a long credit loop, a
   tracker case that the proof-size tracker cannot hold, a load-class seed
-  whose rounds carry too few transactions at a 250-cycle latency, and private
-  delivery beside coherent hits in both pipelines.
+  whose rounds carry too few transactions at a 250-cycle latency, private
+  delivery beside coherent hits in both pipelines, and two port resets after
+  which the snoop filter still names the reset host (a one-cycle link reset
+  request, and a reset requested one cycle after an RdS).
 - `make ci` took 1,767 s on eight cores in its last clean-checkout run, just
   within the half hour aimed at, and 2,166 s in the run before. The proofs
   lane sets the time, and the tracker's order proof now takes twice as long.
