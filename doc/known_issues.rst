@@ -198,8 +198,8 @@ Missed targets
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
      - Missed after two attempts, and met since. The last clean-checkout run
-       took 1,382 s of wall clock and 8,600 s of CPU time, with the proofs
-       lane at 1,301 s. Earlier runs took from 1,718 s to 2,166 s of wall
+       took 1,440 s of wall clock and 9,362 s of CPU time, with the proofs
+       at 1,374 s. Earlier runs took from 1,382 s to 2,166 s of wall
        clock, because the proofs' time follows the machine's load, so a
        loaded machine can still take the run past half an hour.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
@@ -582,7 +582,7 @@ Weaknesses found by reading
        a bin's kind, which is safe only while ``dv/cov`` holds no
        ``illegal_bins`` or ``ignore_bins``. Verilator gives no point for cover
        properties, toggles or expressions, so the figures are of lines and
-       branches only. A code waiver may cover any range of a file. The 24
+       branches only. A code waiver may cover any range of a file. The 20
        unreached points in ``build/coverage/holes.txt`` include the data
        buffer's branches for one pipeline or one bank (``slv_dbuf`` lines
        103, 110, 115 and 121), default arms in ``slv_dcm`` (lines 276 and

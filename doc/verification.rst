@@ -1602,8 +1602,8 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 302 tests of
-``dv/tests.list``. Every test left its data file, and the 10 known issues
+a clean checkout of this revision's RTL and testbench, over the 318 tests of
+``dv/tests.list``. Every test left its data file, and the 15 known issues
 failed as listed, with their data included.
 
 .. list-table::
@@ -1630,16 +1630,16 @@ failed as listed, with their data included.
      - 97.7% (88)
      - 0
    * - trk
-     - 99.5% (618)
-     - 99.5% (182)
+     - 99.7% (654)
+     - 100.0% (200)
      - 0
    * - sf
-     - 99.3% (540)
+     - 99.6% (540)
      - 100.0% (140)
      - 1
    * - dbuf
-     - 100.0% (238)
-     - 90.5% (42)
+     - 100.0% (301)
+     - 92.3% (52)
      - 0
    * - mport
      - 100.0% (207)
@@ -1654,8 +1654,8 @@ failed as listed, with their data included.
      - 100.0% (94)
      - 0
    * - common
-     - 99.2% (130)
-     - 96.6% (58)
+     - 99.2% (132)
+     - 96.7% (60)
      - 70
    * - top
      - 100.0% (13)
@@ -1663,12 +1663,12 @@ failed as listed, with their data included.
      - 0
 
 Every unit meets the 90% target for lines and for branches. The data buffer's
-branches are closest to the limit, at 38 of 42. The numbers in parentheses are
+branches are closest to the limit, at 48 of 52. The numbers in parentheses are
 the points counted after the exclusions. The exclusions are the macro choice
 functions of the RAM wrappers, which run only during elaboration, the case
 arms of the host port's opcode functions, which Verilator does not count when
 the function is called from a continuous assignment, and the header of a class
-that is never constructed. The 24 points still unreached are listed in
+that is never constructed. The 20 points still unreached are listed in
 ``build/coverage/holes.txt``. Four of them are the data buffer's branches for
 a build with one pipeline or one bank, and the others include default arms of
 case statements in ``slv_dcm`` and the RAS walkers. None of them is excluded,
