@@ -764,19 +764,6 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     if (!word[host]) model.error($sformatf("%0s: PORT_RESET_ACTIVE bit %0d clear during the reset", stage, host));
   endtask
 
-  task port_release(input int host, input bit by_register, input string stage);
-    longint started;
-    if (by_register) reg_write(REG_PORT_RESET, 32'h0);
-    else vif.port_reset_req[host] <= 1'b0;
-    started = cycle;
-    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
-      @(posedge vif.clk);
-      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", stage, host));
-    end
-    $display("cycle %0d: host port %0d left reset %0d cycles after its release", cycle, host,
-             cycle - started);
-  endtask
-
   // A port reset with requests at each stage while the other hosts run
   task test_edge_port_reset_stages();
     slv_model_txn txns[$];

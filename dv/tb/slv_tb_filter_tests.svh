@@ -634,7 +634,6 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     int taker;
     int prior[5];
     longint started;
-    longint active_cycles;
     required = '{"coherent fills checked", "directed checks"};
     min_transactions = 5;
     setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
@@ -653,17 +652,11 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     @(posedge vif.clk);
     vif.port_reset_req[owner] <= 1'b0;
     started = cycle;
-    active_cycles = 0;
     while (!vif.port_reset_active[owner]) begin
       @(posedge vif.clk);
       if (cycle - started > 100) fail_now("the owner's port did not enter reset");
     end
-    while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
-      @(posedge vif.clk);
-      active_cycles++;
-      if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
-    end
-    $display("cycle %0d: reset ended after %0d cycles", cycle, active_cycles);
+    port_release(owner, 1'b0, "one-cycle reset request");
     repeat (20) @(posedge vif.clk);
 
     // Take every line exclusively from the other host
@@ -684,7 +677,6 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     slv_model_txn txn;
     int owner;
     int taker;
-    longint started;
     required = '{"coherent fills checked", "directed checks"};
     min_transactions = 5;
     setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b1);
@@ -700,12 +692,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       repeat (delay) @(posedge vif.clk);
       vif.port_reset_req[owner] <= 1'b1;
       repeat (2) @(posedge vif.clk);
-      vif.port_reset_req[owner] <= 1'b0;
-      started = cycle;
-      while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
-        @(posedge vif.clk);
-        if (cycle - started > 100_000) fail_now("the owner's port stayed in reset");
-      end
+      port_release(owner, 1'b0, "reset after an RdS");
       wait_quiet(20_000, "after the reset");
       repeat (20) @(posedge vif.clk);
 

@@ -797,15 +797,22 @@ class slv_tb_tests extends slv_tb_env;
     host_ctl[0].ready_percent = 85;
     host_ctl[0].max_outstanding = NUM_TAGS;
     gens[0].limit = gens[0].reads_issued + gens[0].writes_issued;
-    if (by_register) reg_write(REG_PORT_RESET, 32'h0);
-    else vif.port_reset_req[0] <= 1'b0;
-    started = cycle;
-    while (vif.port_reset_active[0] || host_ctl[0].in_reset) begin
-      @(posedge vif.clk);
-      if (cycle - started > 100_000) fail_now("host port 0 stayed in reset");
-    end
-    $display("cycle %0d: host port 0 left reset after %0d cycles", cycle, cycle - started);
+    port_release(0, by_register, "64 tags outstanding");
     repeat (40) @(posedge vif.clk);
+  endtask
+
+  // Drop the reset request and wait until the port and its host leave reset
+  task port_release(input int host, input bit by_register, input string stage);
+    longint started;
+    if (by_register) reg_write(REG_PORT_RESET, 32'h0);
+    else vif.port_reset_req[host] <= 1'b0;
+    started = cycle;
+    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", stage, host));
+    end
+    $display("cycle %0d: host port %0d left reset %0d cycles after its release", cycle, host,
+             cycle - started);
   endtask
 
   task test_port_reset_64();
