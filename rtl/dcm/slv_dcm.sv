@@ -132,9 +132,8 @@ module slv_dcm
   logic [GROUP_W-1:0] group_index_q;
   logic [BT_ADDR_W-1:0] group_addr;
   logic group_read_t2;
-  logic [GROUP_W-1:0] group_index_t2;
   logic group_free_q;
-  logic [NUM_MPORTS-1:0] group_unsanitized_q;
+  logic group_unsanitized_q;
 
   logic lookup_pending_q;
   logic [BLOCK_IDX_W-1:0] lookup_block_q;
@@ -386,11 +385,9 @@ module slv_dcm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_read_t2  <= 1'b0;
-      group_index_t2 <= '0;
+      group_read_t2 <= 1'b0;
     end else begin
-      group_read_t2  <= cmd_access_t1 && (state_q == DCM_GROUP_READ);
-      group_index_t2 <= group_index_q;
+      group_read_t2 <= cmd_access_t1 && (state_q == DCM_GROUP_READ);
     end
   end
 
@@ -404,11 +401,15 @@ module slv_dcm
     end
   end
 
+  // Mark the whole group unsanitized when one block of it is, because a new interleave moves
+  // each block onto channel lines that other blocks of the group held before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_unsanitized_q <= '0;
-    end else if (group_read_t2) begin
-      group_unsanitized_q[group_index_t2] <= read_entry_t2.unsanitized;
+      group_unsanitized_q <= 1'b0;
+    end else if (state_q == DCM_DECODE) begin
+      group_unsanitized_q <= 1'b0;
+    end else if (group_read_t2 && read_entry_t2.unsanitized) begin
+      group_unsanitized_q <= 1'b1;
     end
   end
 
@@ -485,7 +486,7 @@ module slv_dcm
               owners: '0,
               ways: cmd_q.ways,
               granule: cmd_q.granule,
-              unsanitized: group_unsanitized_q[group_index_q]
+              unsanitized: group_unsanitized_q
           };
         end
         default:  ;
