@@ -10,12 +10,16 @@ module slv_dcm_chk
 
     input logic                               dcm_qos_hold,
     input logic        [  NUM_PIPES-1:0]      dec_dcm_bt_ren,
+    input logic                               cmd_access_t1,
     input logic                               table_read_t1,
     input logic                               table_write_t1,
+    input logic                               write_unsanitized_t1,
+    input logic                               read_unsanitized_t2,
     input logic                               dcm_dec_generation,
     input logic        [  NUM_PIPES-1:0][1:0] dec_dcm_gen_busy,
     input logic        [  NUM_PIPES-1:0][1:0] trk_dcm_gen_busy,
     input logic                               csr_dcm_cmd_valid,
+    input cmd_opcode_e                        csr_dcm_cmd_opcode,
     input logic        [BLOCK_IDX_W-1:0]      csr_dcm_cmd_block,
     input logic                               dcm_csr_cmd_ready,
     input logic                               dcm_csr_event_valid,
@@ -43,6 +47,11 @@ module slv_dcm_chk
   logic sanitize_open_q;
   logic accept;
   logic new_generation_busy;
+  logic interleave_q;
+  logic interleave_read_t2;
+  logic group_marked_q;
+  logic group_marked;
+  logic group_write;
 
   assign accept = csr_dcm_cmd_valid && dcm_csr_cmd_ready;
 
@@ -74,6 +83,38 @@ module slv_dcm_chk
       sanitize_open_q <= 1'b0;
     end
   end
+
+  // Collect the unsanitized bits that an interleave reads from its group
+  // Every table access of the manager during SET_INTERLEAVE belongs to the group walk, so the
+  // opcode taken at acceptance and the access strobes are enough to tell reads from writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interleave_q <= 1'b0;
+    end else if (accept) begin
+      interleave_q <= (csr_dcm_cmd_opcode == CMD_SET_INTERLEAVE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interleave_read_t2 <= 1'b0;
+    end else begin
+      interleave_read_t2 <= interleave_q && cmd_access_t1 && table_read_t1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_marked_q <= 1'b0;
+    end else if (accept) begin
+      group_marked_q <= 1'b0;
+    end else if (interleave_read_t2 && read_unsanitized_t2) begin
+      group_marked_q <= 1'b1;
+    end
+  end
+
+  assign group_marked = group_marked_q || (interleave_read_t2 && read_unsanitized_t2);
+  assign group_write  = interleave_q && cmd_access_t1 && table_write_t1;
 
   always_comb begin
     new_generation_busy = 1'b0;
@@ -131,6 +172,15 @@ module slv_dcm_chk
   generation_reused_when_drained :
   assert property ($changed(dcm_dec_generation) |-> !new_generation_busy)
   else $error("generation reused while requests still carry it");
+
+  // Check the unsanitized mark of an interleaved group
+  group_write_keeps_mark :
+  assert property (group_write && group_marked |-> write_unsanitized_t1)
+  else $error("interleave wrote a block sanitized although a block of its group was unsanitized");
+
+  group_write_adds_no_mark :
+  assert property (group_write && !group_marked |-> !write_unsanitized_t1)
+  else $error("interleave marked a block unsanitized although its whole group was sanitized");
 
   // Check the sanitize and flush handshakes
   sanitize_held :

@@ -18,3 +18,4 @@ dv/chk/slv_dcm_chk.sv
 dv/chk/slv_dcm_binds.sv
 dv/unit/dcm/slv_dcm_smoke_tb.sv
 dv/unit/dcm/slv_dcm_queue_tb.sv
+dv/unit/dcm/slv_dcm_group_sanitize_tb.sv

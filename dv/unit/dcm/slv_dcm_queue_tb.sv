@@ -177,6 +177,7 @@ module slv_dcm_queue_tb;
     logic [MAX_HOSTS-1:0] owners;
     int block;
     int group_base;
+    logic group_marked;
     owners = cmd.owners & HOST_MASK;
     block = int'(cmd.block);
     outcome.cmd = cmd;
@@ -200,15 +201,21 @@ module slv_dcm_queue_tb;
       end else if (int'(cmd.granule) > 4) begin
         outcome.result = CMD_ERR_BAD_GRANULE;
       end else begin
+        group_marked = 1'b0;
         for (int member = 0; member < NUM_MPORTS; member++) begin
           if (model_queued[group_base+member].state != BLOCK_FREE) begin
             outcome.result = CMD_ERR_GROUP_BUSY;
           end
+          group_marked |= model_queued[group_base+member].unsanitized;
         end
+
+        // Mark the whole group unsanitized when one block of it is
         if (outcome.result == CMD_DONE) begin
+          outcome.entry.unsanitized = group_marked;
           for (int member = 0; member < NUM_MPORTS; member++) begin
             model_queued[group_base+member].ways = cmd.ways;
             model_queued[group_base+member].granule = cmd.granule;
+            model_queued[group_base+member].unsanitized = group_marked;
           end
         end
       end
@@ -307,6 +314,7 @@ module slv_dcm_queue_tb;
             for (int member = 0; member < NUM_MPORTS; member++) begin
               model_done[block-(block%NUM_MPORTS)+member].ways = outcome.cmd.ways;
               model_done[block-(block%NUM_MPORTS)+member].granule = outcome.cmd.granule;
+              model_done[block-(block%NUM_MPORTS)+member].unsanitized = outcome.entry.unsanitized;
             end
           end else begin
             model_done[block] = outcome.entry;
