@@ -162,6 +162,7 @@ class slv_model_blocks;
       group = group_of(block);
       group_ways[group] = command.ways;
       group_granule[group] = command.granule;
+      mark_group(group);
       return;
     end
 
@@ -189,6 +190,18 @@ class slv_model_blocks;
     sanitized[block] = 1'b1;
     sanitize_open[block] = 1'b0;
     sanitize_seen.delete(block);
+  endfunction
+
+  // Mark every block of a group unsanitized when one of them is. A new interleave maps each
+  // block onto channel lines of the others, so the device must sanitize it again before an ADD.
+  function void mark_group(int group);
+    bit stale;
+    stale = 1'b0;
+    for (int block = group * num_mports; block < (group + 1) * num_mports; block++)
+      if (!sanitized[block]) stale = 1'b1;
+    if (!stale) return;
+    for (int block = group * num_mports; block < (group + 1) * num_mports; block++)
+      sanitized[block] = 1'b0;
   endfunction
 
   // Drop the window of a command that was refused

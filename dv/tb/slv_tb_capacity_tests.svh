@@ -16,6 +16,7 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
       "cmd_quiesce": test_cmd_quiesce();
       "cmd_queue_full": test_cmd_queue_full();
       "interleave_traffic": test_interleave_traffic();
+      "interleave_sanitize": test_interleave_sanitize();
       "range_coherent_refused": test_range_coherent_refused();
       "capacity_random": test_capacity_random();
       "capacity_random_refusals": test_capacity_random_refusals();
@@ -189,6 +190,76 @@ class slv_tb_capacity_tests extends slv_tb_filter_tests;
       model.error($sformatf("host %0d sent nothing to block %0d after the %0s result", host, block,
                             what));
   endfunction
+
+  // ADD of a released block after its group's interleave changed, on block 255 and on the
+  // last block of the table
+  task test_interleave_sanitize();
+    int targets[$];
+    required = '{"read data checked", "write completions checked", "sanitized blocks checked",
+                 "command results checked", "directed checks"};
+    targets = '{255, NUM_BLOCKS - 1};
+    min_transactions = targets.size() * ((1 << lines_shift) + 64);
+    wait_init();
+    $display("cycle %0d: memory fill %0s", cycle,
+             mem_ctl.fill ? "on, unwritten lines hold stale data" : "off, unwritten lines read as zeros");
+    if (!mem_ctl.fill) notes.push_back("memory fill off, so stale lines would read as zeros");
+    foreach (targets[i]) add_after_interleave(targets[i]);
+    check_logs();
+  endtask
+
+  task add_after_interleave(input int block);
+    int result;
+    int group;
+    int lines;
+    int writes_before;
+    int stale;
+    longint hpa;
+    ways_e ways;
+    slv_model_txn reads[$];
+    group = block / num_mports;
+    lines = 1 << lines_shift;
+    hpa = hpa_block(0, 0);
+    ways = (num_mports >= 4) ? WAYS_4 : WAYS_2;
+    $display("cycle %0d: block %0d, group %0d of blocks %0d to %0d", cycle, block, group,
+             group * num_mports, group * num_mports + num_mports - 1);
+    set_range(0, 0, 1'b1, hpa, hpa, block, result);
+
+    // Add, write and release at one way
+    fm_command(CMD_ADD, block, 8'b1, 1'b0, WAYS_1, 0, result);
+    expect_result(result, CMD_DONE, "first ADD");
+    write_read(0, hpa, 32);
+    fm_command(CMD_RELEASE, block, '0, 1'b0, WAYS_1, 0, result);
+    expect_result(result, CMD_DONE, "RELEASE");
+    $display("cycle %0d: block %0d written and released", cycle, block);
+
+    // Spread the group over every port
+    fm_command(CMD_SET_INTERLEAVE, block, '0, 1'b0, ways, 0, result);
+    expect_result(result, CMD_DONE, "SET_INTERLEAVE");
+
+    // Add again, which sanitizes the whole block because the rest of the group never was
+    writes_before = mem_ctl.sanitize_writes;
+    fm_command(CMD_ADD, block, 8'b1, 1'b0, WAYS_1, 0, result);
+    expect_result(result, CMD_DONE, "ADD after SET_INTERLEAVE");
+    $display("cycle %0d: ADD of block %0d at %0d ways done with %0d sanitize writes", cycle,
+             block, model.blocks.ways_count(ways), mem_ctl.sanitize_writes - writes_before);
+    model.bump("directed checks");
+    if (mem_ctl.sanitize_writes - writes_before != lines)
+      model.error($sformatf("ADD of block %0d after SET_INTERLEAVE: %0d sanitize writes, expected %0d",
+                            block, mem_ctl.sanitize_writes - writes_before, lines));
+
+    // Read every line and expect zeros
+    for (longint offset = 0; offset < lines; offset++)
+      reads.push_back(host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa, offset))));
+    stale = 0;
+    foreach (reads[i]) begin
+      wait_txn(reads[i], 200_000);
+      if (reads[i].resp_drs && reads[i].resp_data != '0) stale++;
+      expect_data(reads[i], '0, "read after SET_INTERLEAVE and ADD");
+    end
+    $display("cycle %0d: block %0d, %0d of %0d lines read non-zero", cycle, block, stale, lines);
+    notes.push_back($sformatf("block %0d: %0d sanitize writes on the second ADD, %0d of %0d lines non-zero",
+                              block, mem_ctl.sanitize_writes - writes_before, stale, lines));
+  endtask
 
   // RELEASE of a private block written by two hosts, then ADD to a third
   task test_release_add_private();

@@ -46,7 +46,7 @@ module slv_tb_mem
 
   slv_tb_rng rng;
 
-  // Sparse storage: an absent line reads as zero
+  // Sparse storage: an absent line reads as zeros, or as stale data with the fill on
   slv_line_t storage[longint];
   bit poisoned[longint];
 
@@ -198,7 +198,7 @@ module slv_tb_mem
         entry.id = ar.id;
         entry.addr = longint'(ar.addr);
         entry.due = cycle + mem_ctl.latency;
-        entry.data = storage.exists(line) ? storage[line] : '0;
+        entry.data = storage.exists(line) ? storage[line] : mem_ctl.unwritten(PORT, line);
         entry.error_beats = 2'b00;
         if (poisoned.exists(line) || model.read_error_lines.exists(channel_key(PORT, line))) begin
           entry.error_beats = 2'(rng.range(1, 3));
@@ -272,7 +272,7 @@ module slv_tb_mem
         line = response.addr >> LINE_SHIFT;
         error = model.write_error_lines.exists(channel_key(PORT, line));
         if (!error) begin
-          if (response.data == '0) storage.delete(line);
+          if (response.data == '0 && !mem_ctl.fill) storage.delete(line);
           else storage[line] = response.data;
           if (response.poison) poisoned[line] = 1'b1;
           else poisoned.delete(line);

@@ -60,6 +60,10 @@ class slv_tb_mem_ctl;
   // Lines a test places in memory, by channel key, taken by the port at its next cycle
   slv_line_t preload[longint];
 
+  // Stale data in lines never written, standing for what memory held before the reset. Set it
+  // before any traffic, because a line written with zeros is only kept while it is set.
+  bit fill;
+
   function new();
     latency = 80;
     in_order = 1'b0;
@@ -74,6 +78,7 @@ class slv_tb_mem_ctl;
     check_line_overlap = 1'b0;
     keep_completions = 1'b0;
     keep_sanitize_offers = 1'b0;
+    fill = $test$plusargs("mem_fill");
     line_overlaps = 0;
     read_errors = 0;
     write_errors = 0;
@@ -109,6 +114,15 @@ class slv_tb_mem_ctl;
       first_b_cycle[port] = -1;
       first_r_done_cycle[port] = -1;
     end
+  endfunction
+
+  // Data of a line that was never written
+  function slv_line_t unwritten(int port, longint line);
+    slv_line_t data;
+    if (!fill) return '0;
+    for (int word = 0; word < $bits(slv_line_t) / 64; word++)
+      data[word * 64 +: 64] = {8'hA5, 4'(port), 4'(word), 48'(line)};
+    return data;
   endfunction
 
   // Drop all backpressure, for latency figures
