@@ -1460,8 +1460,9 @@ and ends each with one ``EVT_CMD_RESULT`` event. It first checks the fields
        new owner mask and mode.
    * - SET_INTERLEAVE
      - Reads the ``NUM_MPORTS`` entries of the group. If all are FREE, each is
-       written with the new ways and granule, keeping its unsanitized bit.
-       Otherwise the command is refused.
+       written with the new ways and granule. Its unsanitized bit is set if
+       the bit of any block of the group was set. Otherwise the command is
+       refused.
 
 The generation is one bit. Decode stamps each request in D1, and the tracker
 keeps the stamp in the entry. Because the manager writes the table only in a
@@ -1483,7 +1484,10 @@ recorded (see `RAS`_) but do not stop the command.
 
 The unsanitized bit is set in all entries by the initialisation after reset,
 and only the final write of a command that sanitized the block clears it, so
-an ADD cannot hand out another owner's data after a global reset. An isolated
+an ADD cannot hand out another owner's data after a global reset. A new
+interleave moves each block of the group onto channel lines that other blocks
+of the group held before, so SET_INTERLEAVE spreads one set bit to the whole
+group. An isolated
 table access stops grants for two cycles, the hold cycle and the access cycle
 itself. The initialisation holds the grant stage for 2,048 cycles before any
 port opens.

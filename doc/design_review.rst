@@ -171,9 +171,11 @@ Second reading
        earlier owner's data. ADD hands the block to another host unsanitized.
      - high
      - Every table entry has an unsanitized bit, set by reset and cleared by
-       sanitizing. ADD sanitizes such a block first.
-     - Top-level test ``add_after_reset``, capacity manager unit test
-       ``dcm_smoke``
+       sanitizing. ADD sanitizes such a block first. SET_INTERLEAVE sets the
+       bit in every block of the group if one of them has it, because a new
+       interleave moves each block onto lines the others held.
+     - Top-level tests ``add_after_reset`` and ``interleave_sanitize``,
+       capacity manager unit tests ``dcm_smoke`` and ``dcm_group_sanitize``
    * - S4
      - A regulated host streams reads in one pipeline and never holds two
        tokens, so its WrBack in the other pipeline is never granted and

@@ -510,8 +510,10 @@ result code and the block.
      - Refused with
    * - ADD
      - Assigns a FREE block to an owner set in a mode (private or
-       shared-coherent). A block that has not been sanitized since the last
-       global reset is sanitized first.
+       shared-coherent). A block that is marked unsanitized is sanitized
+       first. A global reset marks every block, a sanitize clears the mark
+       of its block, and SET_INTERLEAVE marks every block of the group if
+       one of them is marked.
      - ``CMD_ERR_NOT_FREE``, ``CMD_ERR_NO_OWNER``, ``CMD_ERR_BAD_BLOCK``
    * - RELEASE
      - Sets the block REVOKING, waits until every request of the block that

@@ -571,6 +571,14 @@ Weaknesses found by reading
        lines of a block in one filter set, so only its reduced build reaches
        a set that needs a second visit.
    * - Top-level checks
+     - The reference model takes the new interleave of a group, and the
+       unsanitized mark that SET_INTERLEAVE spreads over it, when the
+       command's result is read, so an ADD queued behind a SET_INTERLEAVE of
+       its group would be checked against the old state. No test queues one.
+       The model also accepts a sanitize on any ADD, so at the top level
+       nothing shows a sanitize that was not needed. The unit test
+       ``dcm_group_sanitize`` checks that side.
+   * - Top-level checks
      - The load class check allows the class of any cycle in the last four
        before a response (``+load_lag``), and its upper bound is loose, so it
        catches a class that is too high only on a nearly idle device. Most
@@ -585,12 +593,12 @@ Weaknesses found by reading
        branches only. A code waiver may cover any range of a file. The 20
        unreached points in ``build/coverage/holes.txt`` include the data
        buffer's branches for one pipeline or one bank (``slv_dbuf`` lines
-       103, 110, 115 and 121), default arms in ``slv_dcm`` (lines 276 and
-       491) and lines of the RAS walkers (``slv_ras_sanitize`` 61,
+       103, 110, 115 and 121), default arms in ``slv_dcm`` (lines 275 and
+       492) and lines of the RAS walkers (``slv_ras_sanitize`` 61,
        ``slv_ras_scrub`` 141), which may be unreachable but are not excluded,
        because that has not been shown for each.
    * - Mutant table
-     - The 129 rows hold 120 distinct faults, because M008 and M092, M022
+     - The 130 rows hold 121 distinct faults, because M008 and M092, M022
        and M133, M025 and M136, M026 and M138, M027 and M119, M045 and M062,
        M021 and M063, and M039, M058 and M108 make the same change on the
        same line. Rows with an equivalence proof still run their test first,

@@ -174,8 +174,8 @@ the write is refused and an EVT_CMD_RESULT event with result 15 is logged in its
    * - [30:28]
      - Granule (SET_INTERLEAVE): 256 B shifted left by the code, 0 to 4
 
-ADD assigns a free block to the owner mask. If the block has not been sanitized since
-reset, its lines are written with zeros first. The block takes the interleave of its group.
+ADD assigns a free block to the owner mask. If the block is marked unsanitized (Interface
+specification, Fabric manager commands), its lines are written with zeros first. The block takes the interleave of its group.
 RELEASE revokes an assigned block, waits until no request that saw the old ownership
 remains in the pipelines, flushes the block from the snoop filter if it is shared-coherent,
 writes every line with zeros and frees it. MOVE does the same as RELEASE and then assigns

@@ -263,8 +263,9 @@ test by hand, build and start it as::
 ``+ways=N`` limits ``interleave_traffic`` to one interleave width, and
 ``+private_issue=N`` sets the issue rate of the private hosts of
 ``coherent_private_mix`` (12 by default) and ``coherent_private_split`` (8 by
-default) in percent. ``+max_cycles=N`` caps the cycle limit of
-any test. A test prints its progress every 20,000 cycles and ends with a line
+default) in percent. ``+mem_fill`` makes a memory line that was never
+written read stale data in place of zeros. ``+max_cycles=N`` caps the cycle
+limit of any test. A test prints its progress every 20,000 cycles and ends with a line
 that starts with ``PASS`` or ``FAIL``. A test passes only if no check failed,
 every check it needs ran at least once and it checked its minimum number of
 transactions. The watchdog fails a test when a host with work outstanding makes
@@ -638,6 +639,13 @@ the result.
        with blocks of the group assigned, then traffic through each new mode
      - ``CMD_ERR_GROUP_BUSY`` while a block is assigned, every response and
        memory access through the new mapping
+     - passes
+   * - ``interleave_sanitize``, ``_reduced``
+     - Memory filled with stale data before the reset (``+mem_fill``). Block
+       255 and the last block are each added at one way, written, released,
+       set to four ways (two in the reduced build) and added again
+     - A sanitize write of every line on the second ADD, zeros read from
+       every line
      - passes
    * - ``range_coherent_refused``, ``_reduced``
      - Range commits (enabling, disabling and malformed) of the owner of a
@@ -1381,7 +1389,7 @@ asks for are listed in Formal proofs and in Coherence models.
      - ``capacity_random_s1``, ``capacity_random_refusals_s1``,
        ``capacity_random_coherent_s1``, ``release_add_private``,
        ``release_add_coherent``, ``cmd_quiesce``, ``cmd_queue_full``,
-       ``add_after_reset``, ``ras_sanitize_full_block``
+       ``add_after_reset``, ``interleave_sanitize``, ``ras_sanitize_full_block``
    * - Interleave of 1, 2 and 4 ways at every granule
      - ``interleave_traffic_1way``, ``_2way``, ``_4way``,
        ``edge_interleave_edges``
