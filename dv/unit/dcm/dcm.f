@@ -16,6 +16,7 @@ dv/chk/slv_ram_1r1w_chk.sv
 dv/chk/slv_common_binds.sv
 dv/chk/slv_dcm_chk.sv
 dv/chk/slv_dcm_binds.sv
++incdir+dv/unit/dcm
 dv/unit/dcm/slv_dcm_smoke_tb.sv
 dv/unit/dcm/slv_dcm_queue_tb.sv
 dv/unit/dcm/slv_dcm_group_sanitize_tb.sv
