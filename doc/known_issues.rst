@@ -426,6 +426,13 @@ Weaknesses found by reading
    * - ``slv_ras``
      - A sanitize write error record carries the first line of the block on
        that port, not the failing line, as the Register reference states.
+   * - ``slv_ras``
+     - A memory port runs either scrub or sanitize traffic at a time, so a
+       short scrub interval slows a sanitize. In a random command test that
+       is not in the test lists, a sanitize of a 1,024-line block under
+       traffic in the reduced build took 38,890 cycles on average with a
+       scrub every 16 cycles, against 3,513 cycles with one every 500. The
+       specification gives no figure for the time of a sanitize.
    * - ``slv_trk``
      - Each tracker half has a field RAM (tag, host, memory port and slot)
        beside its payload RAM, so that the response stage has a read path of
