@@ -175,7 +175,7 @@ Second reading
        bit in every block of the group if one of them has it, because a new
        interleave moves each block onto lines the others held.
      - Top-level tests ``add_after_reset`` and ``interleave_sanitize``,
-       capacity manager unit tests ``dcm_smoke`` and ``dcm_group_sanitize``
+       capacity manager unit test ``dcm_smoke``
    * - S4
      - A regulated host streams reads in one pipeline and never holds two
        tokens, so its WrBack in the other pipeline is never granted and

@@ -584,7 +584,7 @@ Weaknesses found by reading
        its group would be checked against the old state. No test queues one.
        The model also accepts a sanitize on any ADD, so at the top level
        nothing shows a sanitize that was not needed. The unit test
-       ``dcm_group_sanitize`` checks that side.
+       ``dcm_smoke`` checks that side.
    * - Top-level checks
      - The load class check allows the class of any cycle in the last four
        before a response (``+load_lag``), and its upper bound is loose, so it

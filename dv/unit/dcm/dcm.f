@@ -19,4 +19,3 @@ dv/chk/slv_dcm_binds.sv
 +incdir+dv/unit/dcm
 dv/unit/dcm/slv_dcm_smoke_tb.sv
 dv/unit/dcm/slv_dcm_queue_tb.sv
-dv/unit/dcm/slv_dcm_group_sanitize_tb.sv

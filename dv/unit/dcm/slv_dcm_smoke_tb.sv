@@ -282,6 +282,50 @@ module slv_dcm_smoke_tb;
     end
   endtask
 
+  // Compare the blocks of a group through the scrub lookup
+  task automatic check_group(input int block);
+    for (int member = block - block % NUM_MPORTS; member < block - block % NUM_MPORTS + NUM_MPORTS;
+         member++) begin
+      check_lookup(member);
+    end
+  endtask
+
+  // Compare the last sanitize request with the block and its interleave in the model
+  task automatic check_sanitize(input int block);
+    if (sanitize_block_seen != BLOCK_IDX_W'(block) || sanitize_ways_seen != model[block].ways ||
+        sanitize_granule_seen != model[block].granule) begin
+      fail($sformatf("sanitize of block %0d ways %0d granule %0d, expected %0d, %0d, %0d",
+                     sanitize_block_seen, sanitize_ways_seen, sanitize_granule_seen, block,
+                     model[block].ways, model[block].granule));
+    end
+  endtask
+
+  // Add a block that was never sanitized and release it, which leaves it FREE and sanitized
+  task automatic add_release(input int block);
+    run_command(CMD_ADD, block, 8'h01, 1'b0, WAYS_1, 0, CMD_DONE, 1, 0);
+    check_sanitize(block);
+    run_command(CMD_RELEASE, block, 8'h00, 1'b0, WAYS_1, 0, CMD_DONE, 1, 0);
+    model[block].unsanitized = 1'b0;
+  endtask
+
+  // Set the interleave of a group in the model, with the unsanitized mark it should carry
+  function automatic void interleave_group(input int block, input ways_e ways, input int granule,
+                                           input logic marked);
+    for (int member = block - block % NUM_MPORTS; member < block - block % NUM_MPORTS + NUM_MPORTS;
+         member++) begin
+      model[member] = entry(BLOCK_FREE, 1'b0, 8'h00, ways, granule, marked);
+    end
+  endfunction
+
+  // Add a free block and record it in the model
+  task automatic add_block(input int block, input int sanitizes);
+    run_command(CMD_ADD, block, 8'h01, 1'b0, WAYS_1, 0, CMD_DONE, sanitizes, 0);
+    if (sanitizes != 0) check_sanitize(block);
+    model[block].state = BLOCK_ASSIGNED;
+    model[block].owners = 8'h01;
+    model[block].unsanitized = 1'b0;
+  endtask
+
   function automatic block_entry_t entry(input block_state_e state, input logic coherent,
                                          input logic [7:0] owners, input ways_e ways,
                                          input int granule, input logic unsanitized);
@@ -389,6 +433,48 @@ module slv_dcm_smoke_tb;
     run_command(CMD_ADD, 100, 8'h01, 1'b0, WAYS_1, 0, CMD_ERR_BAD_BLOCK, 0, 0);
     check_lookup(6);
     check_lookup(11);
+
+    // A group with one sanitized block becomes unsanitized as a whole
+    $display("Interleaving a group with one sanitized block");
+    add_release(33);
+    check_group(33);
+    run_command(CMD_SET_INTERLEAVE, 32, 8'h00, 1'b0, WAYS_4, 1, CMD_DONE, 0, 0);
+    interleave_group(32, WAYS_4, 1, 1'b1);
+    check_group(32);
+    add_block(33, 1);
+    add_block(34, 1);
+    check_group(32);
+
+    // A group whose last block alone is marked, and a group sanitized throughout
+    $display("Interleaving a group whose last block alone is marked");
+    for (int block = 36; block < 43; block++) add_release(block);
+    check_group(36);
+    check_group(40);
+    run_command(CMD_SET_INTERLEAVE, 42, 8'h00, 1'b0, WAYS_2, 3, CMD_DONE, 0, 0);
+    interleave_group(40, WAYS_2, 3, 1'b1);
+    check_group(40);
+
+    $display("Interleaving a group whose blocks are all sanitized");
+    run_command(CMD_SET_INTERLEAVE, 37, 8'h00, 1'b0, WAYS_2, 2, CMD_DONE, 0, 0);
+    interleave_group(36, WAYS_2, 2, 1'b0);
+    check_group(36);
+    run_command(CMD_SET_INTERLEAVE, 39, 8'h00, 1'b0, WAYS_4, 4, CMD_DONE, 0, 0);
+    interleave_group(36, WAYS_4, 4, 1'b0);
+    check_group(36);
+    add_block(40, 1);
+    for (int block = 36; block < 40; block++) add_block(block, 0);
+    check_group(36);
+    check_group(40);
+
+    // A refused interleave marks nothing
+    $display("Refusing an interleave of a group with a marked block");
+    for (int block = 44; block < 47; block++) add_release(block);
+    add_block(45, 0);
+    run_command(CMD_SET_INTERLEAVE, 44, 8'h00, 1'b0, WAYS_2, 1, CMD_ERR_GROUP_BUSY, 0, 0);
+    check_group(44);
+    add_block(44, 0);
+    add_block(47, 1);
+    check_group(44);
 
     traffic_on = 1'b0;
     repeat (50) @(posedge clk);
