@@ -597,11 +597,11 @@ Weaknesses found by reading
        a bin's kind, which is safe only while ``dv/cov`` holds no
        ``illegal_bins`` or ``ignore_bins``. Verilator gives no point for cover
        properties, toggles or expressions, so the figures are of lines and
-       branches only. A code waiver may cover any range of a file. The 19
+       branches only. A code waiver may cover any range of a file. The 20
        unreached points in ``build/coverage/holes.txt`` include the data
        buffer's branches for one pipeline or one bank (``slv_dbuf`` lines
-       103, 110, 115 and 121), a default arm in ``slv_dcm`` (line 492) and
-       lines of the RAS walkers (``slv_ras_sanitize`` 61,
+       103, 110, 115 and 121), default arms in ``slv_dcm`` (lines 275 and
+       492) and lines of the RAS walkers (``slv_ras_sanitize`` 61,
        ``slv_ras_scrub`` 141), which may be unreachable but are not excluded,
        because that has not been shown for each.
    * - Mutant table

@@ -1610,7 +1610,7 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 321 tests of
+a clean checkout of this revision's RTL and testbench, over the 320 tests of
 ``dv/tests.list``. Every test left its data file, and the 15 known issues
 failed as listed, with their data included.
 
@@ -1634,7 +1634,7 @@ failed as listed, with their data included.
      - 100.0% (10)
      - 0
    * - dcm
-     - 99.6% (252)
+     - 99.2% (252)
      - 97.7% (88)
      - 0
    * - trk
@@ -1676,7 +1676,7 @@ the points counted after the exclusions. The exclusions are the macro choice
 functions of the RAM wrappers, which run only during elaboration, the case
 arms of the host port's opcode functions, which Verilator does not count when
 the function is called from a continuous assignment, and the header of a class
-that is never constructed. The 19 points still unreached are listed in
+that is never constructed. The 20 points still unreached are listed in
 ``build/coverage/holes.txt``. Four of them are the data buffer's branches for
 a build with one pipeline or one bank, and the others include default arms of
 case statements in ``slv_dcm`` and the RAS walkers. None of them is excluded,
