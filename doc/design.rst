@@ -1219,6 +1219,15 @@ the RWD reserve:
 * an RWD head is eligible when ``S < P - E``,
 * any head of a host below its minimum is eligible when ``S <= P - E``.
 
+The register block keeps the sum of the minimums at most ``P - E - R - 1`` (see
+`Registers`_). Once the use beyond the minimums has drained, ``S`` is therefore
+below ``P - E - R``, and a REQ head of a host without a minimum, or of a host
+that has reached its minimum, is eligible. If the minimums could fill
+``P - E - R``, the charges of reservations that nobody uses would hold ``S`` at
+that value and keep such a host from every grant. The margin is taken from the
+minimums and not from the RWD or eviction reserve, because the reserves keep
+write-backs and evictions moving and a minimum must stay available to its host.
+
 ``S`` is the registered sum plus one for a grant of the previous cycle that was
 not covered by a minimum. Frees of the last cycles are left out, and the estimate
 errs on the side of refusing. Because a host's use is at most its
@@ -1567,7 +1576,8 @@ phase sums the minimums of the other hosts into a register, and the access
 phase adds the written value and compares the sum with the limit. The sums
 cannot go stale in between, because only APB writes change the minimums. A
 refused write changes no field and is logged as ``EVT_QOS_REFUSED``. The grant
-stage can therefore rely on the minimums fitting in every pool.
+stage can therefore rely on the minimums leaving at least one entry and one slot
+of every shared pool unreserved.
 
 Each host port sends one pulse per protocol error and kind on
 ``hport_csr_error_pulse``, apart from its event and error record path, and the

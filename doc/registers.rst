@@ -453,14 +453,16 @@ Each host h has four registers at 0x200 + 0x10 x h.
      - 0
      - [7:0] minimum tracker entries, [15:8] minimum data buffer slots, per pipeline
 
-The minimums of all hosts must fit in a pipeline's pools after the reserves. The sum of
-the minimum entries may be at most
-``TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE``, and the sum of the minimum
-slots at most ``DBUF_SLOTS / NUM_PIPES - RWD_RESERVE`` (118 entries and 120 slots at full
-size, 26 and 28 in the reduced build). A QOS_MIN write that would take either sum past its limit is refused. It completes without
-an error but leaves both fields of the register unchanged, logs an EVT_QOS_REFUSED event and
-sets IRQ_STATUS.QOS_REFUSED. To move minimums between hosts, lower one host's minimums
-before you raise another's.
+The minimums of all hosts must leave at least one entry and one slot of a pipeline's pools
+unreserved after the reserves. The sum of the minimum entries may be at most
+``TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE - 1``, and the sum of the minimum
+slots at most ``DBUF_SLOTS / NUM_PIPES - RWD_RESERVE - 1`` (117 entries and 119 slots at full
+size, 25 and 27 in the reduced build). Part of each shared pool is then always left to
+requests beyond the minimums, so reservations that are not in use cannot hold back a host that
+has no minimum or has reached it. A QOS_MIN write that would take either sum past its limit is
+refused. It completes without an error but leaves both fields of the register unchanged, logs
+an EVT_QOS_REFUSED event and sets IRQ_STATUS.QOS_REFUSED. To move minimums between hosts,
+lower one host's minimums before you raise another's.
 
 Protocol error counters
 -----------------------

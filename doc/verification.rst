@@ -790,11 +790,24 @@ to hosts by block owner.
      - passes at full size (at most 12 cycles against 34) and reduced (at
        most 12 cycles against 18)
    * - ``qos_min_refused``, ``_reduced``
-     - QOS_MIN writes that fill both pools exactly, pass them by an entry, a
-       slot or both, and lower and raise single hosts
+     - QOS_MIN writes that reach both limits of the Register reference exactly,
+       pass them by an entry, a slot or both, and lower and raise single hosts
      - QOS_MIN read back, IRQ_STATUS.QOS_REFUSED, one QOS_REFUSED event with
        host, value and the pools passed for each refused write
      - passes
+   * - ``qos_min_unused``, ``_slots``, ``_reduced``, ``_reduced_slots``
+     - On an idle device with no block assigned, hosts 1 to 6 write minimums
+       of 16 entries each and host 7 of 22 (118 in all), or 16 slots each and
+       24 for host 7 (120 in all). The reduced build writes 26 entries or 28
+       slots for host 1. Host 0 has no minimum and sends one
+       RdNC outside its decoder ranges to each pipeline. The last host's
+       minimum is then raised to the limit and host 0 reads again.
+     - Each write past the limit of 117 entries or 119 slots (25 and 27
+       reduced) is refused, as in ``qos_min_refused``. Each read of host 0
+       gets an NDR with STATUS_DECODE_ERR within one round of every host at
+       weight 1 plus the 14-cycle idle added latency target after its
+       transfer (22 cycles at full size, 16 reduced).
+     - passes (8 or 9 cycles in every row)
    * - ``load_class_random``, ``_s2``, ``load_class_random_reduced``,
        ``_reduced_s2``, ``_reduced_s22``, ``_reduced_s30``
      - Twelve rounds of traffic from a random set of hosts with random
@@ -1433,7 +1446,7 @@ asks for are listed in Formal proofs and in Coherence models.
        ``ras_inject_overrun``, ``port_error_counts``
    * - Minimum entries and slots per host, load class
      - ``qos_min_reserve``, ``qos_min_within_share``, ``qos_min_light_host``,
-       ``load_class_random``, ``load_class_held``
+       ``qos_min_unused``, ``load_class_random``, ``load_class_held``
    * - Error record queue, event log, interrupt, register map and C header
      - ``ras_record_queue``, ``regs_event_overflow``, ``regs_irq``,
        ``regs_readback``, ``regs_header``
@@ -1771,7 +1784,7 @@ assigned block.
      - QoS weight, rate and burst of host 1, LOAD_THRESHOLD0 (9 bits), scrub
        start, end and interval, IRQ_ENABLE (5 bits).
    * - QoS minimums
-     - A QOS_MIN setting at the limits of 26 entries and 28 slots is kept.
+     - A QOS_MIN setting at the limits of 25 entries and 27 slots is kept.
        Writes past either limit leave the register unchanged and log
        EVT_QOS_REFUSED with the pool bits and the value. IRQ_STATUS.QOS_REFUSED
        is set and ``slv_irq`` follows it.
@@ -1833,6 +1846,11 @@ the RTL of that revision, built with Verilator both with and without
 ``SLV_ASAP7_MACROS``. The netlist run also passed once with a variant of the
 macro models that makes the read output X in every cycle without a read, so
 this result does not rest on the macros holding their output.
+
+The QoS minimums step has since moved to the limits of 25 entries and 27
+slots. The testbench in that form has not been run on a netlist. On the RTL,
+built with Verilator without ``SLV_ASAP7_MACROS``, it passed all 5,541 checks
+in 3,577 cycles.
 
 Known issues
 ------------

@@ -99,9 +99,9 @@ module slv_csr_chk
   assert property ($onehot0({cmd_refused_l, range_event_valid, min_refused_l}))
   else $error("two register block events in one cycle");
 
-  // Check the minimums against the pools
-  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE;
-  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE;
+  // Check that the minimums leave part of each shared pool
+  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE - 1;
+  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE - 1;
 
   int min_entries_sum;
   int min_slots_sum;

@@ -1167,18 +1167,18 @@ module slv_gate_reset_tb;
     checks++;
     if (slv_irq !== 1'b0) fail("irq is set with IRQ_STATUS clear");
 
-    // QoS minimums: 26 entries and 28 slots in the reduced build
+    // QoS minimums: 25 entries and 27 slots in the reduced build
     $display("gate: checking QOS_MIN limits");
     reg_write(REG_QOS_BASE + 16'h0C, 32'h0000_0302);
     expect_reg(REG_QOS_BASE + 16'h0C, 32'h0302, "QOS_MIN of host 0");
-    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1A18);
+    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1917);
     expect_reg(REG_QOS_BASE + 16'h1C, 32'h0000, "QOS_MIN of host 1 after a refused write");
-    expect_event(EVENT_QOS_REFUSED, 3'd1, 24'h021A18, 24'h03FFFF);
-    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1918);
-    expect_reg(REG_QOS_BASE + 16'h1C, 32'h1918, "QOS_MIN of host 1 at both limits");
-    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1919);
-    expect_reg(REG_QOS_BASE + 16'h1C, 32'h1918, "QOS_MIN of host 1 after a refused write");
-    expect_event(EVENT_QOS_REFUSED, 3'd1, 24'h011919, 24'h03FFFF);
+    expect_event(EVENT_QOS_REFUSED, 3'd1, 24'h021917, 24'h03FFFF);
+    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1817);
+    expect_reg(REG_QOS_BASE + 16'h1C, 32'h1817, "QOS_MIN of host 1 at both limits");
+    reg_write(REG_QOS_BASE + 16'h1C, 32'h0000_1818);
+    expect_reg(REG_QOS_BASE + 16'h1C, 32'h1817, "QOS_MIN of host 1 after a refused write");
+    expect_event(EVENT_QOS_REFUSED, 3'd1, 24'h011818, 24'h03FFFF);
     reg_write(REG_QOS_BASE + 16'h1C, 32'h0);
     reg_write(REG_QOS_BASE + 16'h0C, 32'h0);
     expect_reg(REG_QOS_BASE + 16'h0C, 32'h0, "QOS_MIN of host 0");

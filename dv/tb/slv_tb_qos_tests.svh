@@ -29,6 +29,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       "qos_min_refused": test_qos_min_refused();
       "qos_min_within_share": test_qos_min_within_share();
       "qos_min_light_host": test_qos_min_light_host();
+      "qos_min_unused": test_qos_min_unused();
       "load_class_random": test_load_class_random();
       "load_class_held": test_load_class_held();
       default: super.run_test(name);
@@ -183,6 +184,16 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
 
   function int pool_slots();
     return (num_hosts >= 8) ? 120 : 28;
+  endfunction
+
+  // Largest sums of minimums that the Register reference accepts, one below each pool less its
+  // reserves
+  function int min_entries_limit();
+    return pool_entries() - 1;
+  endfunction
+
+  function int min_slots_limit();
+    return pool_slots() - 1;
   endfunction
 
   // Sort saturating hosts by whether their minimums lie within their weighted share of each pool
@@ -769,9 +780,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
                             seen, value, host, int'(refused)));
   endtask
 
-  // Minimums whose sums pass a pool after its reserves are refused
+  // Minimums whose sums pass their limits are refused
   task test_qos_min_refused();
-    int entries;
     int entry_limit;
     int slot_limit;
     int now_entries[MAX_HOSTS];
@@ -780,9 +790,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     required = '{"directed checks"};
     min_transactions = 0;
     wait_init();
-    entries = (num_hosts >= 8) ? 256 : 64;
-    entry_limit = entries / 2 - 2 - ((num_hosts >= 8) ? 8 : 4);
-    slot_limit = entries / 2 - ((num_hosts >= 8) ? 8 : 4);
+    entry_limit = min_entries_limit();
+    slot_limit = min_slots_limit();
     $display("minimum sums allowed: %0d entries and %0d slots per pipeline", entry_limit, slot_limit);
     foreach (now_entries[host]) begin
       now_entries[host] = 0;
@@ -790,7 +799,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     end
     last = num_hosts - 1;
 
-    // Fill both pools exactly to their limits
+    // Fill both limits exactly
     for (int host = 0; host < num_hosts; host++) begin
       int share_entries;
       int share_slots;
@@ -815,13 +824,103 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     // A write that lowers a field is accepted while the other stays at its limit
     min_write(last, now_entries[last] - 1, now_slots[last], 1'b0, 2'b00, now_entries, now_slots);
 
-    // One host may take a whole pool once the others give theirs back
+    // Give one host a whole limit once the others give theirs back
     for (int host = 0; host < num_hosts; host++)
       min_write(host, 0, 0, 1'b0, 2'b00, now_entries, now_slots);
     min_write(0, entry_limit, slot_limit, 1'b0, 2'b00, now_entries, now_slots);
     if (num_hosts > 1) min_write(1, 0, 1, 1'b1, 2'b10, now_entries, now_slots);
     if (num_hosts > 1) min_write(1, 1, 0, 1'b1, 2'b01, now_entries, now_slots);
     min_write(0, 0, 0, 1'b0, 2'b00, now_entries, now_slots);
+    check_logs();
+  endtask
+
+  // Read one line of host 0 outside every decoder range and time its NDR
+  task unmapped_read(input longint offset, input int bound, input string what);
+    slv_model_txn txn;
+    longint waited;
+    txn = host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(0, 0), offset)));
+    wait_txn(txn, 3_000);
+    waited = txn.resp_cycle - txn.issue_cycle;
+    $display("cycle %0d: %0s, pipeline %0d, answered %0d cycles after its transfer (bound %0d)",
+             cycle, what, pipe_of(offset), waited, bound);
+    expect_status(txn, STATUS_DECODE_ERR, what);
+    if (waited > bound)
+      model.error($sformatf("%0s: NDR %0d cycles after the transfer, bound %0d", what, waited,
+                            bound));
+  endtask
+
+  // Sum of one field of QOS_MIN over every host, as the registers read
+  task read_min_sum(input bit slots, output int total);
+    bit [31:0] word;
+    total = 0;
+    for (int host = 0; host < num_hosts; host++) begin
+      reg_read(REG_QOS_BASE + APB_ADDR_W'(host) * QOS_HOST_STRIDE + QOS_MIN, word);
+      total += slots ? int'(word[15:8]) : int'(word[7:0]);
+    end
+  endtask
+
+  // A host without a minimum beside minimums that fill one pool of an idle device
+  task test_qos_min_unused();
+    string pool;
+    bit slots;
+    int limit;
+    int bound;
+    int wanted[MAX_HOSTS];
+    int now_entries[MAX_HOSTS];
+    int now_slots[MAX_HOSTS];
+    int total;
+    int held;
+    int last;
+    required = '{"directed checks"};
+    min_transactions = 4;
+    if (!$value$plusargs("pool=%s", pool)) pool = "entries";
+    if (pool != "entries" && pool != "slots")
+      fail_now($sformatf("+pool=%0s is neither entries nor slots", pool));
+    slots = (pool == "slots");
+    limit = slots ? min_slots_limit() : min_entries_limit();
+    wait_init();
+
+    // Leave host 0 without a minimum and give the others the pool less its reserves
+    foreach (wanted[host]) begin
+      wanted[host] = 0;
+      now_entries[host] = 0;
+      now_slots[host] = 0;
+    end
+    last = num_hosts - 1;
+    if (num_hosts >= 8) begin
+      for (int host = 1; host < last; host++) wanted[host] = 16;
+      wanted[last] = (slots ? pool_slots() : pool_entries()) - 16 * (last - 1);
+    end else begin
+      wanted[last] = slots ? pool_slots() : pool_entries();
+    end
+
+    // Bound the answer by one round of every host at weight 1, one grant a cycle, and the
+    // 14-cycle idle added latency target
+    bound = num_hosts + 14;
+
+    // Write the minimums, refusing any that takes the sum past its limit
+    $display("cycle %0d: %0s minimums summing to %0d, limit %0d", cycle, pool,
+             slots ? pool_slots() : pool_entries(), limit);
+    total = 0;
+    for (int host = 1; host < num_hosts; host++) begin
+      bit refused;
+      refused = (total + wanted[host] > limit);
+      if (!refused) total += wanted[host];
+      min_write(host, slots ? 0 : wanted[host], slots ? wanted[host] : 0, refused,
+                refused ? (slots ? 2'b10 : 2'b01) : 2'b00, now_entries, now_slots);
+    end
+    read_min_sum(slots, held);
+    $display("cycle %0d: %0d %0s held by minimums", cycle, held, pool);
+    unmapped_read(3, bound, "read after minimums up to the pool less its reserves");
+    unmapped_read(1, bound, "read in the other pipeline after the same minimums");
+
+    // Raise the last host's minimum to reach the limit exactly
+    min_write(last, slots ? 0 : now_entries[last] + limit - total,
+              slots ? now_slots[last] + limit - total : 0, 1'b0, 2'b00, now_entries, now_slots);
+    read_min_sum(slots, held);
+    $display("cycle %0d: %0d %0s held by minimums", cycle, held, pool);
+    unmapped_read(3, bound, "read with the minimums at their limit");
+    unmapped_read(1, bound, "read in the other pipeline with the minimums at their limit");
     check_logs();
   endtask
 

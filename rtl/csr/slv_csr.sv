@@ -133,12 +133,12 @@ module slv_csr
   localparam int unsigned SLOT_HALF = DBUF_SLOTS / NUM_PIPES;
   localparam int unsigned COUNTERS_PER_WORD = APB_DATA_W / PORT_ERROR_COUNT_W;
 
-  // Minimums may add up to at most the pool less its reserves
+  // Minimums stop one entry and one slot short of the shared pool, so it is never all reserved
   localparam int unsigned MIN_W = $bits(csr_qos_host_cfg[0].min_entries);
   localparam int unsigned MIN_SUM_W = MIN_W + HOST_W + 1;
-  localparam int unsigned ENTRIES_LIMIT = TRK_HALF - EVICT_RESERVE - RWD_RESERVE;
+  localparam int unsigned ENTRIES_LIMIT = TRK_HALF - EVICT_RESERVE - RWD_RESERVE - 1;
   localparam logic [MIN_SUM_W-1:0] MIN_ENTRIES_LIMIT = MIN_SUM_W'(ENTRIES_LIMIT);
-  localparam logic [MIN_SUM_W-1:0] MIN_SLOTS_LIMIT = MIN_SUM_W'(SLOT_HALF - RWD_RESERVE);
+  localparam logic [MIN_SUM_W-1:0] MIN_SLOTS_LIMIT = MIN_SUM_W'(SLOT_HALF - RWD_RESERVE - 1);
 
   // Logged for a refused QOS_MIN write
   localparam event_code_e EVT_QOS_REFUSED = event_code_e'(4'd6);

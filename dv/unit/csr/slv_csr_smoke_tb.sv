@@ -18,8 +18,8 @@ module slv_csr_smoke_tb
       (DBUF_SLOTS == 256);
 
   // Pool limits of the minimums, from the register reference and the build parameters
-  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE;
-  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE;
+  localparam int MIN_ENTRIES_LIMIT = TRK_ENTRIES / NUM_PIPES - EVICT_RESERVE - RWD_RESERVE - 1;
+  localparam int MIN_SLOTS_LIMIT = DBUF_SLOTS / NUM_PIPES - RWD_RESERVE - 1;
   localparam int COUNT_MAX = 255;
   localparam int KINDS = 6;
   localparam logic [3:0] EVT_QOS_REFUSED_CODE = 4'd6;
