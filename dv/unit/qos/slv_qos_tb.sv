@@ -146,6 +146,14 @@ module slv_qos_tb
   int unsigned seed;
   int unsigned run_cycles;
 
+  // Host without a minimum, for the min_limit test
+  bit unreserved_check;
+  int unsigned unreserved_host;
+  int unsigned unreserved_bound;
+  int unsigned unreserved_wait[NUM_PIPES];
+  int unsigned unreserved_longest;
+  longint unreserved_grants;
+
   // Report a failed check
   function automatic void fail(input string message);
     errors++;
@@ -207,6 +215,16 @@ module slv_qos_tb
   function automatic bit below_minimum(input int unsigned pool, input int unsigned pipe,
                                        input int unsigned host, input bit late);
     return charge_of(pool, pipe, host, late) < int'(minimum[pool][host]);
+  endfunction
+
+  // Nothing charged in a pipeline, counting the frees of the last LAG cycles as charged
+  function automatic bit pipe_empty(input int unsigned pipe);
+    for (int pool = 0; pool < POOLS; pool++) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (charge_of(pool, pipe, host, 1'b1) != 0) return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Eligibility of one kind of head in both pools
@@ -396,6 +414,34 @@ module slv_qos_tb
           (token_level[host] < 512)) begin
         fail($sformatf(
              "host %0d granted its other pipeline with one token while eligible in both", host));
+      end
+    end
+
+    // A REQ head that finds its pipeline empty must be served
+    // The wait is judged on the pipeline being empty, not on the model's eligibility, because the
+    // model charges unused minimums in the same way as the design and would excuse the same stall.
+    if (unreserved_check) begin
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        bit due;
+        due = hport_qos_req_valid[unreserved_host][pipe] && !dcm_qos_hold && pipe_empty(pipe);
+        if (due && qos_hport_req_pop[unreserved_host][pipe]) unreserved_grants++;
+        if (!due || qos_hport_req_pop[unreserved_host][pipe]) begin
+          unreserved_wait[pipe] = 0;
+        end else begin
+          unreserved_wait[pipe]++;
+          if (unreserved_wait[pipe] > unreserved_longest) begin
+            unreserved_longest = unreserved_wait[pipe];
+          end
+          if (unreserved_wait[pipe] > unreserved_bound) begin
+            fail($sformatf(
+                 "host %0d without a minimum waited %0d cycles in empty pipe %0d",
+                 unreserved_host,
+                 unreserved_wait[pipe],
+                 pipe
+                 ));
+            unreserved_wait[pipe] = 0;
+          end
+        end
       end
     end
 
@@ -732,12 +778,17 @@ module slv_qos_tb
     end
   endtask
 
-  // Draw minimums that fit in the shared pool
+  // Draw minimums within the register limit, starting at a random host
+  // The first hosts drawn take the room first, and in the proof size it holds one entry.
   task automatic random_minimums(input int unsigned limit);
     for (int pool = 0; pool < POOLS; pool++) begin
       int unsigned room;
-      room = pool_size(pool) - held_back(pool) - RWD_RESERVE;
-      for (int host = 0; host < NUM_HOSTS; host++) begin
+      int unsigned first;
+      room = pool_size(pool) - held_back(pool) - RWD_RESERVE - 1;
+      first = draw(NUM_HOSTS);
+      for (int step = 0; step < NUM_HOSTS; step++) begin
+        int unsigned host;
+        host = (first + step) % NUM_HOSTS;
         minimum[pool][host] = draw(limit + 1);
         if (minimum[pool][host] > room) minimum[pool][host] = room;
         room -= minimum[pool][host];
@@ -878,6 +929,94 @@ module slv_qos_tb
     end
   endtask
 
+  // Reserve the register limit among the other hosts and send only from the host without a minimum
+  task automatic run_min_limit();
+    int unsigned last_other;
+    int unsigned heads;
+    heads = 0;
+    unreserved_host = draw(NUM_HOSTS);
+    last_other = (unreserved_host == NUM_HOSTS - 1) ? NUM_HOSTS - 2 : NUM_HOSTS - 1;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      weight[host] = 1;
+      rate[host] = 0;
+      burst[host] = 0;
+      req_rate[host] = 0;
+      rwd_rate[host] = 0;
+    end
+
+    // Spread each limit over the other hosts and give the remainder to the last
+    for (int pool = 0; pool < POOLS; pool++) begin
+      int unsigned limit;
+      int unsigned given;
+      limit = pool_size(pool) - held_back(pool) - RWD_RESERVE - 1;
+      given = 0;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        minimum[pool][host] = (host == unreserved_host) ? 0 : limit / (NUM_HOSTS - 1);
+        given += minimum[pool][host];
+      end
+      minimum[pool][last_other] += limit - given;
+      $display("min_limit: pool %0d minimums sum to %0d, host %0d has none", pool, limit,
+               unreserved_host);
+    end
+    apply_settings();
+
+    // Allow one round of every host at its weight
+    unreserved_bound = weight_sum();
+    hold_rate = 0;
+    free_enable = 1'b1;
+    wait_cycles(4);
+
+    // Offer one head per pipeline at a time, each once the pipelines have drained
+    unreserved_check = 1'b1;
+    for (int phase = 0; phase < int'(run_cycles / 5000) + 1; phase++) begin
+      longint phase_end;
+      free_latency_min = 1;
+      free_latency_max = (phase % 2 == 0) ? 10 : 60;
+      $display("[%0d] min_limit: phase %0d, lifetimes up to %0d cycles, %0d heads offered", cycle,
+               phase, free_latency_max, heads * NUM_PIPES);
+      phase_end = cycle + 5000;
+      while (cycle < phase_end) begin
+        wait_drained(1000);
+        if (!drained()) break;
+        req_rate[unreserved_host] = 100;
+        @(negedge clk);
+        req_rate[unreserved_host] = 0;
+        heads++;
+      end
+    end
+    wait_drained(1000);
+    unreserved_check = 1'b0;
+
+    $display("[%0d] min_limit: %0d of %0d heads granted, longest wait %0d cycles, bound %0d",
+             cycle, unreserved_grants, heads * NUM_PIPES, unreserved_longest, unreserved_bound);
+    if (heads == 0) fail("min_limit: no head was offered");
+    if (unreserved_grants != heads * NUM_PIPES) begin
+      fail($sformatf(
+           "min_limit: %0d of %0d heads granted into an empty pipeline",
+           unreserved_grants,
+           heads * NUM_PIPES
+           ));
+    end
+  endtask
+
+  // No charge in any pipeline and no head of the host without a minimum
+  function automatic bit drained();
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      if (!pipe_empty(pipe) || hport_qos_req_valid[unreserved_host][pipe]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Sample on the falling edge, after the rising edge has offered heads and taken grants, so
+  // that exactly one new head is offered per pipeline.
+  task automatic wait_drained(input int limit);
+    for (int step = 0; step < limit; step++) begin
+      @(negedge clk);
+      if (drained()) return;
+    end
+    fail("min_limit: the pipelines never drained");
+  endtask
+
   // Fill the shared pool, then serve a minimum and the write-back reserve
   task automatic run_pool();
     int unsigned share_limit;
@@ -995,10 +1134,16 @@ module slv_qos_tb
     reserve_grants = 0;
     minimum_grants = 0;
     double_grants = 0;
+    unreserved_check = 1'b0;
+    unreserved_host = 0;
+    unreserved_bound = 0;
+    unreserved_longest = 0;
+    unreserved_grants = 0;
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       expect_valid[pipe]   = 1'b0;
       grants_by_pipe[pipe] = 0;
       for (int slot = 0; slot < WINDOW; slot++) grant_history[pipe][slot] = '0;
+      unreserved_wait[pipe] = 0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         window_grants[pipe][host] = 0;
         queued[host][pipe] = '{0, 0};
@@ -1038,6 +1183,7 @@ module slv_qos_tb
       "fairness": run_fairness();
       "pool": run_pool();
       "supply": run_supply();
+      "min_limit": run_min_limit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
