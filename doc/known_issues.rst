@@ -490,6 +490,16 @@ Weaknesses found by reading
        write flag from the payload RAM's read data, a regfile output about
        220 ps after the clock, where they came from flops. That path has not
        been timed.
+   * - ``slv_qos``
+     - With the minimums at their limit, one entry and one slot of each
+       pipeline's shared pool are left to requests beyond the minimums, and
+       the hosts without a minimum take turns on them. In
+       ``qos_min_random_s3`` (full build) such a host waited up to 8,139
+       cycles for an answer, and in one setting a flooding host without a
+       minimum got 43 answers in 6,000 cycles while a host with a minimum of
+       50 entries got 2,246. The requirements give no figure for a host
+       beside reservations that take nearly the whole pool, so the test holds
+       those requests only to the 20,000-cycle watchdog horizon.
    * - Formal proofs
      - The tracker proof is bounded at depth 12, the host port proof at depth
        16, the filter inclusion proof at depth 20 and the owner-set proof at

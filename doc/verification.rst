@@ -808,6 +808,24 @@ to hosts by block owner.
        weight 1 plus the 14-cycle idle added latency target after its
        transfer (22 cycles at full size, 16 reduced).
      - passes (8 or 9 cycles in every row)
+   * - ``qos_min_random_s1`` to ``_s3``, ``_s5``, ``qos_min_random_reduced_s1``
+       to ``_s3``, ``_s5``, ``qos_min_random_over_s4``,
+       ``qos_min_random_over_reduced_s4``
+     - Four random settings of the entry and slot minimums per run, half of
+       them summing exactly to the limit, with one host often left without a
+       minimum. The settings are written lowest first, three of them under
+       traffic, and each run also writes a sum past the limit. Hosts flood,
+       send lightly or stay idle, with reads and writes, unmapped addresses,
+       access errors and bad opcodes, at memory latencies of 80 to 250
+       cycles. The ``_over`` rows draw every sum one past the limit.
+     - Every write past the limit is refused with its event and IRQ bit, every
+       response matches the reference model, a light host below both of its
+       minimums is answered within a bound derived in the test from the
+       weights, the memory latency and the memory bus (1,296 cycles at full
+       size, 604 reduced), and every request is answered within the
+       20,000-cycle watchdog horizon
+     - passes (at most 546 cycles against 1,296 at full size and 408 against
+       604 reduced for hosts below their minimums)
    * - ``load_class_random``, ``_s2``, ``load_class_random_reduced``,
        ``_reduced_s2``, ``_reduced_s22``, ``_reduced_s30``
      - Twelve rounds of traffic from a random set of hosts with random
@@ -1446,7 +1464,8 @@ asks for are listed in Formal proofs and in Coherence models.
        ``ras_inject_overrun``, ``port_error_counts``
    * - Minimum entries and slots per host, load class
      - ``qos_min_reserve``, ``qos_min_within_share``, ``qos_min_light_host``,
-       ``qos_min_unused``, ``load_class_random``, ``load_class_held``
+       ``qos_min_unused``, ``qos_min_random``, ``load_class_random``,
+       ``load_class_held``
    * - Error record queue, event log, interrupt, register map and C header
      - ``ras_record_queue``, ``regs_event_overflow``, ``regs_irq``,
        ``regs_readback``, ``regs_header``

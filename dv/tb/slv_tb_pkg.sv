@@ -35,6 +35,7 @@ package slv_tb_pkg;
   `include "slv_tb_filter_tests.svh"
   `include "slv_tb_capacity_tests.svh"
   `include "slv_tb_qos_tests.svh"
+  `include "slv_tb_qos_min_tests.svh"
   `include "slv_tb_regs_tests.svh"
   `include "slv_tb_ras_tests.svh"
   `include "slv_tb_port_tests.svh"
