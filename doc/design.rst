@@ -798,8 +798,8 @@ pools, not on the arbiter.
 
 At the top level the change shows in the tests with full pools
 (``make test`` with the tests named here, full build). ``qos_min_reserve``
-rose from 72.3% to 96.0% of the weighted share for its worst host, and
-``qos_min_within_share`` from 87.1% to 98.7%. The light host of
+gives its worst host 96.2% of the weighted share, against 72.3% with the
+earlier arbiter, and ``qos_min_within_share`` 98.8%, against 87.1%. The light host of
 ``qos_min_light_host`` now reaches memory within 12 cycles of its transfer,
 against 115 before. ``qos_weighted_share`` passed on seeds 1 to 8 with
 either arbiter, with its worst host at 98.0% before and 99.3% after.

@@ -766,7 +766,7 @@ to hosts by block owner.
        their weighted share among their own weights, in each pipeline and
        every 8,192-cycle window of 10,000 cycles. The reduced build has one
        such host, so it checks minimums only.
-     - passes at full size (worst host 96.0%) and reduced
+     - passes at full size (worst host 96.2%) and reduced
    * - ``qos_min_within_share``, ``_reduced``
      - Every host saturating at weights 1 to 4 (1 and 3 reduced) with
        minimums of 4 to 16 entries and 5 to 20 slots (5 and 18 entries, 6 and
@@ -775,7 +775,7 @@ to hosts by block owner.
      - In each pipeline, each host gets at least 90% of its weighted share in
        every 8,192-cycle window over 32,768 cycles, and each reaches its
        minimum of bursts in memory in every pipeline
-     - passes at full size (worst host 98.7%) and reduced (worst host 99.0%)
+     - passes at full size (worst host 98.8%) and reduced (worst host 99.0%)
    * - ``qos_min_light_host``, ``_reduced``
      - Host 0 at weight 1 with a minimum of 8 entries and slots (6 reduced)
        reads with at most 4 requests outstanding, so it always holds fewer
@@ -1852,24 +1852,20 @@ address is unknown, and the read output X.
 Result
 ~~~~~~
 
-The check was run on the netlist of revision 1b06fa5, which synthesized to
-258,719 cells with two fakeram7_2048x39, two fakeram7_64x256 and eight
-fakeregfile_64x64 macros. It passed. Every control output was 0 or 1 from the
-second reset cycle to the end of the run, STATUS read INIT_DONE 2,055 cycles
-after reset, and all 5,535 checks of the run passed in 3,574 cycles.
-``make gate`` used 10 minutes of CPU time. On a heavily loaded machine it
-took 27 minutes 22 seconds of wall-clock time, of which the simulation took
-1,528 s (2.3 cycles a second). An earlier run of the same checks on a less
-loaded machine took 13 minutes 43 seconds. The same testbench also passes on
-the RTL of that revision, built with Verilator both with and without
-``SLV_ASAP7_MACROS``. The netlist run also passed once with a variant of the
-macro models that makes the read output X in every cycle without a read, so
-this result does not rest on the macros holding their output.
-
-The QoS minimums step has since moved to the limits of 25 entries and 27
-slots. The testbench in that form has not been run on a netlist. On the RTL,
-built with Verilator without ``SLV_ASAP7_MACROS``, it passed all 5,541 checks
-in 3,577 cycles.
+The check was last run on the netlist of the synthesis step of ``make pnr``
+for the current RTL, with the QoS minimums step at the limits of 25 entries
+and 27 slots. The netlist has 177,538 standard cells and 24 macros (two
+fakeram7_2048x39, two fakeram7_64x256 and twenty fakeregfile_64x64). It
+passed. Every control output was 0 or 1 from the second reset cycle to the
+end of the run, STATUS read INIT_DONE 2,055 cycles after reset, and all 5,541
+checks of the run passed in 3,577 cycles. The synthesis took 6 minutes 44
+seconds and ``make gate`` 6 minutes 22 seconds of wall-clock time, of which
+the simulation took 364 s. The same testbench also passes on the RTL, built
+with Verilator without ``SLV_ASAP7_MACROS``. An earlier netlist run, on an
+older revision, also passed once with a variant of the macro models that
+makes the read output X in every cycle without a read, so that result did
+not rest on the macros holding their output. That variant was not run on
+this netlist.
 
 Known issues
 ------------

@@ -112,7 +112,7 @@ its target is listed in Known issues.
 | Mutant table, 130 deliberate test bugs (121 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and 11 proved equivalent in the last clean-checkout run (780 s of wall clock before the proofs, 1,848 s of CPU with them), none waived | `make mutants` (in `make ci`) |
 | Line and branch coverage of each unit, and cover point bins, over the 320 tests of `make test` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 48 of 52, 92.3%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
 | `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | 1,390 s of wall clock and 8,899 s of CPU time (148 CPU-minutes) in the last clean-checkout run; the proofs took 1,335 s of it | `.ci/run` (`make ci`) |
-| Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of `make pnr` before the NDR tie and grant-stage changes | `make gate` |
+| Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of the synthesis step of `make pnr` for this RTL | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 
