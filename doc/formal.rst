@@ -197,9 +197,12 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - PASS
      - about 5 s for the six tasks
    * - A REQ grant never takes an entry or slot of the RWD reserve, and an
-       RWD grant never exceeds the pool
+       RWD grant never exceeds the pool. A grant beyond a host's minimum
+       needs the charge sum of each pool below its limit, and the charges
+       never exceed the pools
      - ``slv_qos``
-     - NUM_HOSTS 2, NUM_PIPES 1, TRK_ENTRIES 4, DBUF_SLOTS 4
+     - NUM_HOSTS 2, NUM_PIPES 1, TRK_ENTRIES 4, DBUF_SLOTS 4, minimums
+       within the QOS_MIN limits
      - abc pdr, and smtbmc yices by k-induction
      - unbounded
      - none, and 20 for the induction
@@ -213,17 +216,22 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - unbounded
      - as above
      - PASS
-     - 264 s for the whole ``reserve`` task, 2 s for
+     - 30 s for the whole ``reserve`` task, 3 s for
        ``reserve_induction``
    * - An RWD head of an unregulated host is granted within 16 cycles while
-       the pool has room for it, with the shared pool full of reads or not
+       the pool has room for it, with the shared pool full of reads or not,
+       and within 30 cycles when hosts have minimums. A REQ head is granted
+       within 16 cycles while no host holds or is granted more than its
+       minimums, which fails with minimums one entry or slot above the
+       QOS_MIN limits
      - ``slv_qos``
-     - as above, weights 0 or 1
+     - as above, weights 0 or 1. The ``progress`` task sets every minimum
+       to 0, and ``progress_induction`` leaves them free
      - as above
      - unbounded
-     - as above
+     - none, and 22 for the induction
      - PASS
-     - 355 s for ``progress``, 3 s for ``progress_induction``
+     - 219 s for ``progress``, 14 s for ``progress_induction``
    * - A read is granted (its ``SF_PROCEED``, its ``sf_trk_bi_done`` or the
        wake of its eviction) only while no other host may hold its line in
        conflict with it: no owner for RdNC and RdS, no holder for RdE
@@ -501,13 +509,13 @@ used more than 10 s of CPU time ended within 1.7 times that time of wall
 clock.
 
 ``make formal`` runs the same tasks and the ``abc pdr`` tasks ``reserve`` and
-``progress``. Run after the tasks above with
-``make formal FORMAL_JOBS=2 FORMAL_TASKS=slv_qos_progress/progress,slv_qos_progress/reserve``,
-``progress`` took 355 s of CPU time and 461 s of wall clock, and ``reserve``
-264 s and 333 s. In earlier runs of ``.ci/run``, ``progress`` took 512 s to
-3,515 s and ``reserve`` 44 s to 539 s of wall clock (see `Induction`_). The
-two induction tasks that replace them in ``make formal-ci`` took 3 s and 2 s
-of CPU time.
+``progress``. With the minimums in the harness, the five grant-stage tasks
+were run alone with ``make formal FORMAL_JOBS=2 FORMAL_TASKS=slv_qos_progress``
+at a load average of about 8. ``progress`` took 219 s of CPU time and 220 s
+of wall clock, and ``reserve`` 30 s and 31 s. In earlier runs of
+``.ci/run``, before the minimums, ``progress`` took 512 s to 3,515 s and
+``reserve`` 44 s to 539 s of wall clock (see `Induction`_). The two induction
+tasks that replace them in ``make formal-ci`` took 14 s and 3 s of CPU time.
 
 The tracker and host port proofs are bounded. An ``abc pdr`` run of the
 tracker proof, when its filter still answered every lookup with
@@ -611,7 +619,7 @@ under Results.
 
 The grant-stage properties are also proved by k-induction, in the
 ``reserve_induction`` and ``progress_induction`` tasks (``smtbmc yices``,
-``mode prove``, depth 20), which ``make formal-ci`` runs in place of the two
+``mode prove``, depth 20 and 22), which ``make formal-ci`` runs in place of the two
 ``pdr`` tasks. sby runs ABC's PDR with its anytime schedule, which gives each
 property a share of wall-clock time in every pass and starts it again when
 the share runs out. The work done before a proof closes therefore shrinks on
@@ -631,12 +639,16 @@ task's own properties, so the induction proves them together:
   not yet applied (``free_q``).
 * Each host holds at most 3 entries and 4 slots, and all hosts together hold
   no more.
-* From the second cycle after reset, ``charge_sum_q`` equals the sum of the
-  hosts' ``used_q`` one cycle earlier, ``grant_cost_q`` equals a grant one
-  cycle earlier, ``min_q`` is 0 and ``settle_q`` is low.
+* From the first cycle after reset, ``min_q`` equals the minimums the
+  harness drives. ``settle_q`` is high in the first cycle and, in the second,
+  high exactly when a minimum is not 0.
+* Whenever the accounts are not settling, ``charge_sum_q`` equals the sum
+  over the hosts of the larger of ``used_q`` and the minimum, one cycle
+  earlier, and ``grant_cost_q`` equals a grant beyond the host's minimum one
+  cycle earlier.
 
 The induction step, which smtbmc tries from the depth of 20 downwards, succeeded at
-step 18 in ``reserve_induction`` and at step 4 in ``progress_induction``.
+step 18 in ``reserve_induction`` and at step 1 in ``progress_induction``.
 Neither task depends on the machine's load, because smtbmc and yices have no
 time-based schedule. ``progress_induction`` keeps the weights of 0 and 1 of
 the ``progress`` task.
@@ -737,6 +749,17 @@ statement is reached.
    * - ``slv_qos_progress``
      - An RWD waits 15 cycles with room in the pool (weights up to 3)
      - 18
+   * - ``slv_qos_progress``
+     - A REQ waits while the other host is granted
+     - 3
+   * - ``slv_qos_progress``
+     - A REQ is granted within its host's minimum while the entry charges
+       fill the pool
+     - 5
+   * - ``slv_qos_progress``
+     - A REQ of a host without a minimum is granted while the other host's
+       minimums are at the QOS_MIN limits
+     - 3
    * - ``slv_sf_inclusion``
      - The filter has cleared its sets (``sf_init_done`` rises)
      - 5
@@ -919,9 +942,18 @@ Data buffer (``formal/slv_dbuf_formal.sv``):
 
 Grant stage (``formal/slv_qos_formal.sv``):
 
-* Every host is unregulated (rate 0), has no minimum reservation, and
-  ``dcm_qos_hold`` is low. Token buckets and minimums are therefore not
-  covered.
+* Every host is unregulated (rate 0) and ``dcm_qos_hold`` is low, so token
+  buckets are not covered. Minimums are free after reset and then held,
+  with their sums within the QOS_MIN limits of the Register reference (1
+  entry and 2 slots at these sizes). The ``progress`` task sets them to 0,
+  because PDR did not close its bounds with minimums in an hour.
+* The 30-cycle write bound with minimums rests on the arbiter: a write goes
+  in by the sixth cycle in which the pools accept it, and with minimums up
+  to five cycles can pass between two such cycles, while frees reach the
+  charge sum two cycles late. The REQ bound holds only while no host holds
+  or is granted more than its minimums. Under traffic beyond the minimums,
+  RWD grants with quick frees can keep the charge sum at the REQ limit, so
+  reads are not bounded there.
 * Queue heads stay valid until popped. Entries and slots are returned only
   if the host holds them, in any number and at any time.
 * The reserve properties allow weights 0 to 3. The 16-cycle progress bound is

@@ -509,7 +509,10 @@ Weaknesses found by reading
        and the gaining host's read after a MOVE (step 59) in the owner-set
        ``move`` task at depth 60. An ``abc pdr`` run did not close the host
        port proof in 8 minutes. The write-back progress proof holds for arbiter
-       weights 0 and 1 only, with every host unregulated. Some harness
+       weights 0 and 1 only, with every host unregulated. With minimums it
+       is proved by k-induction only, at a bound of 30 cycles, because
+       ``abc pdr`` did not close it in an hour, and its REQ bound holds only
+       while no host holds more than its minimums. Some harness
        assertions have no concurrent counterpart in a checker (Formal proofs,
        Assertions in simulation).
    * - Proof run time

@@ -8,7 +8,8 @@ module slv_qos_formal
     parameter int unsigned DBUF_SLOTS = 4,
     parameter int unsigned RWD_RESERVE = 1,
     parameter int unsigned EVICT_RESERVE = 1,
-    parameter int unsigned WAIT_BOUND = 16
+    parameter int unsigned WAIT_BOUND = 16,
+    parameter int unsigned MIN_WAIT_BOUND = 30
 ) (
     input logic clk,
 
@@ -23,25 +24,33 @@ module slv_qos_formal
     input logic [NUM_HOSTS-1:0][3:0] entry_free_count,
     input logic [NUM_HOSTS-1:0][3:0] slot_free_count,
 
-    input logic [NUM_HOSTS-1:0][7:0] host_weight
+    // Settings, held after reset
+    input logic [NUM_HOSTS-1:0][7:0] host_weight,
+    input logic [NUM_HOSTS-1:0][7:0] host_min_entries,
+    input logic [NUM_HOSTS-1:0][7:0] host_min_slots
 );
 
   localparam int unsigned ENTRY_LIMIT = TRK_ENTRIES - EVICT_RESERVE;
+  localparam int unsigned REQ_ENTRY_LIMIT = ENTRY_LIMIT - RWD_RESERVE;
+  localparam int unsigned REQ_SLOT_LIMIT = DBUF_SLOTS - RWD_RESERVE;
   localparam int unsigned COUNT_LOCAL_W = 4;
-  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
+  localparam int unsigned CHARGE_W = 10;
+  localparam int unsigned WAIT_W = $clog2(MIN_WAIT_BOUND + 2);
 
   // Hold reset for the first cycle
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  // Unregulated hosts without minimums, weights from the environment
+  // Unregulated hosts, weights and minimums from the environment
   qos_host_cfg_t [NUM_HOSTS-1:0] host_cfg;
 
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       host_cfg[host] = '0;
       host_cfg[host].weight = host_weight[host];
+      host_cfg[host].min_entries = host_min_entries[host];
+      host_cfg[host].min_slots = host_min_slots[host];
     end
   end
 
@@ -118,27 +127,93 @@ module slv_qos_formal
     end
   end
 
-  // Count the cycles that the watched host's write waits with room in the pool
+  // Charge each host the larger of its holding and its minimum
+  logic [NUM_HOSTS-1:0] entry_below_min;
+  logic [NUM_HOSTS-1:0] slot_below_min;
+  logic [CHARGE_W-1:0] entry_charge;
+  logic [CHARGE_W-1:0] slot_charge;
+  logic [CHARGE_W-1:0] entry_beyond_min;
+  logic [CHARGE_W-1:0] slot_beyond_min;
+  logic [CHARGE_W-1:0] min_entry_sum;
+  logic [CHARGE_W-1:0] min_slot_sum;
+
+  always_comb begin
+    entry_charge = '0;
+    slot_charge = '0;
+    entry_beyond_min = '0;
+    slot_beyond_min = '0;
+    min_entry_sum = '0;
+    min_slot_sum = '0;
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      entry_below_min[host] = CHARGE_W'(entry_held_q[host]) < CHARGE_W'(host_min_entries[host]);
+      slot_below_min[host] = CHARGE_W'(slot_held_q[host]) < CHARGE_W'(host_min_slots[host]);
+      min_entry_sum += CHARGE_W'(host_min_entries[host]);
+      min_slot_sum += CHARGE_W'(host_min_slots[host]);
+      if (entry_below_min[host]) begin
+        entry_charge += CHARGE_W'(host_min_entries[host]);
+      end else begin
+        entry_charge += CHARGE_W'(entry_held_q[host]);
+        entry_beyond_min += CHARGE_W'(entry_held_q[host]) - CHARGE_W'(host_min_entries[host]);
+      end
+      if (slot_below_min[host]) begin
+        slot_charge += CHARGE_W'(host_min_slots[host]);
+      end else begin
+        slot_charge += CHARGE_W'(slot_held_q[host]);
+        slot_beyond_min += CHARGE_W'(slot_held_q[host]) - CHARGE_W'(host_min_slots[host]);
+      end
+    end
+  end
+
+  // Find room for the watched host's heads
+  // A write has room by the eligibility rules. A read is only bounded while no host holds or is
+  // granted anything beyond its minimum. The charges are then the minimums alone, so the read
+  // bound fails if the reservations can fill the shared pool. Traffic beyond the minimums can
+  // hold a read back for longer, because the accounts see frees two cycles late.
   logic watch_q;
   logic [NUM_HOSTS-1:0][7:0] weight_q;
-  logic room;
-  logic watch_waiting;
-  logic [WAIT_W-1:0] wait_q;
+  logic [NUM_HOSTS-1:0][7:0] min_entries_q;
+  logic [NUM_HOSTS-1:0][7:0] min_slots_q;
+  logic pool_room;
+  logic rwd_room;
+  logic req_room;
+  logic beyond_grant;
 
   always_ff @(posedge clk) begin
     watch_q  <= watch_host;
     weight_q <= host_weight;
+    min_entries_q <= host_min_entries;
+    min_slots_q <= host_min_slots;
   end
 
-  assign room = (entry_total < COUNT_LOCAL_W'(ENTRY_LIMIT)) &&
+  assign pool_room = (entry_total < COUNT_LOCAL_W'(ENTRY_LIMIT)) &&
       (slot_total < COUNT_LOCAL_W'(DBUF_SLOTS));
-  assign watch_waiting = rwd_valid[watch_host] && !rwd_pop[watch_host][0] && room;
+  assign rwd_room =
+      ((entry_charge < CHARGE_W'(ENTRY_LIMIT)) ||
+       (entry_below_min[watch_host] && (entry_charge <= CHARGE_W'(ENTRY_LIMIT)))) &&
+      ((slot_charge < CHARGE_W'(DBUF_SLOTS)) ||
+       (slot_below_min[watch_host] && (slot_charge <= CHARGE_W'(DBUF_SLOTS))));
+  assign beyond_grant = |(granted & ~(entry_below_min & slot_below_min));
+  assign req_room = (entry_beyond_min == '0) && (slot_beyond_min == '0) && !beyond_grant;
+
+  // Count the cycles that the watched host's heads wait with room
+  logic rwd_waiting;
+  logic req_waiting;
+  logic [WAIT_W-1:0] rwd_wait_q;
+  logic [WAIT_W-1:0] req_wait_q;
+
+  assign rwd_waiting = rwd_valid[watch_host] && !rwd_pop[watch_host][0] && rwd_room;
+  assign req_waiting = req_valid[watch_host] && !req_pop[watch_host][0] && req_room;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !watch_waiting) begin
-      wait_q <= '0;
-    end else if (wait_q != '1) begin
-      wait_q <= wait_q + 1'b1;
+    if (!rst_n || !rwd_waiting) begin
+      rwd_wait_q <= '0;
+    end else if (rwd_wait_q != '1) begin
+      rwd_wait_q <= rwd_wait_q + 1'b1;
+    end
+    if (!rst_n || !req_waiting) begin
+      req_wait_q <= '0;
+    end else if (req_wait_q != '1) begin
+      req_wait_q <= req_wait_q + 1'b1;
     end
   end
 
@@ -161,6 +236,16 @@ module slv_qos_formal
     if (rst_n) begin
       assume (watch_host == watch_q);
       assume (host_weight == weight_q);
+      assume (host_min_entries == min_entries_q);
+      assume (host_min_slots == min_slots_q);
+
+      // Keep the minimums within the register block's QOS_MIN limits
+      assume (min_entry_sum <= CHARGE_W'(REQ_ENTRY_LIMIT - 1));
+      assume (min_slot_sum <= CHARGE_W'(REQ_SLOT_LIMIT - 1));
+`ifdef SLV_FORMAL_NO_MINIMUMS
+      // Leave the minimums to the k-induction task, since PDR does not close the bounds with them
+      assume ((min_entry_sum == '0) && (min_slot_sum == '0));
+`endif
       for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
         // Keep a queue head until it is popped, and return only what is held
         assume (!req_valid_q[host] || req_pop_q[host] || req_valid[host]);
@@ -181,20 +266,42 @@ module slv_qos_formal
     end
   end
 
-  // Keep the reserve for writes
+  // Keep the pools and the reserve for writes
+  // A grant within the host's minimum draws on its own reservation, which the charges already
+  // count, so it needs only room in the pool.
   always_comb begin
     if (rst_n) begin
-      assert (!req_granted || ((entry_total < COUNT_LOCAL_W'(ENTRY_LIMIT - RWD_RESERVE)) &&
-                               (slot_total < COUNT_LOCAL_W'(DBUF_SLOTS - RWD_RESERVE))));
-      assert (!rwd_granted || room);
+      assert (!(req_granted || rwd_granted) || pool_room);
+      assert (entry_charge <= CHARGE_W'(ENTRY_LIMIT));
+      assert (slot_charge <= CHARGE_W'(DBUF_SLOTS));
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        assert (!req_pop[host][0] || entry_below_min[host] ||
+                (entry_charge < CHARGE_W'(REQ_ENTRY_LIMIT)));
+        assert (!req_pop[host][0] || slot_below_min[host] ||
+                (slot_charge < CHARGE_W'(REQ_SLOT_LIMIT)));
+        assert (!rwd_pop[host][0] || entry_below_min[host] ||
+                (entry_charge < CHARGE_W'(ENTRY_LIMIT)));
+        assert (!rwd_pop[host][0] || slot_below_min[host] ||
+                (slot_charge < CHARGE_W'(DBUF_SLOTS)));
+      end
     end
   end
 
-  // Grant a waiting write within the bound
+  // Grant a waiting head within the bound
+  // A write goes in by the sixth cycle in which the pools accept it. The other host can take
+  // three of them on its credit, the watched host one for its own REQ, and the other host one
+  // more. With minimums, five cycles can pass between two of them: two until a free reaches the
+  // charge sum, one for a grant to a host below its minimum (its own compare sees the free a
+  // cycle before the sum does), and two for the free of that grant. That gives 6 x 5 = 30.
+  logic no_minimum;
+
+  assign no_minimum = (min_entry_sum == '0) && (min_slot_sum == '0);
+
 `ifdef SLV_FORMAL_PROGRESS
   always_comb begin
     if (rst_n) begin
-      assert (wait_q < WAIT_W'(WAIT_BOUND));
+      assert (rwd_wait_q < WAIT_W'(no_minimum ? WAIT_BOUND : MIN_WAIT_BOUND));
+      assert (req_wait_q < WAIT_W'(WAIT_BOUND));
     end
   end
 `endif
@@ -238,41 +345,81 @@ module slv_qos_formal
   // no trace reaches. Only the induction tasks assert them.
 `ifdef SLV_FORMAL_INDUCTION
   logic started_q = 1'b0;
-  logic grant_q;
-  logic [COUNT_LOCAL_W-1:0] entry_used_sum_q;
-  logic [COUNT_LOCAL_W-1:0] slot_used_sum_q;
-  logic [COUNT_LOCAL_W-1:0] entry_used_sum;
-  logic [COUNT_LOCAL_W-1:0] slot_used_sum;
+  logic settled_q = 1'b0;
+  logic entry_grant_cost;
+  logic slot_grant_cost;
+  logic entry_grant_cost_q;
+  logic slot_grant_cost_q;
+  logic [CHARGE_W-1:0] entry_account_charge;
+  logic [CHARGE_W-1:0] slot_account_charge;
+  logic [CHARGE_W-1:0] entry_account_charge_q;
+  logic [CHARGE_W-1:0] slot_account_charge_q;
 
-  // Sum what the accounts hold
+  // Charge what the accounts hold, and find grants beyond the minimums
   always_comb begin
-    entry_used_sum = '0;
-    slot_used_sum  = '0;
+    entry_account_charge = '0;
+    slot_account_charge = '0;
+    entry_grant_cost = 1'b0;
+    slot_grant_cost = 1'b0;
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
-      entry_used_sum += COUNT_LOCAL_W'(u_qos.g_account[0].u_entry_account.used_q[host]);
-      slot_used_sum += COUNT_LOCAL_W'(u_qos.g_account[0].u_slot_account.used_q[host]);
+      automatic logic [CHARGE_W-1:0] entry_used =
+          CHARGE_W'(u_qos.g_account[0].u_entry_account.used_q[host]);
+      automatic logic [CHARGE_W-1:0] slot_used =
+          CHARGE_W'(u_qos.g_account[0].u_slot_account.used_q[host]);
+
+      if (entry_used < CHARGE_W'(host_min_entries[host])) begin
+        entry_account_charge += CHARGE_W'(host_min_entries[host]);
+      end else begin
+        entry_account_charge += entry_used;
+        entry_grant_cost |= granted[host];
+      end
+      if (slot_used < CHARGE_W'(host_min_slots[host])) begin
+        slot_account_charge += CHARGE_W'(host_min_slots[host]);
+      end else begin
+        slot_account_charge += slot_used;
+        slot_grant_cost |= granted[host];
+      end
     end
   end
 
   // Keep the values the accounts register
   always_ff @(posedge clk) begin
     started_q <= rst_n;
-    grant_q <= req_granted || rwd_granted;
-    entry_used_sum_q <= entry_used_sum;
-    slot_used_sum_q <= slot_used_sum;
+    settled_q <= started_q;
+    entry_grant_cost_q <= entry_grant_cost;
+    slot_grant_cost_q <= slot_grant_cost;
+    entry_account_charge_q <= entry_account_charge;
+    slot_account_charge_q <= slot_account_charge;
   end
 
-  // Compare from the second cycle after reset, when the first charge sum is in
+  // Follow the minimums into the accounts
+  // The accounts reset their minimums to 0 and take the driven ones in the first cycle after
+  // reset. An account whose minimums are not all 0 then settles in the second cycle, and its
+  // charge sum holds the minimums from the third.
   always_comb begin
-    if (rst_n && started_q) begin
-      assert (!u_qos.g_account[0].u_entry_account.settle_q);
-      assert (!u_qos.g_account[0].u_slot_account.settle_q);
+    if (rst_n && !started_q) begin
+      assert (u_qos.g_account[0].u_entry_account.settle_q);
+      assert (u_qos.g_account[0].u_slot_account.settle_q);
       assert (u_qos.g_account[0].u_entry_account.min_q == '0);
       assert (u_qos.g_account[0].u_slot_account.min_q == '0);
-      assert (u_qos.g_account[0].u_entry_account.grant_cost_q == grant_q);
-      assert (u_qos.g_account[0].u_slot_account.grant_cost_q == grant_q);
-      assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_entry_account.charge_sum_q) == entry_used_sum_q);
-      assert (COUNT_LOCAL_W'(u_qos.g_account[0].u_slot_account.charge_sum_q) == slot_used_sum_q);
+    end
+    if (rst_n && started_q) begin
+      assert (u_qos.g_account[0].u_entry_account.min_q == host_min_entries);
+      assert (u_qos.g_account[0].u_slot_account.min_q == host_min_slots);
+      assert (u_qos.g_account[0].u_entry_account.settle_q ==
+              (!settled_q && (host_min_entries != '0)));
+      assert (u_qos.g_account[0].u_slot_account.settle_q ==
+              (!settled_q && (host_min_slots != '0)));
+    end
+    if (rst_n && started_q && !u_qos.g_account[0].u_entry_account.settle_q) begin
+      assert (u_qos.g_account[0].u_entry_account.grant_cost_q == entry_grant_cost_q);
+      assert (CHARGE_W'(u_qos.g_account[0].u_entry_account.charge_sum_q) ==
+              entry_account_charge_q);
+    end
+    if (rst_n && started_q && !u_qos.g_account[0].u_slot_account.settle_q) begin
+      assert (u_qos.g_account[0].u_slot_account.grant_cost_q == slot_grant_cost_q);
+      assert (CHARGE_W'(u_qos.g_account[0].u_slot_account.charge_sum_q) ==
+              slot_account_charge_q);
     end
     if (rst_n) begin
       assert (entry_total <= COUNT_LOCAL_W'(ENTRY_LIMIT));
@@ -296,7 +443,13 @@ module slv_qos_formal
       cover (held_round_grant);
       cover (rwd_pop[watch_host][0] && (entry_total == COUNT_LOCAL_W'(ENTRY_LIMIT - RWD_RESERVE)) &&
              (entry_held_q[watch_host] == '0));
-      cover (wait_q == WAIT_W'(WAIT_BOUND - 1));
+      cover (rwd_wait_q == WAIT_W'(WAIT_BOUND - 1));
+      cover (req_waiting && granted[other_host]);
+      cover (req_pop[watch_host][0] && entry_below_min[watch_host] &&
+             (entry_charge == CHARGE_W'(ENTRY_LIMIT)));
+      cover (req_pop[watch_host][0] && (host_min_entries[watch_host] == '0) &&
+             (host_min_entries[other_host] == 8'(REQ_ENTRY_LIMIT - 1)) &&
+             (host_min_slots[other_host] == 8'(REQ_SLOT_LIMIT - 1)));
     end
   end
 

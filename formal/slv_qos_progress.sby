@@ -12,7 +12,7 @@ progress: mode prove
 reserve_induction: mode prove
 reserve_induction: depth 20
 progress_induction: mode prove
-progress_induction: depth 20
+progress_induction: depth 22
 cover: mode cover
 cover: depth 20
 
@@ -25,7 +25,7 @@ cover: smtbmc yices
 
 [script]
 reserve: read_slang --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv
-progress: read_slang -D SLV_FORMAL_PROGRESS --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv
+progress: read_slang -D SLV_FORMAL_PROGRESS -D SLV_FORMAL_NO_MINIMUMS --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv
 reserve_induction: read_slang -D SLV_FORMAL_INDUCTION --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv
 progress_induction: read_slang -D SLV_FORMAL_PROGRESS -D SLV_FORMAL_INDUCTION --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv
 cover: read_slang --top slv_qos_formal slv_pkg.sv slv_ffs.sv slv_rr_arb.sv slv_qos_account.sv slv_qos_bucket.sv slv_qos_load.sv slv_qos_wrr.sv slv_qos.sv slv_qos_formal.sv

@@ -21,10 +21,10 @@ import time
 # before, because their time follows the machine's load.
 TASKS = {
     # task                                 forms            limit  expected
-    "slv_qos_progress/progress":           (("full",),       3600,   355),
-    "slv_qos_progress/reserve":            (("full",),       3600,   264),
-    "slv_qos_progress/progress_induction": (("full", "ci"),   120,     3),
-    "slv_qos_progress/reserve_induction":  (("full", "ci"),   120,     2),
+    "slv_qos_progress/progress":           (("full",),       3600,   219),
+    "slv_qos_progress/reserve":            (("full",),       3600,    30),
+    "slv_qos_progress/progress_induction": (("full", "ci"),   120,    14),
+    "slv_qos_progress/reserve_induction":  (("full", "ci"),   120,     3),
     "slv_qos_progress/cover":              (("full", "ci"),   120,     2),
     "slv_trk_order/prove":                 (("full", "ci"),  3360,  1121),
     "slv_trk_order/cover":                 (("full", "ci"),   120,    14),
