@@ -395,20 +395,20 @@ run ended within them.
    * - ``slv_qos_progress``
      - cover
      - PASS
-     - 2 s
-     - 4 s
+     - 3 s
+     - 3 s
      - 120 s
    * - ``slv_qos_progress``
      - progress_induction
      - PASS
-     - 3 s
-     - 6 s
+     - 14 s
+     - 14 s
      - 120 s
    * - ``slv_qos_progress``
      - reserve_induction
      - PASS
-     - 2 s
-     - 4 s
+     - 3 s
+     - 3 s
      - 120 s
    * - ``slv_sf_inclusion``
      - cover
@@ -483,6 +483,10 @@ field RAM. ``make formal FORMAL_TASKS=slv_trk_order/prove`` then took 1,120 s
 of CPU time and 1,121 s of wall clock at a load average of about 7, so its
 row and its limit in ``scripts/run_formal.py`` give that run, with the limit
 at three times its time as for the other tasks.
+
+The ``slv_qos_progress`` rows are not from that run either. They come from
+the run of its five tasks alone that is given at the end of this section,
+after the harness took the host minimums.
 
 The ``slv_sf_walk`` rows are not from that run. They come from a later run of
 its three tasks alone, with ``scripts/run_formal.py --form ci --jobs 2 --only

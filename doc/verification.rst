@@ -1642,7 +1642,7 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 320 tests of
+a clean checkout of this revision's RTL and testbench, over the 336 tests of
 ``dv/tests.list``. Every test left its data file, and the 15 known issues
 failed as listed, with their data included.
 
