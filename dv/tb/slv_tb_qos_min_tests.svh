@@ -425,11 +425,6 @@ class slv_tb_qos_min_tests extends slv_tb_qos_tests;
     int settings;
     longint span;
     bit [31:0] word;
-    int pipes;
-    int entries_per_pipe;
-    int slots_per_pipe;
-    int evict_reserve;
-    int rwd_reserve;
     int entries[MAX_HOSTS];
     int slots[MAX_HOSTS];
     int bare;
@@ -447,18 +442,12 @@ class slv_tb_qos_min_tests extends slv_tb_qos_tests;
     if ($value$plusargs("span=%d", value)) span = value;
     min_transactions = (num_hosts >= 8) ? 2000 : 400;
 
-    // Limits of the Register reference
+    // Limits of the Register reference, and the tracker entries for the answer bound
     wait_init();
-    reg_read(REG_PARAM_PORTS, word);
-    pipes = int'(word[23:16]);
     reg_read(REG_PARAM_POOLS, word);
     total_entries = int'(word[15:0]);
-    entries_per_pipe = total_entries / pipes;
-    slots_per_pipe = int'(word[31:16]) / pipes;
-    evict_reserve = 2;
-    rwd_reserve = (num_hosts >= 8) ? 8 : 4;
-    entries_limit = entries_per_pipe - evict_reserve - rwd_reserve - 1;
-    slots_limit = slots_per_pipe - rwd_reserve - 1;
+    entries_limit = min_entries_limit();
+    slots_limit = min_slots_limit();
 
     // A host at or without its minimum may wait while others use the pool. With the minimums
     // at their limit it shares one entry of each pipeline with every such host, and each

@@ -778,13 +778,18 @@ module slv_qos_tb
     end
   endtask
 
+  // Largest sum of one pool's minimums that the register block accepts
+  function automatic int unsigned minimum_limit(input int unsigned pool);
+    return pool_size(pool) - held_back(pool) - RWD_RESERVE - 1;
+  endfunction
+
   // Draw minimums within the register limit, starting at a random host
   // The first hosts drawn take the room first, and in the proof size it holds one entry.
   task automatic random_minimums(input int unsigned limit);
     for (int pool = 0; pool < POOLS; pool++) begin
       int unsigned room;
       int unsigned first;
-      room = pool_size(pool) - held_back(pool) - RWD_RESERVE - 1;
+      room = minimum_limit(pool);
       first = draw(NUM_HOSTS);
       for (int step = 0; step < NUM_HOSTS; step++) begin
         int unsigned host;
@@ -948,7 +953,7 @@ module slv_qos_tb
     for (int pool = 0; pool < POOLS; pool++) begin
       int unsigned limit;
       int unsigned given;
-      limit = pool_size(pool) - held_back(pool) - RWD_RESERVE - 1;
+      limit = minimum_limit(pool);
       given = 0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
         minimum[pool][host] = (host == unreserved_host) ? 0 : limit / (NUM_HOSTS - 1);
