@@ -45,6 +45,7 @@ module slv_trk_proof_chk
   logic [ENTRIES-1:0][HOST_W-1:0] model_host_q;
   logic [ENTRIES-1:0][TAG_W-1:0] model_tag_q;
   logic [ENTRIES-1:0] model_evict_q;
+  logic [ENTRIES-1:0] model_ndr_q;
   logic [ENTRIES-1:0] model_coherent_read_q;
   logic [ENTRIES-1:0] model_read_wait_q;
   logic [ENTRIES-1:0] read_done;
@@ -70,10 +71,14 @@ module slv_trk_proof_chk
     read_done &= ~model_coherent_read_q;
     read_free = lane_set & model_read_wait_q;
     ndr_free  = model_valid_q & ((retire_set & model_coherent_read_q) | evict_retire);
+
+    // Free the write or refused request that an NDR take names. A read's host and tag can
+    // belong to a newer request before the read is freed, and an eviction's are stale or unset.
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       if (hport_trk_ndr_take[host]) begin
         for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-          if (model_valid_q[entry] && (model_host_q[entry] == HOST_W'(host)) &&
+          if (model_valid_q[entry] && model_ndr_q[entry] &&
+              (model_host_q[entry] == HOST_W'(host)) &&
               (model_tag_q[entry] == trk_hport_ndr[host].tag)) begin
             ndr_free[entry] = 1'b1;
           end
@@ -91,15 +96,19 @@ module slv_trk_proof_chk
   // Apply allocations as masks, with evictions last
   logic [ENTRIES-1:0] alloc_mask;
   logic alloc_coherent_read;
+  logic alloc_ndr;
 
   assign alloc_mask = dec_trk_valid ? (ENTRIES'(1) << alloc_index) : '0;
   assign alloc_coherent_read = dec_trk_req.coherent && (dec_trk_req.status == STATUS_OK) &&
       ((dec_trk_req.op == OP_RDNC) || (dec_trk_req.op == OP_RDS) || (dec_trk_req.op == OP_RDE));
+  assign alloc_ndr = (dec_trk_req.status != STATUS_OK) || (dec_trk_req.op == OP_WRNC) ||
+      (dec_trk_req.op == OP_WRBACK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_valid_q <= '0;
       model_evict_q <= '0;
+      model_ndr_q <= '0;
       model_coherent_read_q <= '0;
       model_read_wait_q <= '0;
       charged_q <= 0;
@@ -108,6 +117,8 @@ module slv_trk_proof_chk
       model_valid_q <= (model_valid_q & ~read_free & ~ndr_free) | alloc_mask | evict_alloc_set;
       model_read_wait_q <= (model_read_wait_q | read_done) & ~read_free;
       model_evict_q <= (model_evict_q & ~alloc_mask) | evict_alloc_set;
+      model_ndr_q <= ((model_ndr_q & ~alloc_mask) | (alloc_mask & {ENTRIES{alloc_ndr}})) &
+          ~evict_alloc_set;
       model_coherent_read_q <= ((model_coherent_read_q & ~alloc_mask) |
                                 (alloc_mask & {ENTRIES{alloc_coherent_read}})) & ~evict_alloc_set;
       if (dec_trk_valid) begin

@@ -124,6 +124,7 @@ module slv_trk_tb
     logic [DPA_LINE_W-1:0] victim;
     bit hold_take;
     bit hold_bi;
+    int want_tag;
   } stimulus_t;
 
   typedef struct {
@@ -319,6 +320,7 @@ module slv_trk_tb
     stim.victim = '0;
     stim.hold_take = 1'b0;
     stim.hold_bi = 1'b0;
+    stim.want_tag = -1;
     return stim;
   endfunction
 
@@ -1038,7 +1040,11 @@ module slv_trk_tb
           send = chance(request_rate);
         end
         if (send) begin
-          tag  = free_tag(stimulus_queue[0].host);
+          if (stimulus_queue[0].want_tag < 0) begin
+            tag = free_tag(stimulus_queue[0].host);
+          end else if (tag_owner[stimulus_queue[0].host][stimulus_queue[0].want_tag] < 0) begin
+            tag = stimulus_queue[0].want_tag;
+          end
           send = (tag >= 0);
         end
       end
@@ -1762,6 +1768,66 @@ module slv_trk_tb
     if (!records[read_after].issued) fail("refuse: read after the refused WrBack never issued");
   endtask
 
+  // Every tag of every host answered by an NDR while an eviction entry is live
+  // An eviction takes the highest free entry, which requests seldom reach, so the host and tag
+  // left in its fields are unknown, and the sweep covers every pair.
+  task automatic run_evict_tags();
+    int requester;
+    int eviction;
+    int id;
+    int answered;
+    stimulus_t stim;
+
+    $display("[%0d] evict_tags: eviction held while every host reuses every tag", cycle);
+    stim = coherent_stimulus(0, OP_RDE, 5, SF_EVICT);
+    stim.victim = lines[2];
+    stim.hold_bi = 1'b1;
+    send_request(stim, requester);
+    wait_until_looked_up(requester, 300);
+    for (int step = 0; step < 100; step++) begin
+      if ((evictions.size() != 0) && evictions[evictions.size()-1].reported) break;
+      @(posedge clk);
+    end
+    eviction = evictions.size() - 1;
+    if ((eviction < 0) || !evictions[eviction].reported) begin
+      fail("evict_tags: no eviction entry allocated");
+      return;
+    end
+    $display("[%0d] evict_tags: eviction %0d holds entry %0d", cycle, eviction,
+             evictions[eviction].entry);
+
+    // Alternate refused reads and writes, so that each tag is freed by an NDR take
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        while (stimulus_queue.size() > 8) @(posedge clk);
+        if (tag % 2 == 0) stim = make_stimulus(host, OP_RDNC, STATUS_DECODE_ERR, 1'b0, 4);
+        else stim = make_stimulus(host, OP_WRNC, STATUS_OK, 1'b0, 4);
+        stim.want_tag = tag;
+        send_request(stim, id);
+      end
+    end
+
+    // Wait for the sweep to drain
+    for (int step = 0; (step < 40000) && ((stimulus_queue.size() != 0) || (requests_in_use != 0));
+         step++) begin
+      @(posedge clk);
+    end
+
+    // Require every NDR of the sweep before the eviction retires
+    answered = 0;
+    for (int index = requester + 1; index <= id; index++) begin
+      if ((index < records.size()) && records[index].ndr_taken) answered++;
+    end
+    if (answered != id - requester) begin
+      fail($sformatf("evict_tags: %0d of %0d requests got their NDR", answered, id - requester));
+    end
+    if (evictions[eviction].retired) fail("evict_tags: eviction retired during the tag sweep");
+    $display("[%0d] evict_tags: %0d NDRs taken with entry %0d live", cycle, answered,
+             evictions[eviction].entry);
+    evictions[eviction].hold_bi = 1'b0;
+    wait_drained(3000);
+  endtask
+
   // Send a batch of RdS hits to distinct lines and check the lookup rate against the filter's
   task automatic send_rate_batch(input string phase, input int unsigned count,
                                  input int unsigned line_base);
@@ -2072,6 +2138,7 @@ module slv_trk_tb
       "evict": run_evict();
       "drs": run_drs();
       "refuse": run_refuse();
+      "evict_tags": run_evict_tags();
       "lookup_rate": begin
         ready_rate = 100;
         take_rate  = 100;

@@ -33,6 +33,7 @@ dv/chk/slv_common_binds.sv
 dv/chk/slv_trk_chk.sv
 dv/chk/slv_trk_account_chk.sv
 dv/chk/slv_trk_binds.sv
+dv/chk/slv_trk_proof_chk.sv
 dv/unit/trk/slv_trk_tb.sv
 dv/unit/trk/slv_trk_tb_full.sv
 dv/unit/trk/slv_trk_tb_proof.sv
