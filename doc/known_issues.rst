@@ -179,6 +179,11 @@ Failing tests
        ``make test``. The fault lies in how the port-reset pass learns that
        the host has no request left, because a request that is granted but
        not yet allocated in the tracker is not counted.
+   * - ``edge_sf_overflow_reduced_s3``
+     - Near cycle 323,120 pipeline 0's filter sends host 0 a BIInv for a
+       line that host 0 is reading, and the inclusion checker's
+       ``biinv_not_requester`` stops the run. Seeds 1, 2, 4, 5 and 7 of the
+       same test pass. The cause has not been traced.
 
 Missed targets
 --------------

@@ -1030,7 +1030,8 @@ high but no lookup transferred, and the test prints both. The tests used to
 count a read when its host sent it. That count moves with the backlog of reads
 queued ahead of the filter at the window's two edges, and with seed 1 it gives
 4,996 in pipeline 0 while the filter takes 5,000 lookups. The host-side count
-is still printed beside the filter's.
+is still printed beside the filter's. The same monitor also counts every
+``SF_EVICT`` outcome of a run, which ``edge_sf_overflow_reduced`` requires.
 
 .. list-table::
    :header-rows: 1
@@ -1264,6 +1265,16 @@ error records by host and tag.
        an RdS or RdE, whose retried lookup misses in the full set. The lines
        read back afterwards.
      - passes
+   * - ``edge_sf_overflow_reduced``, ``_s3``
+     - Both hosts run random coherent traffic (RdNC, RdS, RdE, stores, silent
+       drops, WrBack, BIAck held until the WrBack's NDR) over three blocks of
+       1,024 lines, three times the reduced filter, with random link and
+       memory backpressure, for 30,000 requests a host (about 330,000
+       cycles)
+     - Every response and line against the reference model, and every bound
+       checker, the tracker entry checker among them. The filter must evict
+       at least once, and seed 1 gives 27,688 evictions (``make test``).
+     - ``_reduced`` passes, ``_s3`` fails (see Known issues)
    * - ``edge_slot_pool_full_reduced``
      - Host 0 sends 40 RdNC to lines of one pipeline and holds DRS ready
        low, so that reads back from memory keep their slots and fill the shared

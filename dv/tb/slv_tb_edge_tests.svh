@@ -41,6 +41,7 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_birsp_overrun": test_edge_birsp_overrun();
       "edge_sf_marked_way": test_edge_sf_marked_way();
       "edge_sf_victim_read": test_edge_sf_victim_read();
+      "edge_sf_overflow": test_edge_sf_overflow();
       "edge_slot_pool_full": test_edge_slot_pool_full();
       "completion_burst": test_completion_burst();
       default: super.run_test(name);
@@ -1964,6 +1965,38 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     for (int round = 0; round < ROUNDS; round++)
       for (int index = 0; index < 9; index++) read_current(reader, index, offsets[round + 1]);
     wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // Random coherent traffic of every host over three blocks of lines, three times the reduced
+  // build's filter, so that misses keep evicting lines that the hosts still hold
+  task test_edge_sf_overflow();
+    int per_host;
+    int value;
+    required = '{"coherent fills checked", "coherent RdNC data checked", "BISNP checked",
+                 "back-invalidates answered", "write-backs accepted", "stores", "forced write-backs",
+                 "evictions seen"};
+    per_host = 30_000;
+    if ($value$plusargs("requests=%d", value)) per_host = value;
+    min_transactions = num_hosts * per_host;
+    setup_coherent(3, 8'((1 << num_hosts) - 1), 1'b0);
+    shake_hosts();
+    for (int host = 0; host < num_hosts; host++)
+      for (int index = 0; index < 3; index++)
+        for (longint offset = 0; offset < (longint'(1) << lines_shift); offset++)
+          caches[host].lines.push_back(shared_line(host, index, offset));
+    $display("cycle %0d: %0d lines a host, %0d requests a host", cycle, caches[0].lines.size(),
+             per_host);
+    run_coherent(per_host, 0, 8_000_000);
+    wait_quiet(50_000, "at the end");
+
+    // Count the filter's evictions, which the lines' number forces
+    model.count["evictions seen"] = slv_tb_lookup_counts::evictions[0] +
+                                    slv_tb_lookup_counts::evictions[1];
+    notes.push_back($sformatf("filter evictions %0d and %0d in the two pipelines",
+                              slv_tb_lookup_counts::evictions[0],
+                              slv_tb_lookup_counts::evictions[1]));
     record_cache_counts();
     check_logs();
   endtask

@@ -42,6 +42,11 @@ module slv_tb_lookup_monitor
         else slv_tb_lookup_counts::rds_other[PIPE]++;
       end
 
+      // Count every eviction outcome of the run
+      if (sf_trk_result_valid && (sf_trk_result.outcome == SF_EVICT)) begin
+        slv_tb_lookup_counts::evictions[PIPE]++;
+      end
+
       // Count lookups as S0 takes them
       if (in_window && transfer) begin
         slv_tb_lookup_counts::lookups[PIPE]++;

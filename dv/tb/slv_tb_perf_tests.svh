@@ -9,6 +9,7 @@ class slv_tb_lookup_counts;
   static int rds_hits[2];
   static int rds_other[2];
   static int unused[2];
+  static int evictions[2];
 
   static function void open(longint start, longint length);
     window_start = start;
