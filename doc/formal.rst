@@ -1240,8 +1240,9 @@ was made by the name, message and signals of each assertion.
 written for (two hosts, one pipeline, unregulated hosts, weights up to 3, no
 minimums, no hold), so it is silent at the shipped sizes.
 
-The unit file lists in ``dv/unit/`` do not yet name the ``*_proof_chk.sv``
-files, so only builds that read ``dv/chk/chk.f`` include them. They have been
+Of the unit file lists in ``dv/unit/``, only the tracker's names a
+``*_proof_chk.sv`` file (``slv_trk_proof_chk.sv``), so the other proof checkers
+are included only in builds that read ``dv/chk/chk.f``. They have been
 run with the tracker testbench at proof size (random, r1, wrback and refused
 cases), the reduced data buffer testbench and the host port smoke test, and
 no assertion fired. ``slv_qos_proof_chk.sv`` has passed lint only, because the

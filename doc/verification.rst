@@ -1265,16 +1265,22 @@ error records by host and tag.
        an RdS or RdE, whose retried lookup misses in the full set. The lines
        read back afterwards.
      - passes
-   * - ``edge_sf_overflow_reduced``, ``_s3``
-     - Both hosts run random coherent traffic (RdNC, RdS, RdE, stores, silent
-       drops, WrBack, BIAck held until the WrBack's NDR) over three blocks of
-       1,024 lines, three times the reduced filter, with random link and
-       memory backpressure, for 30,000 requests a host (about 330,000
-       cycles)
+   * - ``edge_sf_overflow``, ``_reduced``, ``_reduced_s3``
+     - Every host runs random coherent traffic (RdNC, RdS, RdE, stores, silent
+       drops, WrBack, BIAck held until the WrBack's NDR) with random link and
+       memory backpressure. In the reduced build both hosts cover three
+       blocks of 1,024 lines, three times the filter, for 30,000 requests a
+       host (about 330,000 cycles). With 64 KB blocks a full-size set sees
+       one line of each block, so three blocks never fill its 8 ways. The
+       full row therefore takes 24 blocks (``+blocks=24``), three lines for
+       every way of the sets in use, and 10,000 requests a host (about
+       330,000 cycles).
      - Every response and line against the reference model, and every bound
        checker, the tracker entry checker among them. The filter must evict
-       at least once, and seed 1 gives 27,688 evictions (``make test``).
-     - ``_reduced`` passes, ``_s3`` fails (see Known issues)
+       at least once. Seed 1 gives 27,688 evictions in the reduced build and
+       30,892 at full size (``make test``).
+     - ``edge_sf_overflow`` and ``_reduced`` pass, ``_reduced_s3`` fails (see
+       Known issues)
    * - ``edge_slot_pool_full_reduced``
      - Host 0 sends 40 RdNC to lines of one pipeline and holds DRS ready
        low, so that reads back from memory keep their slots and fill the shared

@@ -1970,20 +1970,24 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
   endtask
 
   // Random coherent traffic of every host over three blocks of lines, three times the reduced
-  // build's filter, so that misses keep evicting lines that the hosts still hold
+  // build's filter, so that misses keep evicting lines that the hosts still hold. With 64 KB
+  // blocks a full-size set sees one line of each block, so the full build needs +blocks=24.
   task test_edge_sf_overflow();
     int per_host;
+    int blocks;
     int value;
     required = '{"coherent fills checked", "coherent RdNC data checked", "BISNP checked",
                  "back-invalidates answered", "write-backs accepted", "stores", "forced write-backs",
                  "evictions seen"};
     per_host = 30_000;
     if ($value$plusargs("requests=%d", value)) per_host = value;
+    blocks = 3;
+    if ($value$plusargs("blocks=%d", value)) blocks = value;
     min_transactions = num_hosts * per_host;
-    setup_coherent(3, 8'((1 << num_hosts) - 1), 1'b0);
+    setup_coherent(blocks, 8'((1 << num_hosts) - 1), 1'b0);
     shake_hosts();
     for (int host = 0; host < num_hosts; host++)
-      for (int index = 0; index < 3; index++)
+      for (int index = 0; index < blocks; index++)
         for (longint offset = 0; offset < (longint'(1) << lines_shift); offset++)
           caches[host].lines.push_back(shared_line(host, index, offset));
     $display("cycle %0d: %0d lines a host, %0d requests a host", cycle, caches[0].lines.size(),
