@@ -362,8 +362,10 @@ Clock ``clk``                     2200 ps (450 MHz), 50 ps uncertainty
 Input and output delay, maximum   440 ps
 Input delay, minimum              300 ps (250 ps clock insertion delay of the driving registers plus 50 ps)
 Output delay, minimum             50 ps
-``rst_n``                         untimed in synthesis and the flow's repair steps, timed in the sign-off check
+``rst_n``                         false path into the reset synchronizer
 ================================  ============================================
+
+``rst_n`` drives only the asynchronous clears of the two flops of the reset synchronizer (``u_reset_sync``). Because you can release it without regard to the clock, it is a false path into them in every timing run, from the synthesized netlist to sign-off. The synchronized reset ``core_rst_n`` is timed, and recovery and removal are checked at every other flop with an asynchronous reset. The one exception is the report of ``make synth``, which leaves out the paths from the synchronizer, because before placement ``core_rst_n`` is still one unbuffered net to every flop, which gives no useful delay. ``syn/constraint.sdc`` stops with an error if it finds no synchronizer in ``slv_top``. A unit laid out on its own as the top has no synchronizer, and its ``rst_n`` is timed like any other input.
 
 ``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. The target reports the worst setup paths and the worst path into each unit at the slow corner with OpenSTA (``build/synth/timing.txt``), prints the unit table described below, and fails if the netlist holds more than 100,000 flip-flops.
 
@@ -377,7 +379,7 @@ Figure                        Read from                                    Must 
 Router DRC violations         ``logs/.../5_2_route.json``                  0
 Nets without routing          ``results/.../6_final.odb``                  0
 Setup and hold slack          OpenSTA on ``6_final.v`` with the routed     0 ps or more at WC and at BC
-                              parasitics, ``rst_n`` timed
+                              parasitics, recovery and removal included
 Instances, area, utilization  ``logs/.../6_report.json``                   reported
 Flip-flops                    ``results/.../6_final.v``                    reported
 ============================  ===========================================  ================================

@@ -64,14 +64,14 @@ need "instance count in $logs/6_report.json" "$cells" &&
   need "flip-flop count in $results/6_final.v" "$flops" &&
   echo "signoff: $name: $cells instances, $area um2, $(awk -v share="$utilization" 'BEGIN { printf "%.1f", 100 * share }')% utilization, $flops flip-flops"
 
-# Time both corners with reset timed
+# Time both corners
 for corner in WC BC; do
   spef=$results/6_final_$corner.spef
   [ -f "$spef" ] || spef=$results/6_final.spef
   libs=$wc_libs
   [ $corner = BC ] && libs=$bc_libs
-  NETLIST=$results/6_final.v TOP=$top LIBS="$libs" SDC=syn/constraint.sdc SPEF=$spef \
-    CHECK_SLACK=1 SLV_TIME_RESET=1 sta -no_init -no_splash -exit syn/timing.tcl \
+  NETLIST=$results/6_final.v TOP=$top LIBS="$libs" SDC=syn/constraint.sdc SPEF=$spef CHECK_SLACK=1 \
+    sta -no_init -no_splash -exit syn/timing.tcl \
     > "$reports/signoff_$corner.txt" 2>&1 || failed=1
   slack=$(grep -h '^timing: worst setup slack' "$reports/signoff_$corner.txt")
   need "slack line in $reports/signoff_$corner.txt" "$slack" && echo "signoff: $name $corner: ${slack#timing: }"

@@ -20,10 +20,16 @@ set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # Reset
-# rst_n fans out unbuffered to every flop until placement buffers it, so it is left untimed in synthesis
-# and in the flow's own repair steps. The sign-off check of the routed design sets SLV_TIME_RESET and
-# then times it like any other input, which covers recovery and removal at the flops.
-set reset_ports [get_ports -quiet rst_n]
-if {[llength $reset_ports] > 0 && ![info exists ::env(SLV_TIME_RESET)]} {
-  set_false_path -from $reset_ports
+# rst_n drives only the asynchronous clears of the two synchronizer flops, and its source may
+# release it at any time. A release that lands in the first flop's recovery or removal window can
+# leave it metastable for a cycle, which the second flop absorbs before core_rst_n rises, so rst_n is
+# false-pathed into the synchronizer. Recovery and removal of core_rst_n stay timed at every flop.
+# The synchronizer is kept as a module (u_reset_sync/...) or flattened into the top (u_reset_sync.*).
+# A unit laid out as the top has no synchronizer, and there rst_n is timed like any other input.
+set reset_sync_cells [get_cells -quiet {u_reset_sync/* u_reset_sync.*}]
+set reset_sync_clocks [get_pins -quiet -of_objects $reset_sync_cells -filter "is_register_clock==1"]
+if {[llength $reset_sync_clocks] == 2} {
+  set_false_path -from [get_ports rst_n] -to [get_cells -of_objects $reset_sync_clocks]
+} elseif {[current_design] eq "slv_top" || [llength $reset_sync_cells] > 0} {
+  error "constraint.sdc: [llength $reset_sync_clocks] reset synchronizer flops found in [current_design], not 2"
 }

@@ -6,13 +6,18 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
+# Check recovery and removal at asynchronous clears
+set sta_recovery_removal_checks_enabled 1
+
 # Use the routed clock tree and parasitics where given
-# Before placement the synchronized reset net is not yet buffered, so it is left untimed.
+# A netlist without parasitics is the synthesized one, in which core_rst_n runs unbuffered from the
+# synchronizer to every flop, so paths from the synchronizer are left to the routed check. The
+# synchronizer's flops are those that constraint.sdc found (none in a unit laid out on its own).
 if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
   read_spef $::env(SPEF)
   set_propagated_clock [all_clocks]
-} else {
-  set_false_path -from [get_cells -hierarchical *reset_sync*]
+} elseif {[info exists reset_sync_clocks] && [llength $reset_sync_clocks] > 0} {
+  set_false_path -from [get_cells -of_objects $reset_sync_clocks]
 }
 
 # Report the worst paths
