@@ -324,6 +324,15 @@ Weaknesses found by reading
 
    * - Unit
      - Weakness
+   * - ``slv_trk_proof_chk``
+     - The tracker entry checker matches an NDR take only against writes and
+       refused requests. ``trk_full_evict_tags`` fails with the earlier
+       match for every start value tried (Verilator seeds 1 to 12 and zero),
+       but ``edge_sf_overflow_reduced`` does so for seeds 1, 6 and 7 only of
+       seeds 1 to 10 other than 3, because random traffic seldom gives an
+       NDR the host and tag of a live eviction. The full-size row was not
+       run with the earlier match. No directed test reuses a read's tag
+       after its response and before its entry is freed.
    * - ``slv_hport``
      - Each error source keeps one pending event and record. A second
        duplicate tag or overrun from the same source before the first is
