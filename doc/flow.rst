@@ -307,7 +307,7 @@ The target fails in any of these cases:
 * a test fails that is not a known issue
 * a unit has less than 90% of its lines or less than 90% of its branches covered
 * a cover point bin is missed that is not waived as unreachable
-* a test of the run left no data file, which happens when it stops on ``$fatal``, crashes, times out or was never built
+* a test of the run left no data file, which happens when it stops on ``$fatal``, crashes, times out or was never built (a known issue that a bound assertion stops is the exception, because Verilator aborts it before it writes its data, so it is listed and left out of the merge)
 * the merge fails, a line of the merged data cannot be parsed, or a unit or the cover point data is missing from it
 * a waiver matches no point, or a bin waived as unreachable is hit
 

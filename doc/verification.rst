@@ -1570,7 +1570,9 @@ test of ``dv/tests.list`` is merged, whether the test passed or is a known
 issue. The tests of ``make test-long`` are not part of it. Each unit must have
 at least 90% of its lines and 90% of its branches covered, and every cover
 point bin must be hit. A unit under either figure, a missed bin or a test that
-left no data fails ``make ci``. Every exclusion is a line of
+left no data fails ``make ci``. A known issue that a bound assertion stops is
+the exception, because Verilator aborts it before it writes its data, and the
+report lists it as left out. Every exclusion is a line of
 ``dv/coverage_waivers.txt`` with its reason. Only code or a bin that the
 design cannot reach is excluded, and lines that run but that Verilator does
 not count, which the cover points show taken.

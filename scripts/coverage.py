@@ -51,6 +51,14 @@ def read_waivers(path):
     return code, bins
 
 
+def stopped_by_assertion(result):
+    """Whether a failed test's log ends on a failed assertion."""
+    if result["status"] != "fail" or not os.path.isfile(result.get("log", "")):
+        return False
+    with open(result["log"], errors="replace") as handle:
+        return any("Assertion failed" in line for line in handle)
+
+
 def data_files(data_dir, results_path):
     """The data file of every test in the results, and the tests that left none."""
     if not os.path.isfile(results_path):
@@ -64,6 +72,9 @@ def data_files(data_dir, results_path):
         path = os.path.join(data_dir, name + ".dat")
         if os.path.isfile(path):
             files.append(path)
+        elif result.get("xfail") and stopped_by_assertion(result):
+            # Verilator aborts on a failed assertion before it writes the data
+            print(f"coverage: no data from {name}, a known issue stopped by an assertion, left out")
         else:
             missing.append(f"{name}, which ended as {result['status']}")
     return files, missing
