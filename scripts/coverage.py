@@ -52,7 +52,7 @@ def read_waivers(path):
 
 
 def stopped_by_assertion(result):
-    """Whether a failed test's log ends on a failed assertion."""
+    """Whether a failed test's log reports a failed assertion."""
     if result["status"] != "fail" or not os.path.isfile(result.get("log", "")):
         return False
     with open(result["log"], errors="replace") as handle:
