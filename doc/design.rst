@@ -915,7 +915,10 @@ is empty, the NDR just read is offered at once. An entry stays marked as
 offered until the host port takes its NDR, so that no NDR is offered twice, and
 the entry is freed at the take. The error record and the slot release read the
 field RAM through the same port and come first, and the NDR pick waits in
-their cycle.
+their cycle. The pick's index and status are registered in every cycle in which
+the pick finds an entry, whether or not it reads, because only the cycle after
+a read uses them. This keeps the error record's payload grant and the release
+off the status path.
 
 The tracker waits for the memory port queue and for the host port to take
 NDRs. It cannot deadlock, because allocation never waits, a private read entry

@@ -202,10 +202,13 @@ module slv_trk_resp
     end
   end
 
+  // Load the index and status at every found pick, whether or not it fires, because only the
+  // cycle after a fired pick reads them. The late error and release grants then stay off the
+  // status mux.
   always_ff @(posedge clk) begin
-    if (field_ren_p) begin
-      read_index_r  <= field_index_p;
-      read_status_r <= entry_status[field_index_p];
+    if (pick_found_p) begin
+      read_index_r  <= pick_index_p;
+      read_status_r <= entry_status[pick_index_p];
     end
   end
 
