@@ -117,10 +117,15 @@ model:
 synth:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/full/config.mk WORK_HOME=$(SYNTH_HOME) synth
+	@status=0; \
 	NETLIST=$(SYNTH_HOME)/results/asap7/slv_full/base/1_2_yosys.v TOP=slv_top \
-	  LIBS="$(WC_LIBS)" SDC=syn/constraint.sdc \
-	  sta -no_init -no_splash -exit syn/timing.tcl | tee $(SYNTH_HOME)/timing.txt
-	bash scripts/flops.sh $(SYNTH_HOME)/reports/asap7/slv_full/base/synth_stat.txt $(FLOP_LIMIT)
+	  LIBS="$(WC_LIBS)" SDC=syn/constraint.sdc CHECK_SLACK=1 \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_HOME)/timing.txt 2>&1 || status=1; \
+	cat $(SYNTH_HOME)/timing.txt; \
+	grep -qE '^timing: worst setup slack -?[0-9]+\.[0-9] ps' $(SYNTH_HOME)/timing.txt || \
+	  { echo "synth: FAILED, no setup slack in $(SYNTH_HOME)/timing.txt"; status=1; }; \
+	bash scripts/flops.sh $(SYNTH_HOME)/reports/asap7/slv_full/base/synth_stat.txt $(FLOP_LIMIT) || status=1; \
+	exit $$status
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
