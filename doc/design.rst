@@ -307,7 +307,7 @@ Flip-flops and area
 ~~~~~~~~~~~~~~~~~~~
 
 The full build must hold at most 100,000 flip-flops, and ``make area``
-counts 71,093. The tables below give each unit's flip-flops, standard cells
+counts 71,088. The tables below give each unit's flip-flops, standard cells
 and macros as measured by ``make area`` on this RTL. That target maps every
 module on its own with the ABC area script, so no logic is optimized across
 module boundaries, and its counts run higher than those of a flattened
@@ -317,7 +317,7 @@ counted 28,646 flip-flops and 262,622 cells, where the flattened synthesis of
 
 The tracker and the data buffer were rewritten for area. The tables below
 give their submodules at full size, both tracker halves together, from
-``make area`` on the RTL before the rewrite and on this RTL. ``slv_trk_move``
+``make area`` on the RTL before and after the rewrite. ``slv_trk_move``
 is gone, because the host ports copy write data into their slots from the
 grant and took none of its moves. ``slv_trk_retire`` is gone too. Its
 retirement pick is now part of the wake lanes in ``u_event``, and ``u_take``
@@ -415,20 +415,20 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - Macro area (um²)
    * - ``slv_csr``
      - 4,854
-     - 46,272
-     - 5,891.2
+     - 45,890
+     - 5,867.5
      - 0
      - 0
    * - ``slv_dbuf``
      - 5,184
-     - 137,977
-     - 14,509.4
+     - 137,816
+     - 14,496.5
      - 32
      - 7,338.4
    * - ``slv_dcm``
-     - 208
-     - 1,614
-     - 213.2
+     - 203
+     - 1,573
+     - 209.1
      - 2
      - 6,700.0
    * - ``slv_decode``
@@ -439,8 +439,8 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_hport``
      - 18,352
-     - 121,969
-     - 16,716.2
+     - 122,016
+     - 16,725.6
      - 32
      - 7,338.4
    * - ``slv_mport``
@@ -469,8 +469,8 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_sf``
      - 9,704
-     - 107,848
-     - 12,829.2
+     - 107,988
+     - 12,836.7
      - 8
      - 22,000.0
    * - ``slv_top``
@@ -481,14 +481,14 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_trk``
      - 18,836
-     - 227,073
-     - 26,622.4
+     - 229,321
+     - 26,971.3
      - 6
      - 1,651.1
    * - Total
-     - 71,093
-     - 771,213
-     - 93,056.4
+     - 71,088
+     - 773,064
+     - 93,369.8
      - 80
      - 45,060.0
 
@@ -503,20 +503,20 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - Macro area (um²)
    * - ``slv_csr``
      - 1,938
-     - 16,553
-     - 2,180.3
+     - 16,634
+     - 2,183.4
      - 0
      - 0
    * - ``slv_dbuf``
      - 1,284
-     - 16,797
-     - 1,982.4
+     - 16,779
+     - 1,981.5
      - 8
      - 1,834.6
    * - ``slv_dcm``
-     - 126
-     - 939
-     - 121.7
+     - 124
+     - 932
+     - 120.5
      - 2
      - 6,700.0
    * - ``slv_decode``
@@ -527,20 +527,20 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_hport``
      - 4,588
-     - 30,233
-     - 4,179.3
+     - 30,271
+     - 4,180.2
      - 8
      - 1,834.6
    * - ``slv_mport``
      - 5,544
-     - 32,026
-     - 4,554.4
+     - 32,024
+     - 4,553.0
      - 0
      - 0
    * - ``slv_qos``
      - 431
-     - 6,523
-     - 784.1
+     - 6,522
+     - 784.2
      - 0
      - 0
    * - ``slv_ras``
@@ -557,8 +557,8 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_sf``
      - 3,724
-     - 34,252
-     - 4,244.2
+     - 34,325
+     - 4,251.7
      - 2
      - 3,040.0
    * - ``slv_top``
@@ -569,14 +569,14 @@ to 63,418 cells and the data buffer from 23,150 to 16,797.
      - 0
    * - ``slv_trk``
      - 6,308
-     - 63,418
-     - 7,813.4
+     - 63,012
+     - 7,772.9
      - 4
      - 917.3
    * - Total
-     - 25,403
-     - 221,311
-     - 28,261.5
+     - 25,401
+     - 221,069
+     - 28,229.8
      - 24
      - 14,326.5
 

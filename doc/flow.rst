@@ -355,19 +355,23 @@ Synthesis and layout
 
 Both builds use the OpenROAD flow scripts in ``$FLOW_HOME`` on the ASAP7 platform. ``syn/asap7.mk`` holds the settings that the two configurations share (slang front end, both corners, macros and their halo), and ``syn/constraint.sdc`` constrains both.
 
-================================  ============================================
-Constraint                        Value
-================================  ============================================
-Clock ``clk``                     2200 ps (450 MHz), 50 ps uncertainty
-Input and output delay, maximum   440 ps
-Input delay, minimum              300 ps (250 ps clock insertion delay of the driving registers plus 50 ps)
-Output delay, minimum             50 ps
-``rst_n``                         false path into the reset synchronizer
-================================  ============================================
+=============================  ====================================================================
+Constraint                     Value
+=============================  ====================================================================
+Clock ``clk``                  2200 ps (450 MHz), 50 ps uncertainty
+Input and output delay         440 ps maximum, 50 ps minimum, from the clock at ``u_reset_sync``
+Input drive                    ``BUFx2_ASAP7_75t_R``
+Output load                    3.898 fF
+``rst_n``                      false path into the reset synchronizer
+=============================  ====================================================================
 
-``rst_n`` drives only the asynchronous clears of the two flops of the reset synchronizer (``u_reset_sync``). Because you can release it without regard to the clock, it is a false path into them in every timing run, from the synthesized netlist to sign-off. The synchronized reset ``core_rst_n`` is timed, and recovery and removal are checked at every other flop with an asynchronous reset. The one exception is the report of ``make synth``, which leaves out the paths from the synchronizer, because before placement ``core_rst_n`` is still one unbuffered net to every flop, which gives no useful delay. ``syn/constraint.sdc`` stops with an error if it finds no synchronizer in ``slv_top``. A unit laid out on its own as the top has no synchronizer, and its ``rst_n`` is timed like any other input.
+The registers at the far end of the ports sit on the chip's clock tree, which is balanced with the flops of this block. Every port delay is therefore taken from the clock pin of the first of the two reset synchronizer flops by name (``-reference_pin``), so the neighbours' clock latency follows the block's own tree at each corner, for the minimum and the maximum of every input and output alike. Before clock tree synthesis the clock is ideal and that latency is zero. The drive and load are those that the ASAP7 platform gives ABC for every port (``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF``).
 
-``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. The target reports the worst setup paths and the worst path into each unit at the slow corner with OpenSTA (``build/synth/timing.txt``), prints the unit table described below, and fails if the netlist holds more than 100,000 flip-flops.
+``rst_n`` drives only the asynchronous clears of the two flops of the reset synchronizer (``u_reset_sync``). Because you can release it without regard to the clock, it is a false path into them in every timing run, from the synthesized netlist to sign-off. The synchronized reset ``core_rst_n`` is timed, and recovery and removal are checked at every other flop with an asynchronous reset. The one exception is the report of ``make synth``, which leaves out the paths from the synchronizer, because before placement ``core_rst_n`` is still one unbuffered net to every flop, which gives no useful delay. ``syn/constraint.sdc`` stops with an error if it does not find both synchronizer flops in ``slv_top``.
+
+A unit can also be laid out on its own, with its module as the top. Such a top has no reset synchronizer, so its port delays are taken from the clock pin of its first flip-flop by name, and its ``rst_n`` stands for ``core_rst_n`` and is timed as an ordinary input.
+
+``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. OpenSTA then times the netlist at the slow corner with an ideal clock and no wires (``build/synth/timing.txt``). It reports the worst setup slack, the worst setup paths and the worst path into each unit, and the target prints the unit table described below. Hold is not timed there, because the flow inserts the hold buffers after clock tree synthesis, and sign-off times it at both corners. The target fails on negative setup slack, on a slack figure that is missing or cannot be read, and on more than 100,000 flip-flops, and it still prints the unit table when one of these fails.
 
 ``make area`` gives the unit table of both builds (``AREA_BUILDS``) without the OpenROAD flow and without its memory. Yosys reads each build with the macro path and keeps every module, maps the flip-flops with ``dfflibmap`` and the logic with the ABC area script at the slow corner, and writes ``build/area/<build>_stat.txt``, which ``scripts/flops.sh`` reads. The full build fails above 100,000 flip-flops. Each run is capped at ``AREA_MEMORY_KB`` of virtual memory (8 GB by default) and takes one core. The flip-flops are mapped one to one, so their count is exact for this netlist. Because no logic is optimized across module boundaries, both counts run higher than those of a flattened synthesis (Design description, Flip-flops and area).
 

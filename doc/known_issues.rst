@@ -236,8 +236,13 @@ Missed targets
        failing endpoints (worst -533.3 ps). The hold repair inserted 35,414
        buffers, left a worst hold slack of -438.6 ps at a host port's NDR
        credit register, and the detailed placement after it could not place
-       14 of those buffers (DPL-0036), so the run stopped before routing. The
-       cause of the large hold violations has not been analysed. The largest
+       14 of those buffers (DPL-0036), so the run stopped before routing.
+       The constraints of that run gave the neighbours' registers a fixed
+       clock latency of 250 ps at both corners and counted it in the minimum
+       input delay only, while that credit register takes a port input with
+       no logic between. The constraints now take the neighbours' latency
+       from the block's own tree at each corner (Build flow, Synthesis and
+       layout), and the layout has not been run with them. The largest
        unit is ``slv_trk`` (77,720 of 244,098 cells in ``make area``, which maps each module on
        its own). The parameters that the reduced build may choose do not
        close the gap: 32 data buffer slots in place of 64 would save about 4%
@@ -257,11 +262,16 @@ Missed targets
        (``u_order``, 26,437) and the eviction records (``u_evict``,
        21,146). These shares come from mappings of single submodules, not
        from ``make area``.
+       On this RTL ``make area`` counts 229,321 cells (63,012 in the reduced
+       build). The response stage's NDR pick registers its status through a
+       select of its own, 1,860 cells for both halves, because through the
+       field RAM's read address the status missed setup at 450 MHz.
    * - ``slv_dbuf`` at most 130,000 standard cells at full size
        (``make area``)
-     - Missed after two attempts. Best figure 137,977 cells in ``make
-       area``, from 266,219 before the rewrite, and 16,797 cells in the
-       reduced build, from 23,150. The eight banks take 52,816 of them, the
+     - Missed after two attempts, with 137,977 cells in ``make area``
+       after the second, from 266,219 before the rewrite, and 16,797 cells in the
+       reduced build, from 23,150 (137,816 and 16,779 on this RTL). The eight
+       banks take 52,816 of them, the
        two DRS pick lanes 6,406 and the data buffer's own logic 76,350. Of
        that, the
        first rewrite estimated about 15,000 for the read return, 6,000 for the
@@ -293,27 +303,6 @@ Missed targets
        hosts and one for the odd hosts, each host of the reduced build has a
        lane of its own, and the test's log matches the data buffer before the
        rewrite line for line, at 97.2%.
-
-Not run
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Check
-     - State
-   * - ``make synth``
-     - Not run on the current RTL, so the 450 MHz clock is not shown for it
-       and the worst path of each unit is not known. The flip-flop limit is
-       checked by ``make area`` instead (71,093 at full size), which maps each
-       module on its own and times nothing. The last ``make synth`` run was on
-       a revision before the host ports' shared header stores, link credit
-       registers and RWD beat regfiles. It counted 101,580 flip-flops, met
-       setup at 450 MHz before placement with 23.9 ps to spare (worst path
-       into a host port's RWD credit account through the data buffer's write
-       arbiters) and had a worst hold slack of -1.6 ps at a register-file
-       write port with an ideal clock. That leaves no margin for wires.
 
 Weaknesses found by reading
 ---------------------------
@@ -349,7 +338,8 @@ Weaknesses found by reading
      - The RWD beat copied into the data buffer now comes straight from a
        regfile output, 218 ps after the clock in its timing view, where
        it came from a flop through an 8-way select. The path from that output
-       through the data buffer's write mux into its bank has not been timed.
+       through the data buffer's write mux into its bank is timed only
+       before placement and without wires (``make synth``).
    * - ``slv_sf``
      - At the test block size of 64 KB and 1,024 sets the set index covers
        the whole block offset, so half of each pipeline's sets are never
@@ -374,8 +364,8 @@ Weaknesses found by reading
        not explored there.
    * - ``slv_trk``
      - The filter's ready reaches the payload RAM's read arbiter and address
-       through the lookup register's refill in the same cycle. This path has
-       not been timed.
+       through the lookup register's refill in the same cycle. This path is
+       timed only before placement and without wires (``make synth``).
    * - ``slv_trk``
      - No unit test sends two reads and two WrBacks of one line at proof
        size, because ``trk_proof_wrback_pair`` cannot (see Failing tests).
@@ -384,7 +374,8 @@ Weaknesses found by reading
        of its line through a 128-way select and decodes it into the count of
        the entry it holds. In the wake stage each of the two wake lanes reads
        its winner's successor pointer through a 64-way select and decodes
-       it. Neither path has been timed.
+       it. Both paths are timed only before placement and without wires
+       (``make synth``).
    * - ``slv_trk``
      - The pipeline model behind ``make model`` has one table entry and one
        eviction entry. A read that has not passed the filter therefore never
@@ -515,8 +506,8 @@ Weaknesses found by reading
    * - ``slv_trk``
      - The issue stage now takes a released entry's memory port, slot and
        write flag from the payload RAM's read data, a regfile output about
-       220 ps after the clock, where they came from flops. That path has not
-       been timed.
+       220 ps after the clock, where they came from flops. That path is timed
+       only before placement and without wires (``make synth``).
    * - ``slv_qos``
      - With the minimums at their limit, one entry and one slot of each
        pipeline's shared pool are left to requests beyond the minimums, and
@@ -651,3 +642,17 @@ Weaknesses found by reading
        same line. Rows with an equivalence proof still run their test first,
        which cannot kill them (M054 on ``trk_full_random``, M048 on
        ``mport_full_random``, M121 on ``mport_full_ras``).
+   * - ``make synth``
+     - The full-size design is timed only before placement, with an ideal
+       clock and no wires, and at the slow corner. Its worst setup slack
+       there, 240.9 ps, is about a tenth of the period, which wires and the
+       clock tree can take. Hold is not timed at full size at all, because
+       the hold buffers come from layout and only the reduced build is laid
+       out.
+   * - Timing constraints
+     - The minimum port delay of 50 ps is no larger than the clock
+       uncertainty, so a port input that reaches a flop or macro with no
+       logic between needs hold buffers, and a unit laid out as the top takes
+       its port delays from its first flip-flop by name, which stands for the
+       tree's latency only while the tree is balanced. Sign-off reads one
+       parasitics file, ``6_final.spef``, for both corners.

@@ -80,7 +80,7 @@ solvers, rumur, ccache and Python 3.
 | `make equiv` | The equivalence proofs of `formal/equiv/` alone |
 | `make coverage` | The tests of `dv/tests.list` built with coverage, then line and branch coverage of each unit and the cover points, which fail under 90% or on a missed bin |
 | `make area` | Unit table of both builds from a light Yosys synthesis, and the flip-flop limit |
-| `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and timing report |
+| `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and setup timing at the slow corner, failing on negative setup slack or over the flip-flop limit |
 | `make pnr` | Synthesis of the reduced build, `make gate` on its netlist, then its layout as one block |
 
 ## Results
@@ -91,11 +91,11 @@ its target is listed in Known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Flip-flops at full size | at most 100,000 | 71,093 | `make area` |
-| Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 771,213 cells (93,056.4 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
-| Tracker, both halves, full size | at most 200,000 cells | missed after two attempts: 227,073 (from 403,115), reduced build 63,418 (from 77,838) | `make area` |
-| Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 (from 266,219), reduced build 16,797 (from 23,150) | `make area` |
-| Worst setup slack at 450 MHz, slow corner, full size | 0 ps or more | not measured on the current RTL (see Known issues) | `make synth` |
+| Flip-flops at full size | at most 100,000 | 71,088, in both, each mapping every module on its own | `make area` and `make synth` |
+| Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 773,064 cells (93,369.8 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
+| Tracker, both halves, full size | at most 200,000 cells | missed after two attempts: 227,073 after the second (from 403,115), and 229,321 on this RTL, whose response stage spends 1,860 cells on a status select of its own to meet setup; reduced build 63,012 (from 77,838) | `make area` |
+| Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 after the second (from 266,219), and 137,816 on this RTL; reduced build 16,779 (from 23,150) | `make area` |
+| Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 240.9 ps with an ideal clock and no wires, from the QoS configuration registers through a token bucket and the grant arbiter into a host port's ingress mover register, and 247.9 ps in the tracker | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
 | Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
@@ -125,18 +125,18 @@ regfiles, against 28,646 and 262,622 from `make area` on that revision.
 
 | Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
 |---|---|---|---|---|
-| `slv_csr` | 4,854 | 46,272 | 1,938 | 16,553 |
-| `slv_dbuf` | 5,184 | 137,977 | 1,284 | 16,797 |
-| `slv_dcm` | 208 | 1,614 | 126 | 939 |
+| `slv_csr` | 4,854 | 45,890 | 1,938 | 16,634 |
+| `slv_dbuf` | 5,184 | 137,816 | 1,284 | 16,779 |
+| `slv_dcm` | 203 | 1,573 | 124 | 932 |
 | `slv_decode` | 330 | 15,852 | 330 | 7,347 |
-| `slv_hport` | 18,352 | 121,969 | 4,588 | 30,233 |
-| `slv_mport` | 11,088 | 64,016 | 5,544 | 32,026 |
-| `slv_qos` | 1,226 | 27,474 | 431 | 6,523 |
+| `slv_hport` | 18,352 | 122,016 | 4,588 | 30,271 |
+| `slv_mport` | 11,088 | 64,016 | 5,544 | 32,024 |
+| `slv_qos` | 1,226 | 27,474 | 431 | 6,522 |
 | `slv_ras` | 1,309 | 21,068 | 1,128 | 13,203 |
-| `slv_sf` | 9,704 | 107,848 | 3,724 | 34,252 |
-| `slv_trk` | 18,836 | 227,073 | 6,308 | 63,418 |
+| `slv_sf` | 9,704 | 107,988 | 3,724 | 34,325 |
+| `slv_trk` | 18,836 | 229,321 | 6,308 | 63,012 |
 | slv_reset_sync and top | 2 | 50 | 2 | 20 |
-| Total | 71,093 | 771,213 | 25,403 | 221,311 |
+| Total | 71,088 | 773,064 | 25,401 | 221,069 |
 
 ## Known issues
 
@@ -147,13 +147,13 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   machine's memory. Its layout met setup after the clock tree and stopped
   there, because the hold repair's buffers could not all be placed.
 - The area budgets are missed. After two attempts the tracker's two halves
-  map to 227,073 cells against 200,000, and the data buffer to 137,977
-  against 130,000. The whole design maps to 771,213 cells against 650,000.
+  map to 229,321 cells against 200,000, and the data buffer to 137,816
+  against 130,000. The whole design maps to 773,064 cells against 650,000.
 - Each tracker wake lane registers its pick, so a completion that finds its
   lane free wins it one cycle later than the architecture asks.
-- `make synth` has not run on the current RTL, so the 450 MHz clock is not
-  shown at full size and the per-unit worst paths are not known. `make area`
-  counts 71,093 flip-flops, within the limit of 100,000.
+- The full-size design meets setup at 450 MHz before placement in
+  `make synth`, but it is never laid out, so its hold and its timing with
+  wires are not checked.
 - The tracker, host port, filter inclusion and owner-set proofs are bounded.
   The owner-set cover reaches a read by the gaining host after a MOVE at
   step 72, beyond the proof's depth of 31.
