@@ -365,21 +365,22 @@ module slv_hport_chk
       && bisnp_credit_count <= LINK_COUNT_W'(LINK_CREDITS_MAX))
   else $error("link credit counter out of range");
 
-  // The link block never grants past the counters
+  // The link block never has more than LINK_CREDITS_MAX credits of a channel granted and unspent.
+  // A credit is spent on the message's first transfer, which may free it for a grant in that cycle.
   a_ndr_grant_max :
-  assert property (lnk_hport_ndr_credit |-> ndr_credit_count
-      + LINK_COUNT_W'(ndr_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
-  else $error("link block granted more NDR credits than the counter holds");
+  assert property (lnk_hport_ndr_credit |-> ndr_link_credit_q + MODEL_W'(ndr_link_strobe_q)
+      - MODEL_W'(ndr_transfer) < MODEL_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more than %0d NDR credits", LINK_CREDITS_MAX);
 
   a_drs_grant_max :
-  assert property (lnk_hport_drs_credit |-> drs_credit_count
-      + LINK_COUNT_W'(drs_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
-  else $error("link block granted more DRS credits than the counter holds");
+  assert property (lnk_hport_drs_credit |-> drs_link_credit_q + MODEL_W'(drs_link_strobe_q)
+      - MODEL_W'(drs_first_transfer) < MODEL_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more than %0d DRS credits", LINK_CREDITS_MAX);
 
   a_bisnp_grant_max :
-  assert property (lnk_hport_bisnp_credit |-> bisnp_credit_count
-      + LINK_COUNT_W'(bisnp_link_strobe_q) < LINK_COUNT_W'(LINK_CREDITS_MAX))
-  else $error("link block granted more BISNP credits than the counter holds");
+  assert property (lnk_hport_bisnp_credit |-> bisnp_link_credit_q + MODEL_W'(bisnp_link_strobe_q)
+      - MODEL_W'(bisnp_transfer) < MODEL_W'(LINK_CREDITS_MAX))
+  else $error("link block granted more than %0d BISNP credits", LINK_CREDITS_MAX);
 
   // Ready is low and nothing is sent during a port reset or initialisation
   a_ready_in_reset :
