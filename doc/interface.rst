@@ -165,10 +165,11 @@ answers.
 
 A line is 64 bytes. Beat 0 carries bytes 0 to 31 and beat 1 carries bytes 32
 to 63, with byte 0 in ``data[7:0]``. The second beat of RWD and DRS has
-``last`` set. The RWD header fields (``tag``, ``opcode``, ``addr``) are taken
-from beat 0 and ignored on beat 1. An RWD line is poisoned when either beat
-has ``poison`` set. A DRS line that is poisoned has ``poison`` set on both
-beats.
+``last`` set. The two beats of a line are transferred one after the other,
+with no beat of another line between them. The RWD header fields (``tag``,
+``opcode``, ``addr``) are taken from beat 0 and ignored on beat 1. An RWD line
+is poisoned when either beat has ``poison`` set. A DRS line that is poisoned
+has ``poison`` set on both beats.
 
 Opcodes
 ~~~~~~~
@@ -256,7 +257,10 @@ while it holds a credit, and it spends the credit on the message's first
 transfer.
 
 The device grants these counts to the host after a global reset and after
-every port reset, one per cycle, starting the cycle after the reset ends.
+every port reset, one per cycle. After a port reset the first credit is
+strobed in the cycle after the first cycle in which
+``slv_lnk_port_reset_active`` is low. After a global reset it is strobed two
+cycles after the first cycle in which ``INIT_DONE`` is set.
 
 .. list-table::
    :header-rows: 1
@@ -271,14 +275,12 @@ every port reset, one per cycle, starting the cycle after the reset ends.
      - 4
 
 The link block grants the device its NDR, DRS and BISNP credits the same way.
-After a global reset, and after every port reset, the device holds no
+At most 16 credits of each of these channels may be granted and not yet
+spent. After a global reset, and after every port reset, the device holds no
 device-to-host credits until the link block grants them again. The link block
 may grant the first of them in the cycle after the port's first REQ credit
 strobe (``slv_lnk_req_credit``) that follows the reset, and in no earlier
-cycle. After a global reset that strobe comes once the ports have opened
-(``INIT_DONE``), and after a port reset it comes after
-``slv_lnk_port_reset_active`` has fallen. The device may lose a credit that
-is granted earlier.
+cycle. The device may lose a credit that is granted earlier.
 
 The device's ready on a host-to-device channel is low only while the port is
 in reset or initialising, or while a message arrives that the host had no
@@ -305,13 +307,15 @@ gets exactly one response.
 * A request whose tag is already outstanding for the host is dropped without
   a response, ``EVT_DUP_TAG`` is logged, an ``ERR_PROTOCOL`` record is
   queued and the interrupt status is set. The credit of the dropped message
-  is returned.
+  is returned. When a REQ and an RWD transfer in one cycle with the same
+  free tag, the RWD is the duplicate.
 * A tag may be reused in the cycle after its response's last transfer.
 
-Every response carries the two-bit load class of the device at the time the
-response leaves. Class 0 is lightly loaded and class 3 is overloaded. The
-class compares the number of tracker entries in use plus memory requests
-queued with the three thresholds in the ``LOAD_THRESHOLD`` registers.
+Every NDR, and each beat of a DRS, carries the two-bit load class of the
+device at the time it is first offered, and keeps it while it is stalled.
+Class 0 is lightly loaded and class 3 is overloaded. The class compares the
+number of tracker entries in use plus memory requests queued with the three
+thresholds in the ``LOAD_THRESHOLD`` registers.
 
 Order
 ~~~~~
@@ -428,7 +432,8 @@ status.
    the block is REVOKING), the host is not in the owner set, or the request is
    a WrNC to a shared-coherent block: ``STATUS_ACCESS_ERR``.
 
-A refused request writes nothing and reads nothing.
+A refused request writes nothing and reads nothing. A WrBack to a private
+block that passes these checks is written as a WrNC is.
 
 Memory image
 ~~~~~~~~~~~~
@@ -566,8 +571,9 @@ A host with a non-zero ``QOS_RATE`` is regulated. One token pays for one
 grant in either pipeline. Over any interval of ``T`` cycles, the grants of a
 regulated host in both pipelines together are at most ``rate x T + burst + 1``,
 where ``rate`` is in tokens per cycle and the 1 allows for the rounding of one
-token. A regulated host is granted at its rate when it has requests waiting
-and nothing else holds it back.
+token. A regulated host that has requests waiting and that nothing else holds
+back is granted at its rate, or with a burst of 1 at one grant every
+``ceil(256 / QOS_RATE)`` cycles. With a burst of 0 it is never granted.
 
 Minimums
 ~~~~~~~~

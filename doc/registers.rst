@@ -297,6 +297,8 @@ the queue full are counted in ERROR_OVERFLOW.
      - PROTOCOL
      - host, tag
 
+A field that the table does not list for a code has no meaning.
+
 Read ERROR_LO first and then ERROR_HI, because the read of ERROR_HI pops the record.
 
 Port resets
@@ -416,7 +418,8 @@ Load class
      - [8:0] occupancy at which the load class becomes 3
 
 The reset values are a quarter, a half and three quarters of one pipeline's tracker half,
-shown here for the full-size build of 128 entries per pipeline.
+shown here for the full-size build of 128 entries per pipeline. Program the thresholds so
+that none is below the one before it. Otherwise the load class is free.
 
 Per-host QoS
 ------------

@@ -836,7 +836,9 @@ to hosts by block owner.
    * - ``load_class_held``, ``_reduced``
      - A response held by its link from an idle device until the device is
        busy, and from a busy device until it is idle, then idle reads
-     - The class is that of the cycle in which the response leaves
+     - The class of the second DRS beat, which is first offered once the held
+       first beat transfers, lies within the classes of the cycles from that
+       offer to its transfer
      - passes
 
 Registers
