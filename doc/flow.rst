@@ -18,9 +18,9 @@ The RAM wrappers contain behavioral arrays by default. With ``SLV_ASAP7_MACROS``
 Targets
 -------
 
-============  ======  ==============================================================
+============= ======  ==============================================================
 Target        In CI   What it checks
-============  ======  ==============================================================
+============= ======  ==============================================================
 ``lint``      yes     Verilator ``-Wall --lint-only`` and slang ``-Werror`` on both builds with the bound checkers, with and without the macro path, ``JOBS`` checks at a time. Any warning fails, and so does a waiver without a reason.
 ``elab``      yes     Yosys (``read_slang``) elaborates both builds and fails on any latch, combinational loop, undriven net or multiply driven net.
 ``test``      no      Builds and runs every test of ``dv/tests.list``. CI runs the same tests under ``coverage``.
@@ -34,7 +34,7 @@ Target        In CI   What it checks
 ``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level check.
 ``area``      no      Both builds through a light Yosys synthesis: unit table and the flip-flop limit of the full build.
 ``gate``      no      The reduced netlist (``GATE_NETLIST``) in Icarus from unknown values: reset check and one port test.
-============  ======  ==============================================================
+============= ======  ==============================================================
 
 ``make ci`` runs three lanes side by side, each with its own share of the cores:
 
@@ -395,13 +395,13 @@ Unit table
 
 ``scripts/flops.sh`` reads the Yosys statistics and sums each unit's modules. A module is named by its instance path, and the first ``u_`` instance on that path names the unit (``g_pipe[0].u_trk.u_issue`` belongs to ``slv_trk``), as in the timing report. The table gives flip-flops, standard cells and their area, and macros and their area. The unit rows must add up to the whole design's figures, or the target fails.
 
-``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``::
+``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``. The reduced configuration maps for area, so the command below sets ``ABC_AREA=0`` to map with the ABC speed script, as the table was measured. Without it the area script is used::
 
-   TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 SYNTH_HIERARCHICAL=1 \
+   TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=0 \
      DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_units synth
    bash scripts/flops.sh build/pnr_units/reports/asap7/slv_reduced/base/synth_stat.txt
 
-The reduced build was measured that way on the current RTL, with the ABC speed script. The full build has not been measured on it.
+The table below is the reduced build measured that way, with the speed script, on an earlier revision of the RTL, and it has not been measured again since. The full build has not been measured on the current RTL.
 
 ==============  ==========  ===========  ==========  ======  ==========
 Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2

@@ -387,6 +387,12 @@ Weaknesses found by reading
        explored. The model also runs the tracker's link stage and the wake
        delay inside the allocating and completing clocks, which was argued
        from the RTL and is not checked.
+   * - ``slv_qos``
+     - A host with a non-zero QOS_RATE and a QOS_BURST of 0 is never granted,
+       because the bucket's cap of 0 tokens holds its level at 0. The register
+       accepts 0 without an event or error, and the host's requests wait
+       until a port reset drops them or the register is written again. No
+       test sets a burst of 0 on a regulated host.
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.

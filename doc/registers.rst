@@ -419,7 +419,8 @@ Load class
 
 The reset values are a quarter, a half and three quarters of one pipeline's tracker half,
 shown here for the full-size build of 128 entries per pipeline. Program the thresholds so
-that none is below the one before it. Otherwise the load class is free.
+that none is below the one before it. If one is, the load class that results is not
+specified.
 
 Per-host QoS
 ------------
@@ -449,7 +450,8 @@ Each host h has four registers at 0x200 + 0x10 x h.
      - QOS_BURST
      - RW
      - 16
-     - [15:0] token bucket cap in whole tokens
+     - [15:0] token bucket cap in whole tokens. A cap of 0 keeps a host with a non-zero
+       QOS_RATE from every grant
    * - +0xC
      - QOS_MIN
      - RW

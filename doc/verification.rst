@@ -481,10 +481,11 @@ still to come.
        modified, and during it both hosts read lines of a second shared
        block at random gaps of 1 to 9 cycles. At full size a 64 KB block has
        one line in a set, so only the reduced build holds two.
-     - When the first sanitize write of the block is offered at a memory
-       port, no host holds a line of the block and every BIInv of it is
-       answered. Every command ends DONE, and the lines read as zeros after
-       the last ADD.
+
+       The test checks that, when the first sanitize write of the block is
+       offered at a memory port, no host holds a line of the block and every
+       BIInv of it is answered. Every command ends DONE, and the lines read
+       as zeros after the last ADD.
      - passes
    * - ``drs_take_burst``, ``_reduced``
      - Four fresh lines of one pipeline per host, each given a value of its
@@ -497,12 +498,13 @@ still to come.
        cycle. Two rounds in each pipeline. In the reduced build the last RdS
        comes from the first reader, which sends it once its own read is
        answered.
-     - Every host port accepts a DRS line of the burst in the same cycle,
-       and the test logs how many ports accept one in each cycle. Each read
-       returns its line's value, every later request completes after the
-       earlier read's data, and no BIInv reaches a reader before that data
-       (the test logs how many readers received one after it).
-       Every fill and copy matches the reference model.
+
+       The test checks that every host port accepts a DRS line of the burst
+       in the same cycle, and it logs how many ports accept one in each
+       cycle. Each read returns its line's value, every later request
+       completes after the earlier read's data, and no BIInv reaches a reader
+       before that data (the test logs how many readers received one after
+       it). Every fill and copy matches the reference model.
      - fails (see Known issues)
 
 The snoop filter has a unit testbench of its own in ``dv/unit/sf``. It plays
