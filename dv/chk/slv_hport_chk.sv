@@ -712,6 +712,28 @@ module slv_hport_chk
   assert property (hport_csr_error_pulse == error_model_q)
   else $error("error pulses %b, expected %b", hport_csr_error_pulse, error_model_q);
 
+  // Grant the first credits in the cycle after the port opens, and none while it is closed
+  logic port_was_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_was_open_q <= 1'b0;
+    end else begin
+      port_was_open_q <= port_open_model;
+    end
+  end
+
+  a_first_credit :
+  assert property (port_open_model && !port_was_open_q && init_done && !lnk_hport_reset_req
+      && !csr_hport_reset_req |=> hport_lnk_req_credit && hport_lnk_rwd_credit
+      && hport_lnk_birsp_credit)
+  else $error("port opened without its first REQ, RWD and BIRSP credits in the next cycle");
+
+  a_credit_while_open :
+  assert property (hport_lnk_req_credit || hport_lnk_rwd_credit || hport_lnk_birsp_credit
+      |-> port_was_open_q)
+  else $error("credit granted in the cycle after the port was closed");
+
   // Control outputs are known after reset
   a_known :
   assert property (!$isunknown(
