@@ -340,6 +340,13 @@ Weaknesses found by reading
        it came from a flop through an 8-way select. The path from that output
        through the data buffer's write mux into its bank is timed only
        before placement and without wires (``make synth``).
+   * - ``slv_hport``
+     - The load class of a response is checked against the cycle of its first
+       offer only for NDRs, in ``hport_smoke``, which compares it with the
+       class at the port in the cycle before that offer. No test checks the
+       class of a DRS beat that way. The top-level model accepts any class
+       within the bounds from 4 cycles before the offer to the transfer, and
+       ``a_drs_stable`` only holds a stalled beat's class unchanged.
    * - ``slv_sf``
      - At the test block size of 64 KB and 1,024 sets the set index covers
        the whole block offset, so half of each pipeline's sets are never
@@ -393,6 +400,15 @@ Weaknesses found by reading
        accepts 0 without an event or error, and the host's requests wait
        until a port reset drops them or the register is written again. No
        test sets a burst of 0 on a regulated host.
+   * - ``slv_qos``
+     - With a QOS_BURST of 1, a regulated host is granted at most once every
+       ceil(256 / QOS_RATE) cycles, because the cap of one token drops the
+       fraction that the refill carries past it. When QOS_RATE does not
+       divide 256 the host runs below its rate (at 100, one grant every 3
+       cycles where the rate gives one every 2.56). The top-level tests set
+       a burst of 1 only at rates of 1, 4, 8 and 16, which divide 256, and
+       ``qos_rate_limit`` holds a regulated host only to half its rate from
+       below, so no test checks that interval.
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.
