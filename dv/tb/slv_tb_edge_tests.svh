@@ -43,6 +43,8 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       "edge_sf_victim_read": test_edge_sf_victim_read();
       "edge_sf_overflow": test_edge_sf_overflow();
       "edge_slot_pool_full": test_edge_slot_pool_full();
+      "edge_credit_reset_cycle": test_edge_credit_reset_cycle();
+      "edge_beat_order": test_edge_beat_order();
       "completion_burst": test_completion_burst();
       default: super.run_test(name);
     endcase
@@ -2232,6 +2234,189 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
         fail_now($sformatf("the memory ports did not each hold one write and one read within %0d cycles",
                            limit));
     end while (!ready);
+  endtask
+
+  // The port's own credits after it opens: one a cycle from the cycle after it opened
+  function void check_opening(int host, longint opened, string what);
+    string names[3] = '{"REQ", "RWD", "BIRSP"};
+    int counts[3] = '{REQ_CREDITS, RWD_CREDITS, BIRSP_CREDITS};
+    for (int channel = 0; channel < 3; channel++) begin
+      longint strobes[$];
+      strobes = host_ctl[host].credit_log[channel];
+      model.bump("opening credits checked");
+      if (strobes.size() < counts[channel]) begin
+        model.error($sformatf("%0s: host %0d got %0d %0s credits after the port opened at cycle %0d, expected %0d",
+                              what, host, strobes.size(), names[channel], opened, counts[channel]));
+        continue;
+      end
+      if (strobes[0] != opened + 1)
+        model.error($sformatf("%0s: host %0d first %0s credit at cycle %0d, the port opened at cycle %0d, expected cycle %0d",
+                              what, host, names[channel], strobes[0], opened, opened + 1));
+      for (int index = 1; index < counts[channel]; index++) begin
+        if (strobes[index] != strobes[0] + index) begin
+          model.error($sformatf("%0s: host %0d %0s credit %0d at cycle %0d, not one a cycle from cycle %0d",
+                                what, host, names[channel], index + 1, strobes[index], strobes[0]));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Port reset with the given tags outstanding and held, released after hold cycles
+  task reset_for_credits(input int host, input bit by_register, input int reads, input int hold,
+                         input string what);
+    slv_model_txn txns[$];
+    longint started;
+    if (reads > 0) begin
+      stop_responses_of(host);
+      for (int index = 0; index < reads; index++)
+        txns.push_back(host_ctl[host].send(1'b0, REQ_RDNC,
+                                           HPA_LINE_W'(line_addr(hpa_block(host, 0), index))));
+      wait_issued(txns, 5_000, {what, ": reads before the reset"});
+    end
+    if (by_register) request_by_register(host);
+    else vif.port_reset_req[host] <= 1'b1;
+    repeat (hold) @(posedge vif.clk);
+    host_ctl[host].ndr_ready_percent = -1;
+    host_ctl[host].drs_ready_percent = -1;
+    if (by_register) reg_write(REG_PORT_RESET, 32'h0);
+    else vif.port_reset_req[host] <= 1'b0;
+    started = cycle;
+    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", what, host));
+    end
+    repeat (REQ_CREDITS + 8) @(posedge vif.clk);
+    $display("cycle %0d: %0s: host %0d opened at cycle %0d, first REQ, RWD and BIRSP credits at cycles %0d, %0d and %0d",
+             cycle, what, host, host_ctl[host].reset_end_cycle,
+             host_ctl[host].credit_log[0].size() > 0 ? host_ctl[host].credit_log[0][0] : -1,
+             host_ctl[host].credit_log[1].size() > 0 ? host_ctl[host].credit_log[1][0] : -1,
+             host_ctl[host].credit_log[2].size() > 0 ? host_ctl[host].credit_log[2][0] : -1);
+    check_opening(host, host_ctl[host].reset_end_cycle, what);
+    drain_events();
+  endtask
+
+  function void stop_responses_of(int host);
+    host_ctl[host].ndr_ready_percent = 0;
+    host_ctl[host].drs_ready_percent = 0;
+  endfunction
+
+  // First credit after INIT_DONE, measured against the STATUS reads around its rise
+  task measure_init_credits(input string what);
+    bit [31:0] status;
+    longint last_clear;
+    longint first_set;
+    longint started;
+    longint first;
+    last_clear = -1;
+    started = cycle;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (!status[STATUS_INIT_DONE]) last_clear = cycle;
+      if (cycle - started > 100_000) fail_now("INIT_DONE did not rise");
+    end while (!status[STATUS_INIT_DONE]);
+    first_set = cycle;
+    repeat (REQ_CREDITS + 60) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      model.bump("directed checks");
+      if (host_ctl[host].credit_log[0].size() == 0)
+        model.error($sformatf("%0s: host %0d got no REQ credit", what, host));
+    end
+    first = host_ctl[0].credit_log[0].size() > 0 ? host_ctl[0].credit_log[0][0] : -1;
+    $display("%0s: host 0 first REQ credit at cycle %0d, rst_n high from cycle %0d, STATUS read INIT_DONE clear at cycle %0d and set at cycle %0d",
+             what, first, host_ctl[0].reset_end_cycle, last_clear, first_set);
+
+    // The interface specification gives no cycle after INIT_DONE, so the offset is only reported
+    notes.push_back($sformatf("%0s: first REQ credit %0d cycles after rst_n, %0d after the STATUS read that saw INIT_DONE set, %0d after the last that saw it clear (not checked)",
+                              what, first - host_ctl[0].reset_end_cycle, first - first_set,
+                              first - last_clear));
+  endtask
+
+  // The first REQ, RWD and BIRSP credits come in the cycle after a port reset ends
+  task test_edge_credit_reset_cycle();
+    required = '{"opening credits checked", "read data checked", "requests abandoned",
+                 "directed checks"};
+    min_transactions = 2;
+    for (int host = 0; host < MAX_HOSTS; host++) host_ctl[host].log_credits = 1'b1;
+    measure_init_credits("after power-on reset");
+    setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 64);
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+
+    // Each host idle, then with reads outstanding, from the link and from PORT_RESET
+    for (int host = 0; host < num_hosts; host++) begin
+      for (int round = 0; round < 4; round++) begin
+        bit by_register;
+        int reads;
+        int hold;
+        by_register = round[0];
+        reads = round[1] ? int'(rng.range(1, 12)) : 0;
+        hold = int'(rng.range(1, 40));
+        reset_for_credits(host, by_register, reads, hold,
+                          $sformatf("port reset of host %0d %0s, %0d reads outstanding, request held %0d cycles",
+                                    host, by_register ? "by PORT_RESET" : "from the link", reads,
+                                    hold));
+      end
+    end
+
+    // Every port at once, and back to back
+    for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b1;
+    repeat (3) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b0;
+    repeat (200) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++)
+      check_opening(host, host_ctl[host].reset_end_cycle, "every port reset together");
+    for (int host = 0; host < num_hosts; host++) begin
+      slv_model_txn txn;
+      do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 33), '0, txn);
+      expect_clean(txn, "read after the ports reopened");
+    end
+
+    // Global resets, measured only
+    for (int round = 0; round < 2; round++) begin
+      global_reset(1'b1, 3 + 4 * round);
+      clear_tallies();
+      measure_init_credits($sformatf("after global reset %0d", round + 1));
+    end
+    sent_all.delete();
+    check_logs();
+  endtask
+
+  // Line beats one after the other under random backpressure, with idle cycles inside RWD lines
+  task test_edge_beat_order();
+    int paired;
+    int reads;
+    int gapped;
+    required = '{"read data checked", "write completions checked", "memory writes matched",
+                 "DRS lines paired", "RWD lines with gaps"};
+    min_transactions = 2_000;
+    setup_private(1, 1'b1, WAYS_1, 0, 1'b0, 48);
+    for (int host = 0; host < num_hosts; host++) begin
+      host_ctl[host].rwd_gap_percent = 50;
+      host_ctl[host].rwd_gap_max = 6;
+      host_ctl[host].drs_ready_percent = int'(rng.range(10, 90));
+      host_ctl[host].ndr_ready_percent = int'(rng.range(30, 100));
+      gens[host].read_percent = 50;
+      $display("host %0d: DRS ready %0d%%, NDR ready %0d%%, half of the RWD lines with up to 6 idle cycles between beats",
+               host, host_ctl[host].drs_ready_percent, host_ctl[host].ndr_ready_percent);
+    end
+    run_traffic((num_hosts >= 8) ? 400 : 1200, 2_000_000);
+    paired = 0;
+    reads = 0;
+    gapped = 0;
+    for (int host = 0; host < num_hosts; host++) begin
+      paired += host_ctl[host].drs_lines_paired;
+      reads += host_ctl[host].reads_done;
+      gapped += host_ctl[host].rwd_gap_lines;
+      host_ctl[host].rwd_gap_percent = 0;
+    end
+    model.count["DRS lines paired"] = paired;
+    model.count["RWD lines with gaps"] = gapped;
+    $display("cycle %0d: %0d DRS lines with both beats in turn of %0d reads answered, %0d RWD lines sent with idle cycles between beats",
+             cycle, paired, reads, gapped);
+    model.bump("directed checks");
+    if (paired != reads)
+      model.error($sformatf("%0d DRS lines paired, but %0d reads were answered with DRS", paired, reads));
+    check_logs();
   endtask
 
 endclass

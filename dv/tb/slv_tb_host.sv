@@ -55,6 +55,7 @@ module slv_tb_host
   slv_model_txn req_txn;
   slv_model_txn rwd_txn;
   bit rwd_second;
+  int rwd_gap;
   int biack_tags[$];
   bit birsp_busy;
 
@@ -116,6 +117,12 @@ module slv_tb_host
         dup_hold[txn.want_tag] = 1'b1;
         return txn.want_tag;
       end
+      // An RWD duplicate may take the tag of the REQ on offer, so both transfer in one cycle
+      if (txn.dup && txn.rwd && req_txn != null && !req_txn.issued
+          && int'(req_txn.tag) == txn.want_tag) begin
+        dup_hold[txn.want_tag] = 1'b1;
+        return txn.want_tag;
+      end
       return -1;
     end
     if (free_tags.size() == 0) return -1;
@@ -151,6 +158,7 @@ module slv_tb_host
 
   function automatic void settle(longint now);
     ctl.reset_end_cycle = now;
+    foreach (ctl.credit_log[channel]) ctl.credit_log[channel].delete();
     foreach (abandoned[i]) begin
       model.on_abandon(abandoned[i], now);
       if (ctl.gen != null) ctl.gen.finished(abandoned[i]);
@@ -291,6 +299,7 @@ module slv_tb_host
       req_txn = null;
       rwd_txn = null;
       rwd_second = 1'b0;
+      rwd_gap = 0;
       biack_tags.delete();
       birsp_busy = 1'b0;
       drs_middle = 1'b0;
@@ -349,6 +358,10 @@ module slv_tb_host
           ctl.rwd_credits--;
           issue(rwd_txn);
           rwd_second = 1'b1;
+          if (ctl.rwd_gap_percent > 0 && rng.percent(ctl.rwd_gap_percent)) begin
+            rwd_gap = int'(rng.range(1, ctl.rwd_gap_max));
+            ctl.rwd_gap_lines++;
+          end
         end else begin
           rwd_second = 1'b0;
           rwd_txn = null;
@@ -383,6 +396,8 @@ module slv_tb_host
 
       ndr_was_waiting = ndr_valid && !ndr_ready && !in_port_reset;
       drs_was_waiting = drs_valid && !drs_ready && !in_port_reset;
+      ctl.ndr_offered = ndr_valid && !in_port_reset;
+      ctl.drs_offered = drs_valid && !in_port_reset;
       bisnp_was_waiting = bisnp_valid && !bisnp_ready && !in_port_reset;
       ndr_last = ndr_msg;
       drs_last = drs_msg;
@@ -391,6 +406,10 @@ module slv_tb_host
       if (ndr_valid && ndr_ready && !in_port_reset) begin
         link_take(NDR, "NDR");
         ctl.ndr_messages++;
+        if (ctl.keep_beats)
+          ctl.beats.push_back('{drs: 1'b0, tag: int'(ndr_msg.tag), last: 1'b1,
+                                offer_cycle: ndr_offer_cycle, cycle: cycle,
+                                load_class: int'(ndr_msg.load_class)});
         if (ctl.outstanding.exists(int'(ndr_msg.tag))) begin
           ctl.outstanding[int'(ndr_msg.tag)].resp_load_class = ndr_msg.load_class;
           ctl.outstanding[int'(ndr_msg.tag)].resp_offer_cycle = ndr_offer_cycle;
@@ -399,6 +418,10 @@ module slv_tb_host
       end
       if (drs_valid && drs_ready && !in_port_reset) begin
         ctl.drs_beats++;
+        if (ctl.keep_beats)
+          ctl.beats.push_back('{drs: 1'b1, tag: int'(drs_msg.tag), last: drs_msg.last,
+                                offer_cycle: drs_offer_cycle, cycle: cycle,
+                                load_class: int'(drs_msg.load_class)});
         if (!drs_middle) begin
           link_take(DRS, "DRS");
           if (drs_msg.last) fail($sformatf("DRS tag %0d: first beat has last set", drs_msg.tag));
@@ -413,6 +436,7 @@ module slv_tb_host
           if (!drs_msg.last) fail($sformatf("DRS tag %0d: second beat has last clear", drs_tag));
           if (int'(drs_msg.tag) != drs_tag)
             fail($sformatf("DRS beats of tags %0d and %0d interleave", drs_tag, drs_msg.tag));
+          else if (drs_msg.last) ctl.drs_lines_paired++;
           if (drs_msg.poison != drs_poison)
             fail($sformatf("DRS tag %0d: poison differs between beats", drs_tag));
           if (ctl.outstanding.exists(drs_tag)) begin
@@ -448,6 +472,11 @@ module slv_tb_host
         device_up = 1'b1;
       end
       if (req_credit && ++ctl.credit_strobes == REQ_CREDITS) ctl.full_credit_cycle = cycle;
+      if (ctl.log_credits) begin
+        if (req_credit) ctl.credit_log[slv_tb_host_ctl::CREDIT_REQ].push_back(cycle);
+        if (rwd_credit) ctl.credit_log[slv_tb_host_ctl::CREDIT_RWD].push_back(cycle);
+        if (birsp_credit) ctl.credit_log[slv_tb_host_ctl::CREDIT_BIRSP].push_back(cycle);
+      end
       if (req_credit && ++ctl.req_credits > REQ_CREDITS)
         fail($sformatf("device granted %0d REQ credits", ctl.req_credits));
       if (rwd_credit && ++ctl.rwd_credits > RWD_CREDITS)
@@ -470,6 +499,7 @@ module slv_tb_host
         req_txn = null;
         rwd_txn = null;
         rwd_second = 1'b0;
+        rwd_gap = 0;
         drs_middle = 1'b0;
         biack_tags.delete();
         birsp_busy = 1'b0;
@@ -527,7 +557,10 @@ module slv_tb_host
           ctl.overruns_sent++;
         end
       end
-      if (rwd_txn != null) begin
+      if (rwd_txn != null && rwd_second && rwd_gap > 0) begin
+        rwd_gap--;
+        rwd_valid <= 1'b0;
+      end else if (rwd_txn != null) begin
         rwd_valid <= 1'b1;
         rwd_msg <= '{
             tag: rwd_txn.tag,
@@ -563,7 +596,9 @@ module slv_tb_host
 
       // Device-to-host readiness and link credits
       ndr_ready <= rng.percent(ctl.ndr_ready_percent >= 0 ? ctl.ndr_ready_percent : ctl.ready_percent);
-      drs_ready <= rng.percent(ctl.drs_ready_percent >= 0 ? ctl.drs_ready_percent : ctl.ready_percent);
+      if (ctl.drs_hold_last && drs_middle) drs_ready <= 1'b0;
+      else drs_ready <= rng.percent(ctl.drs_ready_percent >= 0 ? ctl.drs_ready_percent
+                                                               : ctl.ready_percent);
       bisnp_ready <= rng.percent(ctl.bisnp_ready_percent >= 0 ? ctl.bisnp_ready_percent
                                                              : ctl.ready_percent);
       if (!in_port_reset && link_open) begin

@@ -40,6 +40,10 @@ class slv_tb_host_ctl;
   int dup_requests;
   bit rwd_beat1_noise;
   bit reset_requested;
+  // Idle cycles between the beats of an RWD line, and a DRS second beat held by ready
+  int rwd_gap_percent;
+  int rwd_gap_max;
+  bit drs_hold_last;
 
   // Record
   slv_model_txn outstanding[int];
@@ -75,6 +79,29 @@ class slv_tb_host_ctl;
   longint link_open_cycle;
   longint link_first_grant[3];
 
+  // Credit strobes of the port since it last opened, by channel, while a test asks for them
+  localparam int CREDIT_REQ = 0;
+  localparam int CREDIT_RWD = 1;
+  localparam int CREDIT_BIRSP = 2;
+  bit log_credits;
+  longint credit_log[3][$];
+
+  // Response transfers with the cycle each message was first offered, while a test asks for them
+  typedef struct {
+    bit drs;
+    int tag;
+    bit last;
+    longint offer_cycle;
+    longint cycle;
+    int load_class;
+  } beat_t;
+  bit keep_beats;
+  beat_t beats[$];
+  bit ndr_offered;
+  bit drs_offered;
+  int drs_lines_paired;
+  int rwd_gap_lines;
+
   // Link transfers, for rate figures
   longint rwd_beats;
   longint ndr_messages;
@@ -107,6 +134,13 @@ class slv_tb_host_ctl;
     dup_requests = 0;
     rwd_beat1_noise = 1'b0;
     reset_requested = 1'b0;
+    rwd_gap_percent = 0;
+    rwd_gap_max = 4;
+    drs_hold_last = 1'b0;
+    log_credits = 1'b0;
+    keep_beats = 1'b0;
+    ndr_offered = 1'b0;
+    drs_offered = 1'b0;
     keep_finished = 1'b0;
     pipe_lines_shift = 0;
     clear_counts();
@@ -126,6 +160,8 @@ class slv_tb_host_ctl;
     overruns_sent = 0;
     resets_seen = 0;
     bisnp_seen = 0;
+    drs_lines_paired = 0;
+    rwd_gap_lines = 0;
   endfunction
 
   // Drop all backpressure, for latency figures

@@ -12,6 +12,8 @@ class slv_tb_port_tests extends slv_tb_ras_tests;
       "port_rate_rwd": test_port_rate("rwd");
       "port_rate_ndr": test_port_rate("ndr");
       "port_error_counts": test_port_error_counts();
+      "port_dup_same_cycle": test_port_dup_same_cycle();
+      "port_wrback_private": test_port_wrback_private();
       default: super.run_test(name);
     endcase
   endtask
@@ -264,6 +266,174 @@ class slv_tb_port_tests extends slv_tb_ras_tests;
     // Counting goes on after a clear
     error_burst(0, 5, 2, 2, 0, 0);
     check_error_counters("after a second burst on host 0");
+  endtask
+
+  // Every credit the device granted is back at an idle host
+  task expect_port_credits(input string what);
+    repeat (40) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) begin
+      model.bump("credit returns checked");
+      if (host_ctl[host].req_credits != REQ_CREDITS || host_ctl[host].rwd_credits != RWD_CREDITS)
+        model.error($sformatf("%0s: host %0d holds %0d REQ and %0d RWD credits", what, host,
+                              host_ctl[host].req_credits, host_ctl[host].rwd_credits));
+    end
+  endtask
+
+  // A REQ and an RWD with the same free tag in one cycle: the RWD is the duplicate
+  task test_port_dup_same_cycle();
+    int rounds;
+    int expected_tags[MAX_HOSTS][$];
+    required = '{"read data checked", "write completions checked", "directed checks",
+                 "error counters checked", "credit returns checked", "error records checked"};
+    min_transactions = 40;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 64);
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+    rounds = 0;
+    for (int host = 0; host < ((num_hosts < 2) ? num_hosts : 2); host++) begin
+      for (int round = 0; round < 8; round++) begin
+        slv_model_txn prior;
+        slv_model_txn read;
+        slv_model_txn write;
+        slv_model_txn reread;
+        slv_line_t old_data;
+        longint read_line;
+        longint write_line;
+        int tag;
+
+        // The RWD names the read's line in odd rounds and a line of the other pipeline otherwise
+        read_line = line_addr(hpa_block(host, 0), 4 * round + 1);
+        write_line = round[0] ? read_line : line_addr(hpa_block(host, 0), 4 * round + 3);
+        old_data = rng.line();
+        do_request(host, 1'b1, RWD_WRNC, write_line, old_data, prior);
+        expect_status(prior, STATUS_OK, "write before the race");
+        if (!round[0]) begin
+          do_request(host, 1'b1, RWD_WRNC, read_line, old_data ^ '1, prior);
+          expect_status(prior, STATUS_OK, "write before the race");
+        end
+
+        // Queue both at once, so that the host model offers them in one cycle
+        tag = (5 + 23 * round + 11 * host) % NUM_TAGS;
+        read = host_ctl[host].send(1'b0, REQ_RDNC, HPA_LINE_W'(read_line));
+        read.want_tag = tag;
+        write = host_ctl[host].send(1'b1, RWD_WRNC, HPA_LINE_W'(write_line), rng.line());
+        write.want_tag = tag;
+        write.dup = 1'b1;
+        wait_txn(read, 20_000);
+        while (!write.issued) @(posedge vif.clk);
+        repeat (200) @(posedge vif.clk);
+        rounds++;
+        $display("cycle %0d: host %0d tag %0d: REQ and RWD transferred at cycles %0d and %0d, REQ answered at cycle %0d",
+                 cycle, host, tag, read.issue_cycle, write.issue_cycle, read.resp_cycle);
+        model.bump("directed checks");
+        if (read.issue_cycle != write.issue_cycle || !write.dup)
+          model.error($sformatf("host %0d tag %0d: REQ at cycle %0d and RWD at cycle %0d were not sent as one race",
+                                host, tag, read.issue_cycle, write.issue_cycle));
+        expect_data(read, round[0] ? old_data : old_data ^ '1, "REQ that won a tag race with an RWD");
+        model.bump("directed checks");
+        if (write.done) model.error($sformatf("%0s: the RWD that lost the tag race was answered", write.describe()));
+        error_expected[host][PORT_ERR_RWD_DUP]++;
+        expected_tags[host].push_back(tag);
+
+        // The dropped RWD wrote nothing
+        do_request(host, 1'b0, REQ_RDNC, write_line, '0, reread);
+        expect_data(reread, old_data, "line named by the dropped RWD");
+      end
+    end
+    $display("cycle %0d: %0d races of one tag on REQ and RWD", cycle, rounds);
+    check_error_counters("after the races");
+    expect_port_credits("after the races");
+    check_logs();
+
+    // One ERR_PROTOCOL record per race, naming the host and the tag
+    for (int host = 0; host < num_hosts; host++) begin
+      int seen[$];
+      foreach (records[i]) if (records[i].code == int'(ERR_PROTOCOL) && records[i].host == host)
+        seen.push_back(records[i].tag);
+      model.bump("error records checked");
+      if (seen != expected_tags[host])
+        model.error($sformatf("host %0d: ERR_PROTOCOL records name tags %p, expected %p", host,
+                              seen, expected_tags[host]));
+    end
+  endtask
+
+  // WrBack to a private block is written as WrNC is
+  task test_port_wrback_private();
+    slv_model_txn txn;
+    slv_model_txn txns[$];
+    slv_line_t datas[$];
+    slv_line_t data;
+    required = '{"read data checked", "write completions checked", "memory writes matched",
+                 "directed checks", "poisoned reads checked"};
+    min_transactions = 100;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b1, 64);
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+    for (int host = 0; host < ((num_hosts < 2) ? num_hosts : 2); host++) begin
+      // One line at a time, in both pipelines and on every channel
+      for (int offset = 0; offset < 8; offset++) begin
+        data = rng.line();
+        do_request(host, 1'b1, RWD_WRBACK, line_addr(hpa_block(host, 0), offset), data, txn);
+        expect_status(txn, STATUS_OK, "WrBack to a private block");
+        do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), offset), '0, txn);
+        expect_data(txn, data, "read after a WrBack to a private block");
+      end
+
+      // WrBack over WrNC and WrNC over WrBack
+      data = rng.line();
+      do_request(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 20), rng.line(), txn);
+      do_request(host, 1'b1, RWD_WRBACK, line_addr(hpa_block(host, 0), 20), data, txn);
+      expect_status(txn, STATUS_OK, "WrBack after a WrNC");
+      do_request(host, 1'b0, REQ_RDS, line_addr(hpa_block(host, 0), 20), '0, txn);
+      expect_data(txn, data, "read of a WrBack written over a WrNC");
+      data = rng.line();
+      do_request(host, 1'b1, RWD_WRNC, line_addr(hpa_block(host, 0), 20), data, txn);
+      do_request(host, 1'b0, REQ_RDE, line_addr(hpa_block(host, 0), 20), '0, txn);
+      expect_data(txn, data, "read of a WrNC written over a WrBack");
+
+      // A poisoned WrBack reads back poisoned until it is written again
+      do_request(host, 1'b1, RWD_WRBACK, line_addr(hpa_block(host, 0), 21), rng.line(), txn);
+      txn = host_ctl[host].send(1'b1, RWD_WRBACK, HPA_LINE_W'(line_addr(hpa_block(host, 0), 21)),
+                                rng.line(), 2'b10);
+      wait_txn(txn, 20_000);
+      expect_status(txn, STATUS_OK, "poisoned WrBack to a private block");
+      do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 21), '0, txn);
+      expect_poison(txn, "read after a poisoned WrBack");
+      data = rng.line();
+      do_request(host, 1'b1, RWD_WRBACK, line_addr(hpa_block(host, 0), 21), data, txn);
+      do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 21), '0, txn);
+      expect_data(txn, data, "read after a clean WrBack over poison");
+
+      // WrBacks back to back, then every line read
+      txns.delete();
+      datas.delete();
+      for (int index = 0; index < 16; index++) begin
+        datas.push_back(rng.line());
+        txns.push_back(host_ctl[host].send(1'b1, RWD_WRBACK,
+                                           HPA_LINE_W'(line_addr(hpa_block(host, 0), 32 + index)),
+                                           datas[index]));
+      end
+      foreach (txns[i]) begin
+        wait_txn(txns[i], 20_000);
+        expect_status(txns[i], STATUS_OK, "WrBack in a stream to a private block");
+      end
+      for (int index = 0; index < 16; index++) begin
+        do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 32 + index), '0, txn);
+        expect_data(txn, datas[index], "read after a stream of WrBacks");
+      end
+    end
+
+    // A private block of two owners: a WrBack of one is read by the other
+    if (num_hosts >= 2) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        data = rng.line();
+        do_request(offset % 2, 1'b1, RWD_WRBACK, line_addr(hpa_block(offset % 2, 2), offset), data,
+                   txn);
+        expect_status(txn, STATUS_OK, "WrBack to a private block of two owners");
+        do_request(1 - offset % 2, 1'b0, REQ_RDNC, line_addr(hpa_block(1 - offset % 2, 2), offset),
+                   '0, txn);
+        expect_data(txn, data, "other owner's read after a WrBack");
+      end
+    end
+    check_logs();
   endtask
 
 endclass

@@ -32,6 +32,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       "qos_min_unused": test_qos_min_unused();
       "load_class_random": test_load_class_random();
       "load_class_held": test_load_class_held();
+      "load_class_stalled": test_load_class_stalled();
+      "qos_rate_interval": test_qos_rate_interval();
       default: super.run_test(name);
     endcase
   endtask
@@ -1017,6 +1019,332 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
         if (host != except && !host_ctl[host].idle()) busy = 1'b1;
       if (cycle - started > 50_000) fail_now("other hosts still busy 50000 cycles after traffic stopped");
     end while (busy);
+  endtask
+
+  // Bounds of the occupancy after each cycle, sampled once the cycle's events are in the model
+  int occupancy_low[longint];
+  int occupancy_high[longint];
+  bit watching_load;
+
+  task watch_load();
+    occupancy_low.delete();
+    occupancy_high.delete();
+    watching_load = 1'b1;
+    fork
+      while (watching_load) begin
+        @(negedge vif.clk);
+        occupancy_low[cycle - 1] = model.load.low_now();
+        occupancy_high[cycle - 1] = model.load.high_now();
+      end
+    join_none
+  endtask
+
+  // Classes the thresholds allow for the cycles from first to last
+  function void class_bounds(longint first, longint last, output int low_class,
+                             output int high_class);
+    int low;
+    int high;
+    low = 1 << 20;
+    high = 0;
+    for (longint at = first; at <= last; at++) begin
+      if (!occupancy_low.exists(at)) begin
+        model.error($sformatf("no occupancy sample for cycle %0d", at));
+        continue;
+      end
+      if (occupancy_low[at] < low) low = occupancy_low[at];
+      if (occupancy_high[at] > high) high = occupancy_high[at];
+    end
+    low_class = model.load.class_of(low);
+    high_class = model.load.class_of(high);
+  endfunction
+
+  task wait_offered(input int host, input bit drs, input string what);
+    longint started;
+    started = cycle;
+    while (drs ? !host_ctl[host].drs_offered : !host_ctl[host].ndr_offered) begin
+      @(posedge vif.clk);
+      if (cycle - started > 20_000) fail_now($sformatf("%0s was never offered", what));
+    end
+    $display("cycle %0d: %0s offered, link ready held low", cycle, what);
+  endtask
+
+  task wait_in_flight(input int bursts, input string what);
+    longint started;
+    started = cycle;
+    while (model.load.in_flight != bursts) begin
+      @(posedge vif.clk);
+      if (cycle - started > 20_000)
+        fail_now($sformatf("%0s: %0d bursts in memory, expected %0d", what, model.load.in_flight,
+                           bursts));
+    end
+  endtask
+
+  // Wait until the bursts in memory have not changed for a while. Reads beyond what a memory
+  // port takes wait in its queue, where they count for the load class as well.
+  task wait_in_flight_steady(input string what);
+    longint started;
+    longint since;
+    int last;
+    started = cycle;
+    since = cycle;
+    last = model.load.in_flight;
+    while (cycle - since < 32 || last == 0) begin
+      @(posedge vif.clk);
+      if (model.load.in_flight != last) begin
+        last = model.load.in_flight;
+        since = cycle;
+      end
+      if (cycle - started > 20_000) fail_now($sformatf("%0s: memory never settled", what));
+    end
+  endtask
+
+  // Check one held message: its class is that of its first offer, and the load had changed class
+  // by the time it transferred
+  function void check_held(slv_tb_host_ctl::beat_t beat, string what, int want_offer,
+                            int want_sent);
+    int low_class;
+    int high_class;
+    int sent_low;
+    int sent_high;
+    model.bump("held classes checked");
+    class_bounds(beat.offer_cycle - model.load.lag - 1, beat.offer_cycle, low_class, high_class);
+    class_bounds(beat.cycle - model.load.lag - 1, beat.cycle, sent_low, sent_high);
+    $display("%0s: offered at cycle %0d in class %0d..%0d, sent at cycle %0d in class %0d..%0d, carries class %0d",
+             what, beat.offer_cycle, low_class, high_class, beat.cycle, sent_low, sent_high,
+             beat.load_class);
+    if (low_class != want_offer || high_class != want_offer || sent_low != want_sent
+        || sent_high != want_sent)
+      model.error($sformatf("%0s: the load was not as the test set it up (class %0d..%0d at the offer, %0d..%0d at the transfer, wanted %0d and %0d)",
+                            what, low_class, high_class, sent_low, sent_high, want_offer, want_sent));
+    if (beat.cycle - beat.offer_cycle < 16)
+      model.error($sformatf("%0s: held only %0d cycles", what, beat.cycle - beat.offer_cycle));
+    if (beat.load_class != want_offer)
+      model.error($sformatf("%0s: offered at cycle %0d in load class %0d and sent at cycle %0d, carries class %0d",
+                            what, beat.offer_cycle, want_offer, beat.cycle, beat.load_class));
+  endfunction
+
+  // Transfer of a message's response, the first with its tag after the message was sent
+  function slv_tb_host_ctl::beat_t find_beat(slv_model_txn txn, bit drs, bit last, string what);
+    foreach (host_ctl[txn.host].beats[i]) begin
+      if (host_ctl[txn.host].beats[i].drs == drs && host_ctl[txn.host].beats[i].tag == int'(txn.tag)
+          && host_ctl[txn.host].beats[i].last == last
+          && host_ctl[txn.host].beats[i].offer_cycle > txn.issue_cycle)
+        return host_ctl[txn.host].beats[i];
+    end
+    model.error($sformatf("%0s: no transfer recorded", what));
+    return '{drs: drs, tag: int'(txn.tag), last: last, offer_cycle: 0, cycle: 0, load_class: -1};
+  endfunction
+
+  // Responses that the link holds while the load class changes keep the class of their first offer
+  task test_load_class_stalled();
+    slv_model_txn read_low;
+    slv_model_txn write_low;
+    slv_model_txn refused_high;
+    slv_model_txn loads[$];
+    int bursts;
+    int loaders;
+    required = '{"read data checked", "write completions checked", "load classes checked",
+                 "held classes checked"};
+    min_transactions = 30;
+    watchdog_cycles = 60_000;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 256);
+    mem_ctl.quiet();
+    for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+
+    // Margins of a few entries either side of each load, because a response may still hold its
+    // entry while it is offered
+    if (num_hosts >= 8) begin
+      set_load_thresholds(16, 48, 400);
+      bursts = 64;
+    end else begin
+      set_load_thresholds(8, 24, 200);
+      bursts = 32;
+    end
+    loaders = num_hosts - 1;
+    watch_load();
+    host_ctl[0].keep_beats = 1'b1;
+    host_ctl[0].beats.delete();
+
+    // Offer a DRS and an NDR from an idle device
+    stop_responses(0);
+    read_low = host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(0, 0), 5)));
+    write_low = host_ctl[0].send(1'b1, RWD_WRNC, HPA_LINE_W'(line_addr(hpa_block(0, 0), 6)),
+                                 rng.line());
+    wait_offered(0, 1'b1, "host 0 DRS beat 0 from an idle device");
+    wait_offered(0, 1'b0, "host 0 NDR from an idle device");
+    repeat (16) @(posedge vif.clk);
+
+    // Load the device with reads that memory keeps
+    mem_ctl.hold('1);
+    for (int index = 0; index < bursts; index++) begin
+      int host;
+      host = 1 + index % loaders;
+      loads.push_back(host_ctl[host].send(1'b0, REQ_RDNC,
+                                          HPA_LINE_W'(line_addr(hpa_block(host, 0), 16 + index))));
+    end
+    foreach (loads[i]) while (!loads[i].issued) @(posedge vif.clk);
+    wait_in_flight_steady("loading");
+    $display("cycle %0d: %0d reads held in memory, %0d requests outstanding", cycle,
+             model.load.in_flight, model.load.outstanding);
+
+    // Send the NDR and DRS beat 0, hold beat 1, then offer a refusal under load
+    host_ctl[0].drs_hold_last = 1'b1;
+    host_ctl[0].ndr_ready_percent = 100;
+    host_ctl[0].drs_ready_percent = 100;
+    wait_txn(write_low, 5_000);
+    while (read_low.first_beat_cycle == 0) @(posedge vif.clk);
+    host_ctl[0].ndr_ready_percent = 0;
+    repeat (2) @(posedge vif.clk);
+    refused_high = host_ctl[0].send(1'b1, RWD_WRNC, HPA_LINE_W'(line_addr(hpa_block(0, 1), 7)),
+                                    rng.line());
+    wait_offered(0, 1'b0, "host 0 NDR from a loaded device");
+    repeat (24) @(posedge vif.clk);
+
+    // Let memory answer and the load drain, then release host 0
+    mem_ctl.release_at('1, cycle);
+    foreach (loads[i]) wait_txn(loads[i], 20_000);
+    wait_in_flight(0, "draining");
+    repeat (24) @(posedge vif.clk);
+    $display("cycle %0d: load drained, %0d requests outstanding, releasing host 0", cycle,
+             model.load.outstanding);
+    host_ctl[0].drs_hold_last = 1'b0;
+    host_ctl[0].ndr_ready_percent = 100;
+    wait_txn(read_low, 5_000);
+    wait_txn(refused_high, 5_000);
+    expect_status(write_low, STATUS_OK, "write held from an idle device");
+    model.bump("directed checks");
+    if (!read_low.resp_drs || read_low.resp_poison)
+      model.error($sformatf("%0s: read held across a load change not answered with clean DRS",
+                            read_low.describe()));
+    expect_status(refused_high, STATUS_DECODE_ERR, "write outside every range held from a loaded device");
+
+    // Each held message against the class of the cycles around its first offer
+    check_held(find_beat(write_low, 1'b0, 1'b1, "NDR held from idle"),
+               "NDR held from an idle device into load", 0, 2);
+    check_held(find_beat(read_low, 1'b1, 1'b0, "DRS beat 0 held from idle"),
+               "DRS beat 0 held from an idle device into load", 0, 2);
+    check_held(find_beat(read_low, 1'b1, 1'b1, "DRS beat 1 held under load"),
+               "DRS beat 1 held from a loaded device until idle", 2, 0);
+    check_held(find_beat(refused_high, 1'b0, 1'b1, "NDR held under load"),
+               "NDR held from a loaded device until idle", 2, 0);
+    watching_load = 1'b0;
+    host_ctl[0].keep_beats = 1'b0;
+
+    // Idle reads see class 0
+    repeat (100) @(posedge vif.clk);
+    for (int index = 0; index < 4; index++) begin
+      slv_model_txn txn;
+      do_request(0, 1'b0, REQ_RDNC, line_addr(hpa_block(0, 0), 40 + index), '0, txn);
+      model.bump("directed checks");
+      if (txn.resp_load_class != 0)
+        model.error($sformatf("%0s: idle read carries load class %0d", txn.describe(),
+                              txn.resp_load_class));
+    end
+    check_logs();
+  endtask
+
+  // Keep host 0's REQ queue topped up with reads of one pipeline, or of both in turn
+  bit interval_feed;
+
+  function longint line_in_pipe(int pipe);
+    longint offset;
+    offset = longint'(rng.below(1 << lines_shift));
+    if (pipe_of(offset) != pipe) offset ^= 1;
+    return line_addr(hpa_block(0, 0), offset);
+  endfunction
+
+  task feed_pipes(input bit both);
+    int pipe;
+    pipe = 0;
+    interval_feed = 1'b1;
+    fork
+      while (interval_feed) begin
+        while (host_ctl[0].req_queue.size() < 16) begin
+          void'(host_ctl[0].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_in_pipe(pipe))));
+          if (both) pipe = 1 - pipe;
+        end
+        @(posedge vif.clk);
+      end
+    join_none
+  endtask
+
+  // A regulated host with a burst of one is granted once every ceil(256 / rate) cycles
+  task test_qos_rate_interval();
+    int rates[$] = '{33, 100, 255, 3, 64};
+    required = '{"read data checked", "grant intervals checked"};
+    min_transactions = 500;
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 512);
+    mem_ctl.quiet();
+    host_ctl[0].quiet();
+
+    // A short memory latency keeps the reads of one pipeline within its entries at every rate
+    mem_ctl.latency = 16;
+    foreach (rates[r]) begin
+      for (int both = 0; both < 2; both++) begin
+        int expected;
+        int grants;
+        int wrong;
+        int shortest;
+        int longest;
+        longint started;
+        longint strobes[$];
+        expected = (256 + rates[r] - 1) / rates[r];
+        grants = (expected > 20) ? 40 : 120;
+        set_bucket(0, rates[r], 1);
+        feed_pipes(both[0]);
+
+        // Measure once the credits granted at the port's opening are spent
+        repeat (REQ_CREDITS * expected + 64) @(posedge vif.clk);
+        host_ctl[0].credit_log[slv_tb_host_ctl::CREDIT_REQ].delete();
+        host_ctl[0].log_credits = 1'b1;
+        started = cycle;
+        while (host_ctl[0].credit_log[slv_tb_host_ctl::CREDIT_REQ].size() < grants + 1) begin
+          @(posedge vif.clk);
+          if (cycle - started > longint'(grants + 8) * expected + 1000)
+            fail_now($sformatf("rate %0d/256: %0d grants in %0d cycles", rates[r],
+                               host_ctl[0].credit_log[slv_tb_host_ctl::CREDIT_REQ].size(),
+                               cycle - started));
+        end
+        host_ctl[0].log_credits = 1'b0;
+        strobes = host_ctl[0].credit_log[slv_tb_host_ctl::CREDIT_REQ];
+        interval_feed = 1'b0;
+        @(posedge vif.clk);
+        host_ctl[0].req_queue.delete();
+        wait_idle(50_000);
+
+        // Every interval between REQ credit returns at the port is one grant interval
+        wrong = 0;
+        shortest = 1 << 30;
+        longest = 0;
+        for (int index = 1; index < strobes.size(); index++) begin
+          int interval;
+          interval = int'(strobes[index] - strobes[index - 1]);
+          if (interval < shortest) shortest = interval;
+          if (interval > longest) longest = interval;
+          if (interval != expected) begin
+            if (wrong < 4)
+              $display("rate %0d/256: grant interval of %0d cycles ending at cycle %0d", rates[r],
+                       interval, strobes[index]);
+            wrong++;
+          end
+        end
+        model.bump("grant intervals checked");
+        $display("rate %0d/256, burst 1, %0s: %0d grant intervals from cycle %0d, %0d to %0d cycles, %0.3f on average, expected %0d",
+                 rates[r], both ? "both pipelines" : "one pipeline", strobes.size() - 1,
+                 strobes[0], shortest, longest,
+                 real'(strobes[strobes.size() - 1] - strobes[0]) / real'(strobes.size() - 1),
+                 expected);
+        notes.push_back($sformatf("rate %0d/256 %0s: grant intervals %0d to %0d cycles, expected %0d",
+                                  rates[r], both ? "both pipelines" : "one pipeline", shortest,
+                                  longest, expected));
+        if (wrong > 0)
+          model.error($sformatf("rate %0d/256, burst 1, %0s: %0d of %0d grant intervals differ from %0d cycles (%0d to %0d)",
+                                rates[r], both ? "both pipelines" : "one pipeline", wrong,
+                                strobes.size() - 1, expected, shortest, longest));
+      end
+    end
+    set_bucket(0, 0, 16);
+    check_logs();
   endtask
 
 endclass
