@@ -312,10 +312,12 @@ gets exactly one response.
 * A tag may be reused in the cycle after its response's last transfer.
 
 Every NDR, and each beat of a DRS, carries the two-bit load class of the
-device at the time it is first offered, and keeps it while it is stalled.
-Class 0 is lightly loaded and class 3 is overloaded. The class compares the
-number of tracker entries in use plus memory requests queued with the three
-thresholds in the ``LOAD_THRESHOLD`` registers.
+device in the cycle before it is first offered, and keeps it while it is
+stalled. Each DRS beat takes its own class, so the two beats of a line can
+carry different classes. Class 0 is lightly loaded and class 3 is
+overloaded. The class compares the number of tracker entries in use plus
+memory requests queued with the three thresholds in the ``LOAD_THRESHOLD``
+registers.
 
 Order
 ~~~~~

@@ -340,13 +340,6 @@ Weaknesses found by reading
        it came from a flop through an 8-way select. The path from that output
        through the data buffer's write mux into its bank is timed only
        before placement and without wires (``make synth``).
-   * - ``slv_hport``
-     - The load class of a response is checked against the cycle of its first
-       offer only for NDRs, in ``hport_smoke``, which compares it with the
-       class at the port in the cycle before that offer. No test checks the
-       class of a DRS beat that way. The top-level model accepts any class
-       within the bounds from 4 cycles before the offer to the transfer, and
-       ``a_drs_stable`` only holds a stalled beat's class unchanged.
    * - ``slv_sf``
      - At the test block size of 64 KB and 1,024 sets the set index covers
        the whole block offset, so half of each pipeline's sets are never

@@ -39,10 +39,7 @@ module slv_hport_smoke_tb;
   logic lnk_hport_ndr_credit;
   logic hport_lnk_drs_valid;
   logic lnk_hport_drs_ready;
-  // The DRS load class is sampled at each beat's arrival, which this test does not model
-  /* verilator lint_off UNUSEDSIGNAL */
   drs_msg_t hport_lnk_drs_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic lnk_hport_drs_credit;
   logic hport_lnk_bisnp_valid;
   logic lnk_hport_bisnp_ready;
@@ -274,7 +271,12 @@ module slv_hport_smoke_tb;
   logic dup_armed;
   logic dup_pending;
   logic ndr_fresh;
+  logic drs_fresh;
   logic [LOAD_CLASS_W-1:0] class_previous;
+  logic [LOAD_CLASS_W-1:0] drs_class_expected;
+  int unsigned drs_class_checks[2];
+  int unsigned drs_class_stalls;
+  int unsigned drs_class_splits;
   int unsigned dup_expected;
   logic req_channel_free;
   logic rwd_channel_free;
@@ -715,11 +717,29 @@ module slv_hport_smoke_tb;
                  OVERRUN_BIRSP_TAG);
       end
 
-      // An NDR carries the load class of the cycle before it was first offered
+      // An NDR or a DRS beat carries the load class of the cycle before it was first offered, and a
+      // stalled DRS beat keeps it
       if (hport_lnk_ndr_valid && ndr_fresh && hport_lnk_ndr_msg.load_class != class_previous) begin
         fail("NDR load class is not the class at its load");
       end
+      if (hport_lnk_drs_valid && drs_fresh) begin
+        if (drs_second_beat && class_previous != drs_class_expected) drs_class_splits++;
+        drs_class_expected = class_previous;
+        drs_class_checks[drs_second_beat]++;
+        if (!lnk_hport_drs_ready) drs_class_stalls++;
+      end
+      if (hport_lnk_drs_valid && hport_lnk_drs_msg.load_class != drs_class_expected) begin
+        fail($sformatf(
+             "DRS tag %0d beat %0d %s with load class %0d, expected %0d",
+             hport_lnk_drs_msg.tag,
+             drs_second_beat,
+             drs_fresh ? string'("first offered") : string'("stalled"),
+             hport_lnk_drs_msg.load_class,
+             drs_class_expected
+             ));
+      end
       ndr_fresh = !hport_lnk_ndr_valid || lnk_hport_ndr_ready;
+      drs_fresh = !hport_lnk_drs_valid || lnk_hport_drs_ready;
       class_previous = qos_hport_load_class;
 
       // NDR and DRS arrive at the host
@@ -1266,7 +1286,12 @@ module slv_hport_smoke_tb;
     answer_expected = '0;
     dup_expected = 0;
     ndr_fresh = 1'b1;
+    drs_fresh = 1'b1;
     class_previous = '0;
+    drs_class_expected = '0;
+    drs_class_checks = '{0, 0};
+    drs_class_stalls = 0;
+    drs_class_splits = 0;
     trk_hport_ndr_valid = '0;
     trk_hport_ndr = '0;
     dbuf_hport_drs_valid = 1'b0;
@@ -1374,6 +1399,13 @@ module slv_hport_smoke_tb;
            ));
     if (reset_events != 3) fail($sformatf("%0d port reset events", reset_events));
     if (reads_done < 50 || writes_done < 30 || birsp_count < 10) fail("too little traffic");
+
+    // Count the DRS load class checks
+    $display("DRS load class checked on %0d beat 0 and %0d beat 1, %0d stalled, %0d lines split",
+             drs_class_checks[0], drs_class_checks[1], drs_class_stalls, drs_class_splits);
+    if (drs_class_checks[0] < 100 || drs_class_checks[1] < 100 || drs_class_stalls < 50
+        || drs_class_splits < 50)
+      fail("too few DRS load class checks");
     if (sync_reset) begin
       if (first_open_cycle < 0 || first_grant_cycle != first_open_cycle)
         fail($sformatf(
