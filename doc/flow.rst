@@ -395,13 +395,13 @@ Unit table
 
 ``scripts/flops.sh`` reads the Yosys statistics and sums each unit's modules. A module is named by its instance path, and the first ``u_`` instance on that path names the unit (``g_pipe[0].u_trk.u_issue`` belongs to ``slv_trk``), as in the timing report. The table gives flip-flops, standard cells and their area, and macros and their area. The unit rows must add up to the whole design's figures, or the target fails.
 
-``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``. The reduced configuration maps for area, so the command below sets ``ABC_AREA=0`` to map with the ABC speed script, as the table was measured. Without it the area script is used::
+``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``. The command below also sets ``ABC_AREA=0`` to map with the ABC speed script, as the table was measured::
 
    TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=0 \
      DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_units synth
    bash scripts/flops.sh build/pnr_units/reports/asap7/slv_reduced/base/synth_stat.txt
 
-The table below is the reduced build measured that way, with the speed script, on an earlier revision of the RTL, and it has not been measured again since. The full build has not been measured on the current RTL.
+The table below is the reduced build measured that way, with the speed script, on an earlier revision of the RTL, and it has not been measured again since.
 
 ==============  ==========  ===========  ==========  ======  ==========
 Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2
@@ -420,4 +420,4 @@ Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2
 Total           34,992      294,038      37,431.1    12      11,570.0
 ==============  ==========  ===========  ==========  ======  ==========
 
-Flattened, the same RTL maps to 247,929 standard cells and 33,899 flip-flops with the ABC area script. Mapped module by module, the area script gave 321,066 cells against the speed script's 294,038. The full configuration maps for speed. The reduced configuration sets ``ABC_AREA`` to map for area, so that its layout fits the build machine's memory, and the reduced build's figures of ``make pnr`` come from that mapping.
+Flattened, the same RTL maps to 247,929 standard cells and 33,899 flip-flops with the ABC area script. Mapped module by module, the area script gave 321,066 cells against the speed script's 294,038. The full configuration maps with the speed script. The reduced configuration sets ``ABC_AREA`` to map with the area script, which gives fewer cells to lay out, and the reduced build's figures of ``make pnr`` come from that mapping.

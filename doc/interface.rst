@@ -307,8 +307,8 @@ gets exactly one response.
 * A request whose tag is already outstanding for the host is dropped without
   a response, ``EVT_DUP_TAG`` is logged, an ``ERR_PROTOCOL`` record is
   queued and the interrupt status is set. The credit of the dropped message
-  is returned. When a REQ and an RWD transfer in one cycle with the same
-  free tag, the RWD is the duplicate.
+  is returned. When a REQ and the first beat of an RWD transfer in one
+  cycle with the same free tag, the RWD is the duplicate.
 * A tag may be reused in the cycle after its response's last transfer.
 
 Every NDR, and each beat of a DRS, carries the two-bit load class of the
@@ -574,8 +574,11 @@ grant in either pipeline. Over any interval of ``T`` cycles, the grants of a
 regulated host in both pipelines together are at most ``rate x T + burst + 1``,
 where ``rate`` is in tokens per cycle and the 1 allows for the rounding of one
 token. A regulated host that has requests waiting and that nothing else holds
-back is granted at its rate, or with a burst of 1 at one grant every
-``ceil(256 / QOS_RATE)`` cycles. With a burst of 0 it is never granted.
+back is granted at its rate, with three exceptions. With a burst of 0 it is
+never granted. With a burst of 1 it is granted once every
+``ceil(256 / QOS_RATE)`` cycles. With a burst of 2 and a ``QOS_RATE`` above
+256 it is granted in every cycle and a second time once every
+``ceil(256 / (QOS_RATE - 256))`` cycles.
 
 Minimums
 ~~~~~~~~

@@ -394,14 +394,12 @@ Weaknesses found by reading
        until a port reset drops them or the register is written again. No
        test sets a burst of 0 on a regulated host.
    * - ``slv_qos``
-     - With a QOS_BURST of 1, a regulated host is granted at most once every
-       ceil(256 / QOS_RATE) cycles, because the cap of one token drops the
-       fraction that the refill carries past it. When QOS_RATE does not
-       divide 256 the host runs below its rate (at 100, one grant every 3
-       cycles where the rate gives one every 2.56). The top-level tests set
-       a burst of 1 only at rates of 1, 4, 8 and 16, which divide 256, and
-       ``qos_rate_limit`` holds a regulated host only to half its rate from
-       below, so no test checks that interval.
+     - With a QOS_BURST of 2 and a QOS_RATE above 256, a regulated host is
+       granted in every cycle and a second time once every
+       ceil(256 / (QOS_RATE - 256)) cycles, so it runs below its rate unless
+       QOS_RATE - 256 divides 256 (at 300, 1.167 grants a cycle where the
+       rate gives 1.172). That interval was measured on the token bucket
+       alone, outside the test list, and no test checks it.
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.
