@@ -450,8 +450,7 @@ Each host h has four registers at 0x200 + 0x10 x h.
      - QOS_BURST
      - RW
      - 16
-     - [15:0] token bucket cap in whole tokens. A cap of 0 keeps a host with a non-zero
-       QOS_RATE from every grant
+     - [15:0] token bucket cap in whole tokens
    * - +0xC
      - QOS_MIN
      - RW
