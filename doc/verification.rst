@@ -213,21 +213,25 @@ host read or write may reach memory in a block between its first and its last
 sanitize write.
 
 In the QoS and load class tests the model also checks the load class of every
-NDR and DRS. It counts the requests accepted at the host ports and not yet
-answered, and the tracker bursts between their address handshake and their
-last R beat or B. The occupancy that the device compares with the thresholds
-cannot be smaller than the bursts in memory. It cannot be larger than twice
-the outstanding requests less the bursts in memory, because every entry in
-use belongs to an unanswered request and a queued memory request holds an
-entry that is not in memory. The class of a response must lie between the
-classes of these two bounds, taken from 4 cycles (``+load_lag=N``) before
-its last message is first offered to the cycle it leaves, because the device
-registers the total and the class on their way to the ports and stamps the
-class as the response enters its output register. The message must then stay
-unchanged while the link holds ready low, so the class of a held response
-can be that of the cycle it was offered. After a port reset the upper bound
-is dropped, because the ports do not show when the abandoned requests end
-inside the device.
+NDR and of each DRS beat. It counts the requests accepted at the host ports
+and not yet answered, and the tracker bursts between their address handshake
+and their last R beat or B. The occupancy that the device compares with the
+thresholds cannot be smaller than the bursts in memory. It cannot be larger
+than twice the outstanding requests less the bursts in memory, because every
+entry in use belongs to an unanswered request and a queued memory request
+holds an entry that is not in memory. In the cycle in which the host model
+first sees an NDR or a DRS beat offered, the class must lie between the
+classes of these two bounds, taken over that cycle and the 4 before it
+(``+load_lag=N``), because the device registers the total and the class on
+their way to the ports and stamps the class as the message enters its output
+register. Each beat of a DRS line is checked against its own offer. The
+message must then stay unchanged while the link holds ready low, so a held
+message keeps the class of its offer. The reference model checks the last
+message of each response once more at its transfer, over the bounds from 4
+cycles before that message's offer to the transfer. After a port reset the
+upper bound is dropped, because the ports do not show when the abandoned
+requests end inside the device. A message first seen while its port's reset
+is active is not checked, because the reset withdraws it.
 
 Once a test has programmed the scrub registers, every scrub AR must read the
 next device line of the walk. The walk goes through the programmed range in
@@ -838,9 +842,27 @@ to hosts by block owner.
    * - ``load_class_held``, ``_reduced``
      - A response held by its link from an idle device until the device is
        busy, and from a busy device until it is idle, then idle reads
-     - The class of the second DRS beat, which is first offered once the held
-       first beat transfers, lies within the classes of the cycles from that
-       offer to its transfer
+     - Each DRS beat and NDR carries a class within the bounds of its own
+       first offer, so the first beat held from the idle device carries
+       class 0 when it leaves the busy device
+     - passes
+   * - ``load_class_stalled``, ``_reduced``
+     - Host 0 holds an NDR and the first beat of a DRS line, both offered by
+       an idle device, while reads that memory keeps load the device. It then
+       takes them, holds the second beat and the NDR of a refused write, both
+       offered under load, until the load has drained, then reads on the idle
+       device.
+     - The reference model's bounds allow exactly one class at each held
+       message's offer and another at its transfer, each message was held at
+       least 16 cycles and carries the class of its offer, and the idle reads
+       carry class 0
+     - passes
+   * - ``qos_rate_interval``, ``_reduced``
+     - Host 0 alone, regulated with a burst of 1 at rates of 3, 33, 64, 100
+       and 255, reading lines of one pipeline and then of both in turn at a
+       16-cycle memory latency
+     - Every interval between host 0's REQ credit returns, 120 of them at each
+       rate (40 at a rate of 3), is ``ceil(256 / QOS_RATE)`` cycles
      - passes
 
 Registers
@@ -1015,6 +1037,24 @@ Host port rates and error counts
        reset
      - PORT_ERR_COUNT0 and PORT_ERR_COUNT1 of every host, saturation at 255,
        a write of one clears only its byte, counters kept across a port reset
+     - passes
+   * - ``port_dup_same_cycle``, ``_reduced``
+     - Hosts 0 and 1 each send a read on REQ and a WrNC on RWD with the same
+       free tag in one cycle, eight times, the WrNC naming the read's line or
+       a line of the other pipeline
+     - Both transfer in one cycle, the read returns the line's earlier data,
+       the WrNC is never answered and writes nothing, PORT_ERR_COUNT0 counts
+       each as an RWD duplicate, one EVT_DUP_TAG event and one PROTOCOL record
+       with the tag for each, every credit back
+     - passes
+   * - ``port_wrback_private``, ``_reduced``
+     - WrBack to private blocks of hosts 0 and 1: single lines in both
+       pipelines, WrBack over WrNC and WrNC over WrBack, a poisoned WrBack
+       and a clean one over it, 16 back to back, and a block of two owners
+       written by one and read by the other
+     - Each WrBack is answered with ``STATUS_OK`` and read back with its data,
+       or poisoned after a poisoned WrBack, and every memory write matches the
+       reference model
      - passes
 
 Coherent throughput
@@ -1294,12 +1334,31 @@ error records by host and tag.
        while the reads wait for DRS ready, and every read is answered once
        DRS ready returns
      - passes
+   * - ``edge_credit_reset_cycle``, ``_reduced``
+     - Power-on reset, then four port resets of each host, idle or with 1 to
+       12 reads held outstanding, from the link or through PORT_RESET with the
+       request held 1 to 40 cycles, every port reset at once, and two global
+       resets
+     - After each port reset the first REQ, RWD and BIRSP credits come in the
+       cycle after the first cycle in which ``slv_lnk_port_reset_active`` is
+       low, then one a cycle up to 8, 4 and 4, and every port answers a read
+       afterwards. After a global reset the test only prints the first REQ
+       credit's distance from the STATUS reads that saw INIT_DONE clear and
+       set, and checks that every host gets one.
+     - passes
+   * - ``edge_beat_order``, ``_reduced``
+     - Random private traffic, half reads, with DRS ready at 10% to 90% and
+       NDR ready at 30% to 100% per host, and 1 to 6 idle cycles between the
+       beats of half of the RWD lines
+     - The two beats of every DRS line transfer one after the other with one
+       tag, and as many lines as reads answered with DRS. Every RWD line
+       with a gap is written with its data.
+     - passes
 
 These behaviours of the Interface specification still have no top-level test:
 outputs held at their reset values while ``rst_n`` is low, ready held low
-during initialisation, a REQ and an RWD that carry the same new tag in one
-cycle, requests that reach the device while a range commit is in progress,
-and a port reset during a RELEASE or MOVE of the host's block.
+during initialisation, requests that reach the device while a range commit is
+in progress, and a port reset during a RELEASE or MOVE of the host's block.
 
 Tests outside CI
 ~~~~~~~~~~~~~~~~

@@ -191,6 +191,26 @@ module slv_tb_host
     ctl.outstanding[int'(txn.tag)] = txn;
   endfunction
 
+  // Class of an NDR or DRS beat against the device load from lag cycles before its first offer
+  // to that offer, because the device stamps the class once and holds it while the link stalls
+  function automatic void check_offered_class(string what, int tag, int load_class);
+    int low;
+    int high;
+    int low_class;
+    int high_class;
+    if (!model.load.enabled) return;
+    model.load.window(cycle, cycle, low, high);
+    low_class = model.load.class_of(low);
+    high_class = model.load.class_of(high);
+    model.bump($sformatf("offered %0s classes checked", what));
+    if (load_class >= low_class && load_class <= high_class) return;
+    fail($sformatf("%0s tag %0d first offered with load class %0d, but from cycle %0d the occupancy lay between %0d and %0s, so the class must lie in %0d..%0d (thresholds %0d, %0d, %0d)",
+                   what, tag, load_class, cycle - model.load.lag, low,
+                   model.load.upper_known ? $sformatf("%0d", high) : "any number", low_class,
+                   high_class, model.load.thresholds[0], model.load.thresholds[1],
+                   model.load.thresholds[2]));
+  endfunction
+
   // Response transfer
   function automatic void complete(int tag, bit drs, status_e status, slv_line_t data, bit poison);
     slv_model_txn txn;
@@ -393,6 +413,15 @@ module slv_tb_host
       // Note the cycle each response message is first offered
       if (!ndr_was_waiting) ndr_offer_cycle = cycle;
       if (!drs_was_waiting) drs_offer_cycle = cycle;
+
+      // Check the load class of each new offer that no port reset withdraws
+      if (!in_port_reset && !port_reset_active) begin
+        if (ndr_valid && ndr_offer_cycle == cycle)
+          check_offered_class("NDR", int'(ndr_msg.tag), int'(ndr_msg.load_class));
+        if (drs_valid && drs_offer_cycle == cycle)
+          check_offered_class(drs_msg.last ? "DRS beat 1" : "DRS beat 0", int'(drs_msg.tag),
+                              int'(drs_msg.load_class));
+      end
 
       ndr_was_waiting = ndr_valid && !ndr_ready && !in_port_reset;
       drs_was_waiting = drs_valid && !drs_ready && !in_port_reset;

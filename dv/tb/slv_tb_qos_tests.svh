@@ -930,7 +930,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
   task test_load_class_random();
     required = '{"read data checked", "write completions checked", "load classes checked",
                  "load class 0 seen", "load class 1 seen", "load class 2 seen",
-                 "load class 3 seen"};
+                 "load class 3 seen", "offered NDR classes checked",
+                 "offered DRS beat 0 classes checked", "offered DRS beat 1 classes checked"};
     min_transactions = 8_000;
     setup_private(1, 1'b1, WAYS_1, 0, 1'b0, 256);
     if (num_hosts >= 8) set_load_thresholds(12, 60, 150);
@@ -956,16 +957,20 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     check_logs();
   endtask
 
-  // A response held by the link leaves with the load class of the cycle it leaves in
+  // A response held by the link keeps the load class of its first offer
   task test_load_class_held();
     slv_model_txn held;
     slv_model_txn txn;
-    required = '{"read data checked", "load classes checked", "directed checks"};
+    required = '{"read data checked", "load classes checked", "directed checks",
+                 "offered NDR classes checked", "offered DRS beat 0 classes checked",
+                 "offered DRS beat 1 classes checked"};
     min_transactions = 200;
     watchdog_cycles = 60_000;
     setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 256);
     set_load_thresholds(8, 24, 300);
     for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
+    host_ctl[0].keep_beats = 1'b1;
+    host_ctl[0].beats.delete();
 
     // Held while the device is idle, sent while it is busy
     stop_responses(0);
@@ -978,9 +983,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     host_ctl[0].ndr_ready_percent = 100;
     host_ctl[0].drs_ready_percent = 100;
     wait_txn(held, 5_000);
-    model.bump("directed checks");
-    $display("response held from an idle device and sent at cycle %0d with %0d bursts in memory: load class %0d",
-             held.resp_cycle, model.load.in_flight, held.resp_load_class);
+    show_beats(held, "read held from an idle device");
 
     // Held while the device is busy, sent once it is idle
     stop_responses(0);
@@ -996,9 +999,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     host_ctl[0].ndr_ready_percent = 100;
     host_ctl[0].drs_ready_percent = 100;
     wait_txn(held, 5_000);
-    model.bump("directed checks");
-    $display("response held from a busy device and sent at cycle %0d with %0d requests outstanding: load class %0d",
-             held.resp_cycle, model.load.outstanding, held.resp_load_class);
+    show_beats(held, "read held from a busy device");
+    host_ctl[0].keep_beats = 1'b0;
 
     // Idle reads see class 0
     repeat (200) @(posedge vif.clk);
@@ -1006,6 +1008,18 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
                                                        line_addr(hpa_block(1, 0), index), '0, txn);
     check_logs();
   endtask
+
+  // Both beats of a held read, each with the class of its own offer
+  function void show_beats(slv_model_txn txn, string what);
+    slv_tb_host_ctl::beat_t first;
+    slv_tb_host_ctl::beat_t second;
+    model.bump("directed checks");
+    first = find_beat(txn, 1'b1, 1'b0, {what, ", beat 0"});
+    second = find_beat(txn, 1'b1, 1'b1, {what, ", beat 1"});
+    $display("%0s: beat 0 offered at cycle %0d and sent at %0d in class %0d, beat 1 offered at cycle %0d and sent at %0d in class %0d, %0d bursts in memory and %0d requests outstanding now",
+             what, first.offer_cycle, first.cycle, first.load_class, second.offer_cycle,
+             second.cycle, second.load_class, model.load.in_flight, model.load.outstanding);
+  endfunction
 
   // Wait until every host other than the one named has nothing outstanding
   task started_idle_wait(input int except);
@@ -1144,7 +1158,8 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
     int bursts;
     int loaders;
     required = '{"read data checked", "write completions checked", "load classes checked",
-                 "held classes checked"};
+                 "held classes checked", "offered NDR classes checked",
+                 "offered DRS beat 0 classes checked", "offered DRS beat 1 classes checked"};
     min_transactions = 30;
     watchdog_cycles = 60_000;
     setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 256);
