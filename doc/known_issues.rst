@@ -630,10 +630,10 @@ Weaknesses found by reading
        nothing shows a sanitize that was not needed. The unit test
        ``dcm_smoke`` checks that side.
    * - Top-level checks
-     - The load class check allows the class of any cycle in the last four
-       before a response (``+load_lag``), and its upper bound is loose, so it
-       catches a class that is too high only on a nearly idle device. Most
-       top-level tests run one seed.
+     - The load class check allows the class of a message's first offer or of
+       any of the 4 cycles before it (``+load_lag``), and its upper bound is
+       loose, so it catches a class that is too high only on a nearly idle
+       device. Most top-level tests run one seed.
    * - Coverage
      - ``make coverage`` merges the data of every test of the list, the
        known issues included. It matches cover point bins by name and sums
