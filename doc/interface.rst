@@ -257,10 +257,16 @@ while it holds a credit, and it spends the credit on the message's first
 transfer.
 
 The device grants these counts to the host after a global reset and after
-every port reset, one per cycle. After a port reset the first credit is
-strobed in the cycle after the first cycle in which
-``slv_lnk_port_reset_active`` is low. After a global reset it is strobed two
-cycles after the first cycle in which ``INIT_DONE`` is set.
+every port reset, one per cycle. The port opens in the first cycle in which
+``slv_lnk_port_reset_active`` is low and ``INIT_DONE`` (STATUS bit 0) was set
+in the cycle before, and it strobes its first REQ, RWD and BIRSP credits in
+the next cycle. After a port reset that ends once ``INIT_DONE`` is set, that
+is the cycle after the first cycle in which ``slv_lnk_port_reset_active`` is
+low. After a global reset it is two cycles after the first cycle in which
+``INIT_DONE`` is set, and a STATUS read returns ``INIT_DONE`` as it stands in
+the read's setup phase. No credit is strobed while
+``slv_lnk_port_reset_active`` is high, so a port reset requested in the cycle
+in which the port opens withholds the first credits until it opens again.
 
 .. list-table::
    :header-rows: 1

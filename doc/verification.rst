@@ -1337,14 +1337,19 @@ error records by host and tag.
    * - ``edge_credit_reset_cycle``, ``_reduced``
      - Power-on reset, then four port resets of each host, idle or with 1 to
        12 reads held outstanding, from the link or through PORT_RESET with the
-       request held 1 to 40 cycles, every port reset at once, and two global
-       resets
+       request held 1 to 40 cycles, a second request as the first and last
+       ports open, every port reset at once and again as they open, and three
+       global resets
      - After each port reset the first REQ, RWD and BIRSP credits come in the
        cycle after the first cycle in which ``slv_lnk_port_reset_active`` is
        low, then one a cycle up to 8, 4 and 4, and every port answers a read
-       afterwards. After a global reset the test only prints the first REQ
-       credit's distance from the STATUS reads that saw INIT_DONE clear and
-       set, and checks that every host gets one.
+       afterwards. A port reset requested in the opening cycle, or 1 or 2
+       cycles after it, from the link or by PORT_RESET, raises
+       ``slv_lnk_port_reset_active`` in the next cycle and stops the credits
+       from then until the port opens again. After power-on and three global
+       resets every host's first credits fall in the same cycle, within the
+       three cycles that the STATUS reads on either side of INIT_DONE's rise
+       allow for two cycles after it.
      - passes
    * - ``edge_beat_order``, ``_reduced``
      - Random private traffic, half reads, with DRS ready at 10% to 90% and

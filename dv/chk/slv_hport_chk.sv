@@ -723,6 +723,8 @@ module slv_hport_chk
     end
   end
 
+  // A port reset requested in the opening cycle starts in the next one, where a_quiet_in_reset
+  // forbids the credit instead.
   a_first_credit :
   assert property (port_open_model && !port_was_open_q && init_done && !lnk_hport_reset_req
       && !csr_hport_reset_req |=> hport_lnk_req_credit && hport_lnk_rwd_credit

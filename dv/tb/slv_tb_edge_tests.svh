@@ -2262,11 +2262,58 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     end
   endfunction
 
-  // Port reset with the given tags outstanding and held, released after hold cycles
-  task reset_for_credits(input int host, input bit by_register, input int reads, input int hold,
-                         input string what);
-    slv_model_txn txns[$];
+  function string cycles_text(longint cycles[$]);
+    string text;
+    text = "";
+    foreach (cycles[index]) text = {text, (index > 0) ? " " : "", $sformatf("%0d", cycles[index])};
+    return (cycles.size() == 0) ? "none" : text;
+  endfunction
+
+  // Credits of a port that opened and was asked to reset again: one a cycle up to the request, then none
+  function void check_reopen(int host, longint opened, longint requested, string what);
+    string names[3] = '{"REQ", "RWD", "BIRSP"};
+    int counts[3] = '{REQ_CREDITS, RWD_CREDITS, BIRSP_CREDITS};
+    for (int channel = 0; channel < 3; channel++) begin
+      longint expected[$];
+      longint strobes[$];
+      bit same;
+      for (longint at = opened + 1; at <= requested && expected.size() < counts[channel]; at++)
+        expected.push_back(at);
+      strobes = host_ctl[host].credit_log[channel];
+      same = (strobes.size() == expected.size());
+      foreach (expected[index]) if (same && strobes[index] != expected[index]) same = 1'b0;
+      model.bump("reopen credits checked");
+      if (!same)
+        model.error($sformatf("%0s: host %0d opened at cycle %0d and was asked to reset in cycle %0d, %0s credits at cycles %0s, expected %0s",
+                              what, host, opened, requested, names[channel], cycles_text(strobes),
+                              cycles_text(expected)));
+    end
+  endfunction
+
+  // Wait for the port to open and check its credits
+  task finish_reset(input int host, input string what);
     longint started;
+
+    // Skip the edge at which a request of one cycle is still going in
+    @(posedge vif.clk);
+    started = cycle;
+    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
+      @(posedge vif.clk);
+      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", what, host));
+    end
+    repeat (REQ_CREDITS + 8) @(posedge vif.clk);
+    $display("cycle %0d: %0s: host %0d opened at cycle %0d, first REQ, RWD and BIRSP credits at cycles %0d, %0d and %0d",
+             cycle, what, host, host_ctl[host].reset_end_cycle,
+             host_ctl[host].credit_log[0].size() > 0 ? host_ctl[host].credit_log[0][0] : -1,
+             host_ctl[host].credit_log[1].size() > 0 ? host_ctl[host].credit_log[1][0] : -1,
+             host_ctl[host].credit_log[2].size() > 0 ? host_ctl[host].credit_log[2][0] : -1);
+    check_opening(host, host_ctl[host].reset_end_cycle, what);
+  endtask
+
+  // Port reset with the given tags outstanding and held, released after hold cycles
+  task start_reset(input int host, input bit by_register, input int reads, input int hold,
+                   input string what);
+    slv_model_txn txns[$];
     if (reads > 0) begin
       stop_responses_of(host);
       for (int index = 0; index < reads; index++)
@@ -2281,18 +2328,12 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     host_ctl[host].drs_ready_percent = -1;
     if (by_register) reg_write(REG_PORT_RESET, 32'h0);
     else vif.port_reset_req[host] <= 1'b0;
-    started = cycle;
-    while (vif.port_reset_active[host] || host_ctl[host].in_reset) begin
-      @(posedge vif.clk);
-      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", what, host));
-    end
-    repeat (REQ_CREDITS + 8) @(posedge vif.clk);
-    $display("cycle %0d: %0s: host %0d opened at cycle %0d, first REQ, RWD and BIRSP credits at cycles %0d, %0d and %0d",
-             cycle, what, host, host_ctl[host].reset_end_cycle,
-             host_ctl[host].credit_log[0].size() > 0 ? host_ctl[host].credit_log[0][0] : -1,
-             host_ctl[host].credit_log[1].size() > 0 ? host_ctl[host].credit_log[1][0] : -1,
-             host_ctl[host].credit_log[2].size() > 0 ? host_ctl[host].credit_log[2][0] : -1);
-    check_opening(host, host_ctl[host].reset_end_cycle, what);
+  endtask
+
+  task reset_for_credits(input int host, input bit by_register, input int reads, input int hold,
+                         input string what);
+    start_reset(host, by_register, reads, hold, what);
+    finish_reset(host, what);
     drain_events();
   endtask
 
@@ -2301,44 +2342,160 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
     host_ctl[host].drs_ready_percent = 0;
   endfunction
 
-  // First credit after INIT_DONE, measured against the STATUS reads around its rise
-  task measure_init_credits(input string what);
+  // First cycle in which the port's reset is seen low, sampled between clock edges
+  task watch_opening(input int host, output longint opened, input string what);
+    longint started;
+    @(negedge vif.clk);
+    if (!vif.port_reset_active[host])
+      fail_now($sformatf("%0s: host port %0d already open when watched", what, host));
+    started = cycle;
+    do begin
+      @(negedge vif.clk);
+      if (cycle - started > 100_000) fail_now($sformatf("%0s: host port %0d stayed in reset", what, host));
+    end while (vif.port_reset_active[host]);
+    opened = cycle;
+  endtask
+
+  // Raise the link's request again in the cycle the port opens, or gap cycles later
+  // Drive between clock edges, so that the request is high in the cycle that shows the port open.
+  task request_at_reopen(input int host, input int gap, input int hold, input string what);
+    longint opened;
+    longint requested;
+    watch_opening(host, opened, what);
+    repeat (gap) @(negedge vif.clk);
+    requested = cycle;
+    vif.port_reset_req[host] <= 1'b1;
+
+    // Reset active from the next cycle, and no credit from then on
+    @(negedge vif.clk);
+    model.bump("directed checks");
+    if (!vif.port_reset_active[host])
+      model.error($sformatf("%0s: host %0d port reset active low in cycle %0d, after a request in cycle %0d",
+                            what, host, cycle, requested));
+    @(negedge vif.clk);
+    check_reopen(host, opened, requested, what);
+    if (requested == opened) model.bump("link request in the opening cycle");
+    $display("cycle %0d: %0s: host %0d opened at cycle %0d, link request in cycle %0d, REQ credits at cycles %0s",
+             cycle, what, host, opened, requested, cycles_text(host_ctl[host].credit_log[0]));
+    repeat (hold) @(posedge vif.clk);
+    vif.port_reset_req[host] <= 1'b0;
+    finish_reset(host, {what, ", second reset"});
+  endtask
+
+  // Link reset of an idle port: the cycles from the release to the opening
+  task time_link_reset(input int host, input int hold, output longint delay, input string what);
+    longint released;
+    longint opened;
+    vif.port_reset_req[host] <= 1'b1;
+    repeat (hold) @(posedge vif.clk);
+    vif.port_reset_req[host] <= 1'b0;
+    released = cycle;
+    watch_opening(host, opened, what);
+    delay = opened - released;
+    finish_reset(host, what);
+  endtask
+
+  // Hold a link reset and write PORT_RESET so that its request starts gap cycles after the opening
+  // The aim uses the delay of a link reset just timed and the four cycles from a write's call to its
+  // request. The check uses the cycles seen, whatever the aim.
+  task register_at_reopen(input int host, input int hold, input longint delay, input int gap,
+                          input string what);
+    longint lead;
+    longint opened;
+    longint requested;
+    bit risen;
+    vif.port_reset_req[host] <= 1'b1;
+    repeat (hold) @(posedge vif.clk);
+    lead = delay + gap - 4;
+    opened = -1;
+    requested = -1;
+    risen = 1'b0;
+    fork
+      begin
+        repeat (int'((lead > 0) ? lead : 0)) @(posedge vif.clk);
+        request_by_register(host);
+        requested = cycle + 1;
+      end
+      begin
+        repeat (int'((lead < 0) ? -lead : 0)) @(posedge vif.clk);
+        vif.port_reset_req[host] <= 1'b0;
+      end
+      begin
+        do begin
+          @(negedge vif.clk);
+          if (!vif.port_reset_active[host] && opened < 0) opened = cycle;
+          if (requested >= 0 && cycle == requested + 1) risen = vif.port_reset_active[host];
+        end while (requested < 0 || cycle <= requested);
+      end
+    join
+    @(negedge vif.clk);
+    model.bump("directed checks");
+    if (!risen)
+      model.error($sformatf("%0s: host %0d port reset active low in cycle %0d, after PORT_RESET from cycle %0d",
+                            what, host, requested + 1, requested));
+    if (opened >= 0) begin
+      check_reopen(host, opened, requested, what);
+      if (requested == opened) model.bump("PORT_RESET in the opening cycle");
+    end
+    $display("cycle %0d: %0s: host %0d %0s, PORT_RESET from cycle %0d, REQ credits at cycles %0s",
+             cycle, what, host,
+             (opened >= 0) ? $sformatf("opened at cycle %0d", opened) : "did not open before it",
+             requested, (opened >= 0) ? cycles_text(host_ctl[host].credit_log[0]) : "not checked");
+    repeat (int'(rng.range(1, 20))) @(posedge vif.clk);
+    reg_write(REG_PORT_RESET, 32'h0);
+    host_ctl[host].reset_requested = 1'b0;
+    finish_reset(host, {what, ", second reset"});
+    drain_events();
+  endtask
+
+  // First credits after INIT_DONE, within the cycles that the STATUS reads around its rise allow
+  task measure_init_credits(input string what, input int delay);
     bit [31:0] status;
     longint last_clear;
     longint first_set;
     longint started;
+    longint earliest;
+    longint latest;
     longint first;
+    repeat (delay) @(posedge vif.clk);
     last_clear = -1;
     started = cycle;
+
+    // A read returns after its access phase and takes INIT_DONE in the setup cycle before it
     do begin
       reg_read(REG_STATUS, status);
-      if (!status[STATUS_INIT_DONE]) last_clear = cycle;
+      if (!status[STATUS_INIT_DONE]) last_clear = cycle - 1;
       if (cycle - started > 100_000) fail_now("INIT_DONE did not rise");
     end while (!status[STATUS_INIT_DONE]);
-    first_set = cycle;
+    first_set = cycle - 1;
+    if (last_clear < 0)
+      fail_now($sformatf("%0s: the first STATUS read showed INIT_DONE set, so its rise is not bounded", what));
     repeat (REQ_CREDITS + 60) @(posedge vif.clk);
-    for (int host = 0; host < num_hosts; host++) begin
-      model.bump("directed checks");
-      if (host_ctl[host].credit_log[0].size() == 0)
-        model.error($sformatf("%0s: host %0d got no REQ credit", what, host));
-    end
-    first = host_ctl[0].credit_log[0].size() > 0 ? host_ctl[0].credit_log[0][0] : -1;
-    $display("%0s: host 0 first REQ credit at cycle %0d, rst_n high from cycle %0d, STATUS read INIT_DONE clear at cycle %0d and set at cycle %0d",
-             what, first, host_ctl[0].reset_end_cycle, last_clear, first_set);
 
-    // The interface specification gives no cycle after INIT_DONE, so the offset is only reported
-    notes.push_back($sformatf("%0s: first REQ credit %0d cycles after rst_n, %0d after the STATUS read that saw INIT_DONE set, %0d after the last that saw it clear (not checked)",
-                              what, first - host_ctl[0].reset_end_cycle, first - first_set,
-                              first - last_clear));
+    // INIT_DONE rose after last_clear and by first_set, and the first credit is two cycles after it
+    earliest = last_clear + 3;
+    latest = first_set + 2;
+    first = host_ctl[0].credit_log[0].size() > 0 ? host_ctl[0].credit_log[0][0] : -1;
+    model.bump("directed checks");
+    if (first < earliest || first > latest)
+      model.error($sformatf("%0s: host 0 first REQ credit at cycle %0d, STATUS setup cycles showed INIT_DONE clear at %0d and set at %0d, expected cycle %0d to %0d",
+                            what, first, last_clear, first_set, earliest, latest));
+    for (int host = 0; host < num_hosts; host++) check_opening(host, first - 1, what);
+    $display("%0s: host 0 first REQ credit at cycle %0d, rst_n high from cycle %0d, STATUS setup cycles with INIT_DONE clear at %0d and set at %0d",
+             what, first, host_ctl[0].reset_end_cycle, last_clear, first_set);
+    notes.push_back($sformatf("%0s: first credit %0d cycles after rst_n, at position %0d of cycles %0d to %0d allowed by the STATUS reads",
+                              what, first - host_ctl[0].reset_end_cycle, first - earliest + 1,
+                              earliest, latest));
   endtask
 
-  // The first REQ, RWD and BIRSP credits come in the cycle after a port reset ends
+  // The first REQ, RWD and BIRSP credits after a port reset and after INIT_DONE
   task test_edge_credit_reset_cycle();
-    required = '{"opening credits checked", "read data checked", "requests abandoned",
-                 "directed checks"};
+    required = '{"opening credits checked", "reopen credits checked", "read data checked",
+                 "requests abandoned", "directed checks", "link request in the opening cycle",
+                 "PORT_RESET in the opening cycle"};
     min_transactions = 2;
     for (int host = 0; host < MAX_HOSTS; host++) host_ctl[host].log_credits = 1'b1;
-    measure_init_credits("after power-on reset");
+    measure_init_credits("after power-on reset", 0);
     setup_private(1, 1'b0, WAYS_1, 0, 1'b0, 64);
     for (int host = 0; host < num_hosts; host++) host_ctl[host].quiet();
 
@@ -2358,24 +2515,68 @@ class slv_tb_edge_tests extends slv_tb_perf_tests;
       end
     end
 
-    // Every port at once, and back to back
+    // A link request in the cycle the port opens, and one and two cycles later, on the first and last host
+    for (int pick = 0; pick < 2; pick++) begin
+      int host;
+      host = pick ? num_hosts - 1 : 0;
+      for (int round = 0; round < 4; round++) begin
+        bit by_register;
+        int reads;
+        int gap;
+        string what;
+        by_register = round[0];
+        reads = round[1] ? int'(rng.range(1, 12)) : 0;
+        gap = (round < 2) ? 0 : round - 1;
+        what = $sformatf("port reset of host %0d %0s, %0d reads outstanding, link request %0d cycles after it opens",
+                         host, by_register ? "by PORT_RESET" : "from the link", reads, gap);
+        start_reset(host, by_register, reads, int'(rng.range(1, 40)), what);
+        request_at_reopen(host, gap, int'(rng.range(1, 20)), what);
+        drain_events();
+      end
+    end
+
+    // PORT_RESET from the cycle before a link reset lets the port open, from that cycle, and after
+    for (int pick = 0; pick < 2; pick++) begin
+      int host;
+      int hold;
+      longint delay;
+      host = pick ? num_hosts - 1 : 0;
+      hold = int'(rng.range(4, 40));
+      time_link_reset(host, hold, delay,
+                      $sformatf("link reset of host %0d held %0d cycles, timed", host, hold));
+      for (int gap = -1; gap <= 2; gap++)
+        register_at_reopen(host, hold, delay, gap,
+                           $sformatf("link reset of host %0d held %0d cycles, PORT_RESET aimed %0d cycles after it opens",
+                                     host, hold, gap));
+    end
+
+    // Every port at once, then every port again in its opening cycle
     for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b1;
     repeat (3) @(posedge vif.clk);
     for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b0;
-    repeat (200) @(posedge vif.clk);
-    for (int host = 0; host < num_hosts; host++)
-      check_opening(host, host_ctl[host].reset_end_cycle, "every port reset together");
+    for (int host = 0; host < num_hosts; host++) finish_reset(host, "every port reset together");
+    for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b1;
+    repeat (3) @(posedge vif.clk);
+    for (int host = 0; host < num_hosts; host++) vif.port_reset_req[host] <= 1'b0;
+    for (int host = 0; host < num_hosts; host++) begin
+      automatic int port = host;
+      fork
+        request_at_reopen(port, 0, 4, "every port reset together and again as it opens");
+      join_none
+    end
+    wait fork;
+    drain_events();
     for (int host = 0; host < num_hosts; host++) begin
       slv_model_txn txn;
       do_request(host, 1'b0, REQ_RDNC, line_addr(hpa_block(host, 0), 33), '0, txn);
       expect_clean(txn, "read after the ports reopened");
     end
 
-    // Global resets, measured only
-    for (int round = 0; round < 2; round++) begin
+    // Global resets, with the STATUS reads started 0, 1 and 2 cycles later in turn
+    for (int round = 0; round < 3; round++) begin
       global_reset(1'b1, 3 + 4 * round);
       clear_tallies();
-      measure_init_credits($sformatf("after global reset %0d", round + 1));
+      measure_init_credits($sformatf("after global reset %0d", round + 1), round);
     end
     sent_all.delete();
     check_logs();
