@@ -1546,11 +1546,12 @@ asks for are listed in Formal proofs and in Coherence models.
        ``edge_port_reset_stages``
    * - Credited channels, tag checks, error counters
      - ``edge_credit_return``, ``edge_credit_single``, ``ras_inject_dup_tag``,
-       ``ras_inject_overrun``, ``port_error_counts``
+       ``ras_inject_overrun``, ``port_error_counts``, ``port_dup_same_cycle``,
+       ``edge_credit_reset_cycle``
    * - Minimum entries and slots per host, load class
      - ``qos_min_reserve``, ``qos_min_within_share``, ``qos_min_light_host``,
        ``qos_min_unused``, ``qos_min_random``, ``load_class_random``,
-       ``load_class_held``
+       ``load_class_held``, ``load_class_stalled``
    * - Error record queue, event log, interrupt, register map and C header
      - ``ras_record_queue``, ``regs_event_overflow``, ``regs_irq``,
        ``regs_readback``, ``regs_header``
