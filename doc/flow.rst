@@ -401,7 +401,7 @@ Unit table
      DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_units synth
    bash scripts/flops.sh build/pnr_units/reports/asap7/slv_reduced/base/synth_stat.txt
 
-The table below is the reduced build measured that way, with the speed script, on an earlier revision of the RTL, and it has not been measured again since.
+The table below is the reduced build measured that way on an earlier revision of the RTL.
 
 ==============  ==========  ===========  ==========  ======  ==========
 Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2
@@ -420,4 +420,4 @@ Unit            Flip-flops  Std cells    Area um2    Macros  Macro um2
 Total           34,992      294,038      37,431.1    12      11,570.0
 ==============  ==========  ===========  ==========  ======  ==========
 
-Flattened, the same RTL maps to 247,929 standard cells and 33,899 flip-flops with the ABC area script. Mapped module by module, the area script gave 321,066 cells against the speed script's 294,038. The full configuration maps with the speed script. The reduced configuration sets ``ABC_AREA`` to map with the area script, which gives fewer cells to lay out, and the reduced build's figures of ``make pnr`` come from that mapping.
+Flattened, the same RTL maps to 247,929 standard cells and 33,899 flip-flops with the ABC area script. Mapped module by module, the area script gave 321,066 cells against the speed script's 294,038. The full configuration maps with the speed script. The reduced configuration sets ``ABC_AREA`` to map with the area script, and the reduced build's figures of ``make pnr`` come from that mapping.

@@ -257,16 +257,11 @@ while it holds a credit, and it spends the credit on the message's first
 transfer.
 
 The device grants these counts to the host after a global reset and after
-every port reset, one per cycle. The port opens in the first cycle in which
-``slv_lnk_port_reset_active`` is low and ``INIT_DONE`` (STATUS bit 0) was set
-in the cycle before, and it strobes its first REQ, RWD and BIRSP credits in
-the next cycle. After a port reset that ends once ``INIT_DONE`` is set, that
-is the cycle after the first cycle in which ``slv_lnk_port_reset_active`` is
-low. After a global reset it is two cycles after the first cycle in which
-``INIT_DONE`` is set, and a STATUS read returns ``INIT_DONE`` as it stands in
-the read's setup phase. No credit is strobed while
-``slv_lnk_port_reset_active`` is high, so a port reset requested in the cycle
-in which the port opens withholds the first credits until it opens again.
+every port reset, one per cycle. The first REQ, RWD and BIRSP credits are
+strobed one cycle after the first cycle in which ``slv_lnk_port_reset_active``
+is low and two cycles after the first cycle in which ``INIT_DONE`` is set,
+whichever comes later. No credit is strobed while
+``slv_lnk_port_reset_active`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -318,12 +313,12 @@ gets exactly one response.
 * A tag may be reused in the cycle after its response's last transfer.
 
 Every NDR, and each beat of a DRS, carries the two-bit load class of the
-device in the cycle before it is first offered, and keeps it while it is
-stalled. Each DRS beat takes its own class, so the two beats of a line can
-carry different classes. Class 0 is lightly loaded and class 3 is
-overloaded. The class compares the number of tracker entries in use plus
-memory requests queued with the three thresholds in the ``LOAD_THRESHOLD``
-registers.
+device when it is first offered, and keeps it while it is stalled. The two
+beats of a DRS line can carry different classes. Class 0 is lightly loaded
+and class 3 is overloaded. The class compares the number of tracker entries
+in use plus memory requests queued with the three thresholds in the
+``LOAD_THRESHOLD`` registers. It is computed through registers, so it lags
+that number by up to four cycles.
 
 Order
 ~~~~~

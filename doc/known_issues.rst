@@ -388,18 +388,15 @@ Weaknesses found by reading
        delay inside the allocating and completing clocks, which was argued
        from the RTL and is not checked.
    * - ``slv_qos``
-     - A host with a non-zero QOS_RATE and a QOS_BURST of 0 is never granted,
-       because the bucket's cap of 0 tokens holds its level at 0. The register
-       accepts 0 without an event or error, and the host's requests wait
-       until a port reset drops them or the register is written again. No
-       test sets a burst of 0 on a regulated host.
+     - A regulated host with a QOS_BURST of 0 is never granted (Interface
+       specification, Regulated rate). The register accepts 0 without an
+       event or error, and the host's requests wait until a port reset drops
+       them or the register is written again. No test sets a burst of 0 on a
+       regulated host.
    * - ``slv_qos``
-     - With a QOS_BURST of 2 and a QOS_RATE above 256, a regulated host is
-       granted in every cycle and a second time once every
-       ceil(256 / (QOS_RATE - 256)) cycles, so it runs below its rate unless
-       QOS_RATE - 256 divides 256 (at 300, 1.167 grants a cycle where the
-       rate gives 1.172). That interval was measured on the token bucket
-       alone, outside the test list, and no test checks it.
+     - With a QOS_BURST of 2 and a QOS_RATE above 256, a regulated host runs
+       below its rate unless QOS_RATE - 256 divides 256 (Interface
+       specification, Regulated rate). No test checks it.
    * - ``slv_sf``
      - Not timed yet. The decide stage (way select, decision and new set in
        one cycle) is the likely critical path.

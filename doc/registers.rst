@@ -419,8 +419,7 @@ Load class
 
 The reset values are a quarter, a half and three quarters of one pipeline's tracker half,
 shown here for the full-size build of 128 entries per pipeline. Program the thresholds so
-that none is below the one before it. If one is, the load class that results is not
-specified.
+that none is below the one before it, or the load class is not specified.
 
 Per-host QoS
 ------------

@@ -322,7 +322,11 @@ and directed case of the specification.
      - Status
    * - ``private_accept``
      - Eight hosts, 2:1 reads to writes over private blocks, 4-way interleave,
-       backpressure everywhere, then single reads on an idle device
+       then single reads on an idle device. Memory AR and AW are ready in 75%
+       of cycles and W in 90% of the cycles that R leaves free, and a lone
+       due R or B is held back in 20%. Host NDR and DRS are ready in 85% of
+       cycles. The link skips a credit grant in 20% of cycles and holds its
+       grants for 1 to 100 cycles at a chance of 0.3% a cycle
      - Every response and memory access, delivery of at least 1.8 lines a
        cycle over 12,000 steady cycles, idle added latency of at most 14 cycles
      - passes
@@ -848,21 +852,20 @@ to hosts by block owner.
      - passes
    * - ``load_class_stalled``, ``_reduced``
      - Host 0 holds an NDR and the first beat of a DRS line, both offered by
-       an idle device, while reads that memory keeps load the device. It then
+       an idle device, while reads held in memory load the device. It then
        takes them, holds the second beat and the NDR of a refused write, both
        offered under load, until the load has drained, then reads on the idle
        device.
-     - The reference model's bounds allow exactly one class at each held
-       message's offer and another at its transfer, each message was held at
-       least 16 cycles and carries the class of its offer, and the idle reads
-       carry class 0
+     - Each held message waits at least 16 cycles and carries the class of its
+       offer, where the reference model's bounds allow exactly one class,
+       different from the one at its transfer. The idle reads carry class 0
      - passes
    * - ``qos_rate_interval``, ``_reduced``
      - Host 0 alone, regulated with a burst of 1 at rates of 3, 33, 64, 100
        and 255, reading lines of one pipeline and then of both in turn at a
        16-cycle memory latency
-     - Every interval between host 0's REQ credit returns, 120 of them at each
-       rate (40 at a rate of 3), is ``ceil(256 / QOS_RATE)`` cycles
+     - At each rate, each of 120 intervals between host 0's REQ credit returns
+       (40 at a rate of 3) is ``ceil(256 / QOS_RATE)`` cycles
      - passes
 
 Registers
@@ -1347,16 +1350,17 @@ error records by host and tag.
        cycles after it, from the link or by PORT_RESET, raises
        ``slv_lnk_port_reset_active`` in the next cycle and stops the credits
        from then until the port opens again. After power-on and three global
-       resets every host's first credits fall in the same cycle, within the
-       three cycles that the STATUS reads on either side of INIT_DONE's rise
-       allow for two cycles after it.
+       resets every host's first credits fall in the same cycle, two cycles
+       after INIT_DONE is first set, to within the three cycles that the
+       STATUS reads around its rise leave open.
      - passes
    * - ``edge_beat_order``, ``_reduced``
      - Random private traffic, half reads, with DRS ready at 10% to 90% and
        NDR ready at 30% to 100% per host, and 1 to 6 idle cycles between the
        beats of half of the RWD lines
      - The two beats of every DRS line transfer one after the other with one
-       tag, and as many lines as reads answered with DRS. Every RWD line
+       tag, and the number of DRS lines equals the number of reads answered
+       with DRS. Every RWD line
        with a gap is written with its data.
      - passes
 
