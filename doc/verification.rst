@@ -1734,7 +1734,7 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 340 tests of
+a clean checkout of this revision's RTL and testbench, over the 352 tests of
 ``dv/tests.list``. The 16 known issues failed as listed. Every test left its
 data file except ``edge_sf_overflow_reduced_s3``, which a bound assertion
 stops, and the data of the other 15 known issues is included.
