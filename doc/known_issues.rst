@@ -79,7 +79,7 @@ Failing tests
        ``port_rate_ndr_reduced``
      - The reduced build's 64 tracker entries and 64 slots cannot cover the
        memory model's 80-cycle latency at one line every two cycles, so the
-       port measures 0.975, 0.980 and 0.636 a cycle. With ``+latency=40`` all
+       port measures 0.972, 0.976 and 0.649 a cycle. With ``+latency=40`` all
        three reach 1.000. The full build measures 1.000 on each channel.
    * - ``qos_rate_limit``
      - At full size the bursts that hosts 3 and 5, which read and write, send
@@ -424,7 +424,7 @@ Weaknesses found by reading
        of two offers a cycle but could give both to the hosts of one parity.
        In ``private_accept`` at full size a line's offer comes 1.65 cycles
        after its last beat on average, against 1.28 with the data buffer's
-       former pick per host, and aggregate delivery is 1.863 lines a cycle
+       former pick per host, and aggregate delivery is 1.864 lines a cycle
        against 1.868. The idle added latency stays at 13 cycles.
    * - ``slv_dbuf``
      - The poison record borrows the even hosts' DRS lane for one cycle, so

@@ -1582,7 +1582,7 @@ make target beside it runs the test.
      - Measured by
    * - Aggregate delivery
      - at least 1.8 lines a cycle
-     - 1.863 lines a cycle
+     - 1.864 lines a cycle
      - ``make test TESTS=private_accept``
    * - Idle added latency
      - at most 14 cycles
@@ -1590,15 +1590,15 @@ make target beside it runs the test.
      - ``make test TESTS=private_accept``
    * - DRS channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.975 (see Known issues)
+     - 1.000 beats a cycle, reduced build 0.972 (see Known issues)
      - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
    * - RWD channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.980 (see Known issues)
+     - 1.000 beats a cycle, reduced build 0.976 (see Known issues)
      - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
    * - NDR channel of one host port
      - one message a cycle
-     - 1.000 messages a cycle, reduced build 0.636 (see Known issues)
+     - 1.000 messages a cycle, reduced build 0.649 (see Known issues)
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
      - at most its burst plus one token
@@ -1627,8 +1627,8 @@ make target beside it runs the test.
    * - Private delivery in pipeline 0 beside coherent RdS hits in pipeline 1
      - none in the specification (the test requires 97% of the delivery
        alone)
-     - 99.07% (0.4755 lines a cycle beside hits at 0.500 a cycle, 0.4800
-       alone, standard error 0.80%), reduced build 99.45% (standard error
+     - 100.27% (0.4783 lines a cycle beside hits at 0.500 a cycle, 0.4770
+       alone, standard error 0.77%), reduced build 99.45% (standard error
        0.39%)
      - ``make test TESTS=coherent_private_split``, reduced build
        ``make test-long TESTS=coherent_private_split_reduced``
