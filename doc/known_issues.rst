@@ -631,6 +631,12 @@ Weaknesses found by reading
        any of the 4 cycles before it (``+load_lag``), and its upper bound is
        loose, so it catches a class that is too high only on a nearly idle
        device. Most top-level tests run one seed.
+   * - Top-level checks
+     - After power-on and each global reset, ``edge_credit_reset_cycle``
+       places the first credits only within the three cycles that its STATUS
+       reads leave open, so its own check misses a first credit one cycle
+       early or late there. The host port checker's ``a_first_credit`` and
+       ``a_credit_while_open`` catch that shift.
    * - Coverage
      - ``make coverage`` merges the data of every test of the list, the
        known issues included. It matches cover point bins by name and sums
