@@ -637,6 +637,17 @@ Weaknesses found by reading
        reads leave open, so its own check misses a first credit one cycle
        early or late there. The host port checker's ``a_first_credit`` and
        ``a_credit_while_open`` catch that shift.
+   * - Top-level checks
+     - ``port_wrback_private`` sends each WrBack to a line with no older
+       request to it in flight, so a private WrBack that passed older
+       requests to its line would pass it. The random traffic of
+       ``edge_rwd_beat1_header`` catches that order fault.
+   * - Top-level checks
+     - The own checks of ``load_class_stalled`` miss a load class that is 16
+       cycles old, because each held message is offered after the load has
+       been steady for 32 cycles or more. The QoS checker's
+       ``load_class_from_occupancy``, bound in every top-level run, catches
+       it.
    * - Coverage
      - ``make coverage`` merges the data of every test of the list, the
        known issues included. It matches cover point bins by name and sums
