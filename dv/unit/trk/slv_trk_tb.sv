@@ -124,6 +124,7 @@ module slv_trk_tb
     logic [DPA_LINE_W-1:0] victim;
     bit hold_take;
     bit hold_bi;
+    bit hold_outcome;
     int want_tag;
   } stimulus_t;
 
@@ -166,6 +167,7 @@ module slv_trk_tb
     bit retry_wait;
     bit filter_refused;
     bit hold_bi;
+    bit hold_outcome;
     bit data_done;
     bit taken;
     longint take_cycle;
@@ -251,6 +253,7 @@ module slv_trk_tb
   bit pair_pending;
   bit filter_paced;
   bit filter_closed;
+  bit filter_read_closed;
   bit [2:0] filter_accepts;
   string test_name;
   int unsigned seed;
@@ -320,6 +323,7 @@ module slv_trk_tb
     stim.victim = '0;
     stim.hold_take = 1'b0;
     stim.hold_bi = 1'b0;
+    stim.hold_outcome = 1'b0;
     stim.want_tag = -1;
     return stim;
   endfunction
@@ -428,12 +432,24 @@ module slv_trk_tb
              ));
       end
     end
-    // An eviction of the line allocated no later than the request holds it
+  endfunction
+
+  // Check that no eviction of the line holds a lookup
+  // An eviction holds every request of its victim line from the cycle after its allocation,
+  // older ones included, except its requester and WrBacks. An entry that had passed the filter
+  // never looks up again.
+  function automatic void check_lookup_unheld(input int id);
     foreach (evictions[index]) begin
       if (!records[id].wrback && evictions[index].reported && !evictions[index].retired &&
-          (evictions[index].line == records[id].stim.line) &&
-          (evictions[index].alloc_cycle <= records[id].alloc_cycle)) begin
-        fail($sformatf("request %0d looked up while eviction %0d of its line is live", id, index));
+          (evictions[index].requester != id) &&
+          (evictions[index].line == records[id].stim.line)) begin
+        fail($sformatf(
+             "request %0d (allocated %0d) looked up while eviction %0d (allocated %0d) of its line is live",
+             id,
+             records[id].alloc_cycle,
+             index,
+             evictions[index].alloc_cycle
+             ));
       end
     end
   endfunction
@@ -612,6 +628,7 @@ module slv_trk_tb
         record.retry_wait = 1'b0;
         record.filter_refused = 1'b0;
         record.hold_bi = record.stim.hold_bi;
+        record.hold_outcome = record.stim.hold_outcome;
         record.data_done = 1'b0;
         record.taken = 1'b0;
         record.hold_take = record.stim.hold_take;
@@ -887,6 +904,7 @@ module slv_trk_tb
           fail($sformatf("request %0d looked up again before an eviction retired", id));
         end
         if (records[id].lookups == 0) check_lookup_order(id);
+        check_lookup_unheld(id);
         records[id].lookups++;
         records[id].lookup_cycle = cycle;
         records[id].lookup_pending = 1'b1;
@@ -1147,14 +1165,16 @@ module slv_trk_tb
       sf_trk_read_ready   <= !filter_accepts[0] && !filter_accepts[2];
       sf_trk_wrback_ready <= !filter_accepts[0] && !filter_accepts[2];
     end else begin
-      sf_trk_read_ready   <= chance(sf_read_rate);
+      sf_trk_read_ready   <= chance(sf_read_rate) && !filter_read_closed;
       sf_trk_wrback_ready <= chance(sf_wrback_rate);
     end
 
+    // Answer in order of arrival, passing over an outcome that a test holds back
     sf_trk_result_valid <= 1'b0;
     pick = -1;
     for (int index = 0; index < filter_pending.size(); index++) begin
-      if (filter_pending[index].due_cycle <= cycle) begin
+      if ((filter_pending[index].due_cycle <= cycle) && (filter_pending[index].eviction ||
+                                                         !records[filter_pending[index].id].hold_outcome)) begin
         pick = index;
         break;
       end
@@ -1828,6 +1848,128 @@ module slv_trk_tb
     wait_drained(3000);
   endtask
 
+  // Tell whether the read lookup register holds a request's lookup
+  function automatic bit read_register_holds(input int id);
+    return u_trk.u_lookup.read_valid_l &&
+        (u_trk.u_lookup.read_lookup_l.entry == TRK_IDX_W'(records[id].entry));
+  endfunction
+
+  // Start an eviction while a read of its victim waits in the read lookup register
+  // The read ready stays low from before the read loads until the eviction has executed, so the
+  // read is still in the register when the eviction holds it, and must not look up before the
+  // eviction's back-invalidate completion.
+  task automatic run_held_read_case(input string phase, input bit from_ram);
+    int older_read;
+    int victim_read;
+    int requester;
+    int eviction;
+    stimulus_t stim;
+
+    $display("[%0d] held_read: read of the victim loaded %s", cycle, phase);
+
+    // Hold an older read of the victim line at memory, so that the victim's read waits in its
+    // entry and is loaded later from the payload RAM
+    older_read = -1;
+    if (from_ram) begin
+      stim = coherent_stimulus(1, OP_RDNC, 2, SF_PROCEED);
+      stim.hold_memory = 1'b1;
+      send_request(stim, older_read);
+      wait_until_issued(older_read, 300);
+      if (!records[older_read].issued) begin
+        fail("held_read: older read of the victim never issued");
+        return;
+      end
+      send_request(coherent_stimulus(1, OP_RDNC, 2, SF_PROCEED), victim_read);
+      wait_until_allocated(victim_read, 300);
+    end
+
+    // Send the requester and hold its outcome
+    stim = coherent_stimulus(0, OP_RDS, 4, SF_EVICT);
+    stim.victim = lines[2];
+    stim.hold_outcome = 1'b1;
+    stim.hold_bi = 1'b1;
+    send_request(stim, requester);
+    wait_until_looked_up(requester, 300);
+    if ((requester >= records.size()) || (records[requester].lookups == 0)) begin
+      fail("held_read: requester never looked up");
+      return;
+    end
+
+    // Close the read ready and load the victim's read into the register
+    filter_read_closed = 1'b1;
+    if (from_ram) begin
+      records[older_read].hold_memory = 1'b0;
+      wait_until_woken(older_read, 500);
+      if (!records[older_read].woken) fail("held_read: older read of the victim never retired");
+    end else begin
+      send_request(coherent_stimulus(1, OP_RDNC, 2, SF_PROCEED), victim_read);
+      wait_until_allocated(victim_read, 300);
+    end
+    wait_cycles(6);
+    if ((victim_read >= records.size()) || !read_register_holds(victim_read)) begin
+      fail("held_read: read of the victim is not in the read lookup register");
+      filter_read_closed = 1'b0;
+      records[requester].hold_outcome = 1'b0;
+      wait_drained(3000);
+      return;
+    end
+
+    // Start the eviction and let it execute with its completion held
+    records[requester].hold_outcome = 1'b0;
+    eviction = -1;
+    for (int step = 0; step < 300; step++) begin
+      if ((evictions.size() != 0) && (evictions[evictions.size()-1].requester == requester) &&
+          evictions[evictions.size()-1].executed) begin
+        eviction = evictions.size() - 1;
+        break;
+      end
+      @(posedge clk);
+    end
+    if (eviction < 0) begin
+      fail("held_read: eviction of the victim never executed");
+      filter_read_closed = 1'b0;
+      wait_drained(3000);
+      return;
+    end
+    if (!read_register_holds(victim_read)) begin
+      fail("held_read: read of the victim left the register while the read ready was low");
+    end
+
+    // Open the read ready while the eviction is live
+    filter_read_closed = 1'b0;
+    wait_cycles(40);
+    if (records[victim_read].lookups != 0) begin
+      fail($sformatf(
+           "held_read: read of the victim looked up at %0d, before its eviction's sf_trk_bi_done",
+           records[victim_read].lookup_cycle
+           ));
+    end
+    evictions[eviction].hold_bi = 1'b0;
+    wait_drained(3000);
+
+    // Require one lookup of the read after the completion
+    if (!evictions[eviction].retired) begin
+      fail("held_read: eviction never retired");
+    end else if (records[victim_read].lookups != 1) begin
+      fail($sformatf("held_read: read of the victim looked up %0d times",
+                     records[victim_read].lookups));
+    end else if (records[victim_read].lookup_cycle <= evictions[eviction].retire_cycle) begin
+      fail($sformatf(
+           "held_read: read of the victim looked up at %0d, eviction retired at %0d",
+           records[victim_read].lookup_cycle,
+           evictions[eviction].retire_cycle
+           ));
+    end else begin
+      $display("[%0d] held_read: eviction retired at %0d, read of the victim looked up at %0d",
+               cycle, evictions[eviction].retire_cycle, records[victim_read].lookup_cycle);
+    end
+  endtask
+
+  task automatic run_held_read();
+    run_held_read_case("by the allocate bypass", 1'b0);
+    run_held_read_case("from the payload RAM", 1'b1);
+  endtask
+
   // Send a batch of RdS hits to distinct lines and check the lookup rate against the filter's
   task automatic send_rate_batch(input string phase, input int unsigned count,
                                  input int unsigned line_base);
@@ -2083,6 +2225,7 @@ module slv_trk_tb
     pair_pending = 1'b0;
     filter_paced = 1'b0;
     filter_closed = 1'b0;
+    filter_read_closed = 1'b0;
     filter_accepts = '0;
     build_lines();
     ndr_hold = '0;
@@ -2139,6 +2282,7 @@ module slv_trk_tb
       "drs": run_drs();
       "refuse": run_refuse();
       "evict_tags": run_evict_tags();
+      "held_read": run_held_read();
       "lookup_rate": begin
         ready_rate = 100;
         take_rate  = 100;
