@@ -503,6 +503,7 @@ module slv_trk
 
   // Look up coherent entries at the filter
   logic [ENTRIES-1:0] lookup_set_r;
+  logic [ENTRIES-1:0] lookup_drop_l;
 
   slv_trk_lookup #(
       .PIPE         (PIPE),
@@ -515,7 +516,9 @@ module slv_trk
       .entry_read_candidate  (entry_read_candidate),
       .entry_evict           (entry_evict),
       .entry_host            (entry_host),
+      .evict_held            (evict_held),
       .lookup_set            (lookup_set_r),
+      .lookup_drop           (lookup_drop_l),
       .record_valid          (record_valid),
       .record_entry          (record_entry),
       .record_line           (record_line),
@@ -567,6 +570,7 @@ module slv_trk
       .evict_wait            (evict_wait),
       .issue_set_r           (issue_set_r),
       .lookup_set_r          (lookup_set_r),
+      .lookup_drop_l         (lookup_drop_l),
       .result_hit_e          (result_hit_e),
       .result_proceed_e      (result_proceed_e),
       .result_wait_bi_e      (result_wait_bi_e),

@@ -41,6 +41,7 @@ module slv_trk_entry
     // Progress
     input logic issue_set,
     input logic lookup_set,
+    input logic lookup_drop,
     input logic result_hit,
     input logic result_proceed,
     input logic result_wait_bi,
@@ -142,6 +143,8 @@ module slv_trk_entry
             end else begin
               state_next = ENTRY_WAIT;
             end
+          end else if (lookup_drop) begin
+            state_next = ENTRY_WAIT;
           end
         end
         ENTRY_HELD: begin
@@ -180,8 +183,8 @@ module slv_trk_entry
     end
   end
 
-  assign state_enable = start || issue_set || lookup_set || result_hit || wake_hit ||
-      bi_done_hit || read_done || take_hit || lane_set || take_free;
+  assign state_enable = start || issue_set || lookup_set || lookup_drop || result_hit ||
+      wake_hit || bi_done_hit || read_done || take_hit || lane_set || take_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,7 +16,9 @@ module slv_trk_lookup
     input  logic [ENTRIES-1:0]             entry_read_candidate,
     input  logic [ENTRIES-1:0]             entry_evict,
     input  logic [ENTRIES-1:0][HOST_W-1:0] entry_host,
+    input  logic [ENTRIES-1:0]             evict_held,
     output logic [ENTRIES-1:0]             lookup_set,
+    output logic [ENTRIES-1:0]             lookup_drop,
 
     // Victim lines of eviction entries
     input logic [EVICT_RESERVE-1:0]                 record_valid,
@@ -54,19 +56,35 @@ module slv_trk_lookup
   logic [LOCAL_W-1:0] read_index_r;
   sf_lookup_t read_lookup_l;
   logic wrback_fire_l;
+  logic read_send_l;
+  logic read_held_l;
   logic read_fire_l;
+  logic read_drop_l;
   logic wrback_open_l;
   logic read_open_l;
 
   // Present a WrBack first, and a read only when the filter can take it
   assign wrback_fire_l = wrback_valid_l && sf_trk_wrback_ready;
-  assign read_fire_l = read_valid_l && sf_trk_read_ready && !wrback_fire_l;
-  assign trk_sf_lookup_valid = wrback_valid_l || read_fire_l;
-  assign trk_sf_lookup = read_fire_l ? read_lookup_l : wrback_lookup_l;
+  assign read_send_l = read_valid_l && sf_trk_read_ready && !wrback_fire_l;
 
-  // Refill a register in the cycle its lookup transfers
+  // Drop a read held by an eviction, so that its entry waits and is picked again at retirement
+  // Only the valid sees the hold, to keep it off the refill path from the ready to the payload
+  // RAM. The WrBack's valid is lowered in a drop cycle, because the data select shows the read.
+  assign read_held_l = evict_held[read_lookup_l.entry[LOCAL_W-1:0]];
+  assign read_fire_l = read_send_l && !read_held_l;
+  assign read_drop_l = read_send_l && read_held_l;
+  assign trk_sf_lookup_valid = read_fire_l || (wrback_valid_l && !read_send_l);
+  assign trk_sf_lookup = read_send_l ? read_lookup_l : wrback_lookup_l;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      lookup_drop[entry] = read_drop_l && (read_lookup_l.entry[LOCAL_W-1:0] == LOCAL_W'(entry));
+    end
+  end
+
+  // Refill a register in the cycle its lookup transfers or is dropped
   assign wrback_open_l = !wrback_loading_r && (!wrback_valid_l || wrback_fire_l);
-  assign read_open_l = !read_loading_r && (!read_valid_l || read_fire_l);
+  assign read_open_l = !read_loading_r && (!read_valid_l || read_send_l);
 
   // Pick a waiting WrBack or eviction
   logic [ENTRIES-1:0] wrback_request_p;
@@ -161,7 +179,7 @@ module slv_trk_lookup
       if (wrback_load_r || wrback_fire_l) begin
         wrback_valid_l <= wrback_load_r;
       end
-      if (read_load_r || read_fire_l) begin
+      if (read_load_r || read_send_l) begin
         read_valid_l <= read_load_r;
       end
     end

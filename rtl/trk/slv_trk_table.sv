@@ -46,6 +46,7 @@ module slv_trk_table
     // Progress
     input logic [ENTRIES-1:0] issue_set_r,
     input logic [ENTRIES-1:0] lookup_set_r,
+    input logic [ENTRIES-1:0] lookup_drop_l,
     input logic [ENTRIES-1:0] result_hit_e,
     input logic               result_proceed_e,
     input logic               result_wait_bi_e,
@@ -234,6 +235,7 @@ module slv_trk_table
         .succ_value           (succ_value_c),
         .issue_set            (issue_set_r[entry]),
         .lookup_set           (lookup_set_r[entry]),
+        .lookup_drop          (lookup_drop_l[entry]),
         .result_hit           (result_hit_e[entry]),
         .result_proceed       (result_proceed_e),
         .result_wait_bi       (result_wait_bi_e),
