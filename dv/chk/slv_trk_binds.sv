@@ -83,6 +83,8 @@ bind slv_trk slv_trk_chk #(
     .lookup_read_waiting    (u_lookup.read_valid_l),
     .lookup_read_loading    (u_lookup.read_loading_r),
     .lookup_read_fire       (u_lookup.read_fire_l),
+    .lookup_read_drop       (u_lookup.read_drop_l),
+    .lookup_drop            (lookup_drop_l),
     .lookup_fresh_take      (lookup_fresh_take_a),
     .lookup_fresh_wrback    (request_wrback_a),
     .lookup_ram_want        (lookup_ram_want_p),
@@ -94,7 +96,8 @@ bind slv_trk slv_trk_chk #(
     .take_grant             (u_take.take_grant_e),
     .record_valid           (record_valid),
     .record_hold            (u_evict.hold_q),
-    .record_watch           (u_evict.watch_q)
+    .record_watch           (u_evict.watch_q),
+    .evict_held             (evict_held)
 );
 
 // Round-robin checker on the tracker's index-only picks, with the grant decoded from the index

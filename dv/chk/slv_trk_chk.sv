@@ -102,6 +102,8 @@ module slv_trk_chk
     input logic                              lookup_read_waiting,
     input logic                              lookup_read_loading,
     input logic                              lookup_read_fire,
+    input logic                              lookup_read_drop,
+    input logic [  ENTRIES-1:0]              lookup_drop,
     input logic                              lookup_fresh_take,
     input logic                              lookup_fresh_wrback,
     input logic                              lookup_ram_want,
@@ -117,7 +119,8 @@ module slv_trk_chk
     // Eviction records
     input logic [EVICT_RESERVE-1:0]              record_valid,
     input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_hold,
-    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch
+    input logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_watch,
+    input logic [      ENTRIES-1:0]              evict_held
 );
 
   // Record each request's slot for the take checks and its opcode for the outcome check
@@ -201,6 +204,7 @@ module slv_trk_chk
   // Decode every entry state once
   logic [ENTRIES-1:0] entry_free;
   logic [ENTRIES-1:0] entry_waiting;
+  logic [ENTRIES-1:0] lookup_state;
   logic [ENTRIES-1:0] entry_issued;
   logic [ENTRIES-1:0] ndr_entry;
   logic [ENTRIES-1:0] retire_state;
@@ -209,6 +213,7 @@ module slv_trk_chk
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       entry_free[entry] = (entry_state[entry] == STATE_FREE);
       entry_waiting[entry] = (entry_state[entry] == STATE_WAIT);
+      lookup_state[entry] = (entry_state[entry] == STATE_LOOKUP);
       entry_issued[entry] = (entry_state[entry] == STATE_ISSUED);
       ndr_entry[entry] = (entry_state[entry] == STATE_NDR);
       retire_state[entry] = (entry_state[entry] == STATE_RETIRE);
@@ -569,9 +574,32 @@ module slv_trk_chk
 
   lookup_read_refill :
   assert property ((lookup_read_loading || (lookup_fresh_take && !lookup_fresh_wrback)) |->
-                   (!lookup_read_waiting || lookup_read_fire) &&
+                   (!lookup_read_waiting || lookup_read_fire || lookup_read_drop) &&
                    !(lookup_read_loading && lookup_fresh_take && !lookup_fresh_wrback))
   else $error("read lookup register loaded over a lookup that did not transfer");
+
+  // Send no read to the filter while an eviction holds its entry, and drop it instead
+  lookup_read_unheld :
+  assert property (lookup_fire && lookup_read |-> !evict_held[lookup_entry])
+  else $error("read lookup of entry %0d transferred while an eviction holds it", lookup_entry);
+
+  lookup_drop_held :
+  assert property ((lookup_drop & ~evict_held) == '0)
+  else $error("entries %h dropped from the read lookup register without a hold",
+              lookup_drop & ~evict_held);
+
+  // Drop one entry, in its lookup state, in a cycle in which its read would transfer and nothing
+  // else is presented
+  lookup_drop_in_place :
+  assert property (lookup_read_drop || (lookup_drop != '0) |-> $onehot(lookup_drop) &&
+                   lookup_read_drop &&
+                   ((lookup_drop & ~lookup_state) == '0) && lookup_read_waiting &&
+                   sf_trk_read_ready && !lookup_wrback_fire && !trk_sf_lookup_valid)
+  else $error("entries %h dropped outside a held read's transfer", lookup_drop);
+
+  lookup_drop_waits :
+  assert property ((lookup_drop != '0) |=> (($past(lookup_drop) & ~entry_waiting) == '0))
+  else $error("dropped entries %h did not return to wait", $past(lookup_drop) & ~entry_waiting);
 
   lookup_ram_first :
   assert property (lookup_ram_want |-> lookup_ram_grant)
