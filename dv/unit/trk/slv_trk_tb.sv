@@ -1173,8 +1173,8 @@ module slv_trk_tb
     sf_trk_result_valid <= 1'b0;
     pick = -1;
     for (int index = 0; index < filter_pending.size(); index++) begin
-      if ((filter_pending[index].due_cycle <= cycle) && (filter_pending[index].eviction ||
-                                                         !records[filter_pending[index].id].hold_outcome)) begin
+      item = filter_pending[index];
+      if ((item.due_cycle <= cycle) && (item.eviction || !records[item.id].hold_outcome)) begin
         pick = index;
         break;
       end
