@@ -1993,7 +1993,11 @@ victim's hash allocated before its lookup. It holds every entry of the
 victim's hash that has not passed the filter, except its requester and any
 WrBack, and every later request of that hash other than a WrBack. The
 eviction's record keeps both sets, and the held entries go on when the
-eviction retires. The eviction retires at its ``sf_trk_bi_done``. The requester waits
+eviction retires. A read that is already in the read lookup register when
+its entry is held is not presented. In the cycle in which it would transfer,
+the register empties as on a transfer and the entry returns to waiting, so it
+is picked again, with a new payload read, once the eviction retires. The
+eviction retires at its ``sf_trk_bi_done``. The requester waits
 for its wake and then issues its memory read without a second lookup.
 
 A coherent read wakes its successors and frees its entry when it wins its wake
