@@ -254,6 +254,7 @@ module slv_trk_tb
   bit filter_paced;
   bit filter_closed;
   bit filter_read_closed;
+  bit filter_wrback_closed;
   bit [2:0] filter_accepts;
   string test_name;
   int unsigned seed;
@@ -1166,7 +1167,7 @@ module slv_trk_tb
       sf_trk_wrback_ready <= !filter_accepts[0] && !filter_accepts[2];
     end else begin
       sf_trk_read_ready   <= chance(sf_read_rate) && !filter_read_closed;
-      sf_trk_wrback_ready <= chance(sf_wrback_rate);
+      sf_trk_wrback_ready <= chance(sf_wrback_rate) && !filter_wrback_closed;
     end
 
     // Answer in order of arrival, passing over an outcome that a test holds back
@@ -1848,18 +1849,26 @@ module slv_trk_tb
     wait_drained(3000);
   endtask
 
-  // Tell whether the read lookup register holds a request's lookup
+  // Tell whether a lookup register holds a request's lookup
   function automatic bit read_register_holds(input int id);
     return u_trk.u_lookup.read_valid_l &&
         (u_trk.u_lookup.read_lookup_l.entry == TRK_IDX_W'(records[id].entry));
   endfunction
 
+  function automatic bit wrback_register_holds(input int id);
+    return u_trk.u_lookup.wrback_valid_l &&
+        (u_trk.u_lookup.wrback_lookup_l.entry == TRK_IDX_W'(records[id].entry));
+  endfunction
+
   // Start an eviction while a read of its victim waits in the read lookup register
   // The read ready stays low from before the read loads until the eviction has executed, so the
   // read is still in the register when the eviction holds it, and must not look up before the
-  // eviction's back-invalidate completion.
-  task automatic run_held_read_case(input string phase, input bit from_ram);
+  // eviction's back-invalidate completion. Beside a WrBack, a WrBack of another line waits in its
+  // own register with the WrBack ready low while the read ready opens.
+  task automatic run_held_read_case(input string phase, input bit from_ram,
+                                    input bit beside_wrback);
     int older_read;
+    int wrback;
     int victim_read;
     int requester;
     int eviction;
@@ -1935,9 +1944,23 @@ module slv_trk_tb
       fail("held_read: read of the victim left the register while the read ready was low");
     end
 
+    // Load a WrBack of another line that the filter does not take yet
+    wrback = -1;
+    if (beside_wrback) begin
+      filter_wrback_closed = 1'b1;
+      send_request(coherent_stimulus(0, OP_WRBACK, 5, SF_PROCEED), wrback);
+      wait_until_allocated(wrback, 300);
+      wait_cycles(4);
+      if ((wrback >= records.size()) || !wrback_register_holds(wrback)) begin
+        fail("held_read: WrBack is not in the WrBack lookup register");
+      end
+    end
+
     // Open the read ready while the eviction is live
     filter_read_closed = 1'b0;
-    wait_cycles(40);
+    wait_cycles(20);
+    filter_wrback_closed = 1'b0;
+    wait_cycles(20);
     if (records[victim_read].lookups != 0) begin
       fail($sformatf(
            "held_read: read of the victim looked up at %0d, before its eviction's sf_trk_bi_done",
@@ -1966,8 +1989,9 @@ module slv_trk_tb
   endtask
 
   task automatic run_held_read();
-    run_held_read_case("by the allocate bypass", 1'b0);
-    run_held_read_case("from the payload RAM", 1'b1);
+    run_held_read_case("by the allocate bypass", 1'b0, 1'b0);
+    run_held_read_case("from the payload RAM", 1'b1, 1'b0);
+    run_held_read_case("by the allocate bypass, beside a waiting WrBack", 1'b0, 1'b1);
   endtask
 
   // Send a batch of RdS hits to distinct lines and check the lookup rate against the filter's
@@ -2226,6 +2250,7 @@ module slv_trk_tb
     filter_paced = 1'b0;
     filter_closed = 1'b0;
     filter_read_closed = 1'b0;
+    filter_wrback_closed = 1'b0;
     filter_accepts = '0;
     build_lines();
     ndr_hold = '0;
