@@ -583,6 +583,12 @@ module slv_trk_chk
   assert property (lookup_fire && lookup_read |-> !evict_held[lookup_entry])
   else $error("read lookup of entry %0d transferred while an eviction holds it", lookup_entry);
 
+  // Hold neither WrBacks nor evictions, so that the WrBack register never carries a held entry
+  hold_no_wrback :
+  assert property ((evict_held & (entry_free | entry_wrback | entry_evict)) == '0)
+  else $error("free, WrBack or eviction entries %h held by an eviction",
+              evict_held & (entry_free | entry_wrback | entry_evict));
+
   lookup_drop_held :
   assert property ((lookup_drop & ~evict_held) == '0)
   else $error("entries %h dropped from the read lookup register without a hold",
