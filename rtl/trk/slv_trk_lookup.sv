@@ -84,7 +84,7 @@ module slv_trk_lookup
 
   // Refill a register in the cycle its lookup transfers or is dropped
   assign wrback_open_l = !wrback_loading_r && (!wrback_valid_l || wrback_fire_l);
-  assign read_open_l = !read_loading_r && (!read_valid_l || read_send_l);
+  assign read_open_l   = !read_loading_r && (!read_valid_l || read_send_l);
 
   // Pick a waiting WrBack or eviction
   logic [ENTRIES-1:0] wrback_request_p;
