@@ -179,24 +179,6 @@ Failing tests
        ``make test``. The fault lies in how the port-reset pass learns that
        the host has no request left, because a request that is granted but
        not yet allocated in the tracker is not counted.
-   * - ``edge_sf_overflow_reduced_s3``
-     - A read can reach the filter while an eviction of its line holds it.
-       The read lookup register of ``slv_trk_lookup`` keeps a read once it is
-       loaded and presents it when ``sf_trk_read_ready`` is high, without
-       looking at ``evict_held``. In pipeline 0, host 0's RdNC of line
-       0x107b8 (entry 0x0e) is loaded at time 3,231,095, while no eviction
-       names the line. Host 0's RdE of line 0x109f8 then misses in a full set
-       and evicts 0x107b8, which the filter still records as shared by
-       host 0, and the eviction entry holds entry 0x0e from time 3,231,145.
-       The eviction looks up first and refills the way with 0x109f8, and the
-       RdNC transfers at time 3,231,205, in the cycle of the eviction's
-       outcome. Host 0 takes the eviction's BIInv at time 3,231,235
-       (cycle 323,123) with its RdNC in the filter, and
-       ``biinv_not_requester`` stops the run. Host 0 had dropped its clean
-       copy, so no data is wrong here. If another host had owned the victim,
-       the RdNC could read memory before that host's WrBack, which breaks the
-       rule that a request waits for an eviction of its line. Seeds 1, 2 and
-       4 to 10 of the same test pass.
 
 Missed targets
 --------------

@@ -1326,8 +1326,7 @@ error records by host and tag.
        checker, the tracker entry checker among them. The filter must evict
        at least once. Seed 1 gives 27,688 evictions in the reduced build and
        30,892 at full size (``make test``).
-     - ``edge_sf_overflow`` and ``_reduced`` pass, ``_reduced_s3`` fails (see
-       Known issues)
+     - passes
    * - ``edge_slot_pool_full_reduced``
      - Host 0 sends 40 RdNC to lines of one pipeline and holds DRS ready
        low, so that reads back from memory keep their slots and fill the shared

@@ -171,9 +171,7 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   whose rounds carry too few transactions at a 250-cycle latency, private
   delivery beside coherent hits in both pipelines, and two port resets after
   which the snoop filter still names the reset host (a one-cycle link reset
-  request, and a reset requested one cycle after an RdS), and one seed of
-  the filter overflow test, in which a read already in the tracker's lookup
-  register reaches the filter while an eviction of its line holds it.
+  request, and a reset requested one cycle after an RdS).
 - `make ci` took 1,402 s on eight cores in its last clean-checkout run,
   within the half hour aimed at, but earlier runs took up to 2,166 s. The
   tests and proofs lanes set the time, and their length follows the
