@@ -471,6 +471,9 @@ still to come.
    * - ``coherent_evict_emptied_way``
      - A WrBack empties a way marked for eviction (case S2)
      - passes
+   * - ``coherent_evict_held_read``, ``_reduced``
+     - An RdS and an RdNC wait for a table entry when a miss evicts their line, whose owner writes it back late
+     - passes
    * - ``coherent_bi_port_reset``
      - A back-invalidate sent to a host whose port is in reset
      - passes

@@ -1,5 +1,72 @@
 // Top-level tests of filter evictions, the back-invalidate table, port resets and flushes
 
+// Tracker-to-filter port of each pipeline, logged by slv_tb_lookup_monitor while enabled is set
+class slv_tb_filter_trace;
+  typedef enum int {
+    OFFER,
+    TRANSFER,
+    RESULT,
+    EVICT_ENTRY,
+    BI_DONE,
+    READ_READY
+  } kind_e;
+
+  typedef struct {
+    longint cycle;
+    kind_e kind;
+    int entry;
+    int host;
+    op_e op;
+    longint line;
+    sf_outcome_e outcome;
+  } item_t;
+
+  static bit enabled;
+  static item_t items[2][$];
+  static bit ready_known[2];
+  static bit ready_value[2];
+
+  static function void keep(int pipe, item_t item);
+    bit repeated;
+    repeated = item.kind == OFFER && items[pipe].size() > 0 && items[pipe][$].kind == OFFER
+               && items[pipe][$].entry == item.entry && items[pipe][$].cycle == item.cycle - 1;
+    items[pipe].push_back(item);
+    if (verbose && !repeated)
+      $display("cycle %0d: filter %0d: %0s entry 0x%0h host %0d %0s line 0x%0h%0s", item.cycle, pipe,
+               item.kind.name(), item.entry, item.host, item.op.name(), item.line,
+               (item.kind == RESULT) ? {" ", item.outcome.name()} : "");
+  endfunction
+
+  static function void add(int pipe, longint cycle, kind_e kind, int entry);
+    keep(pipe, '{cycle: cycle, kind: kind, entry: entry, host: 0, op: OP_BAD, line: 0,
+                 outcome: SF_PROCEED});
+  endfunction
+
+  static function void lookup(int pipe, longint cycle, bit transfer, sf_lookup_t lookup);
+    keep(pipe, '{cycle: cycle, kind: transfer ? TRANSFER : OFFER, entry: int'(lookup.entry),
+                 host: int'(lookup.host), op: lookup.op, line: longint'(lookup.dpa_line),
+                 outcome: SF_PROCEED});
+  endfunction
+
+  static function void result(int pipe, longint cycle, sf_result_t result);
+    keep(pipe, '{cycle: cycle, kind: RESULT, entry: int'(result.entry), host: 0, op: OP_BAD,
+                 line: longint'(result.victim_line), outcome: result.outcome});
+  endfunction
+
+  // Read ready, logged when it changes; the entry field holds the new value
+  static function void read_ready(int pipe, longint cycle, bit value);
+    if (ready_known[pipe] && ready_value[pipe] == value) return;
+    ready_known[pipe] = 1'b1;
+    ready_value[pipe] = value;
+    add(pipe, cycle, READ_READY, int'(value));
+  endfunction
+
+  static function void clear();
+    foreach (items[pipe]) items[pipe].delete();
+    ready_known = '{1'b0, 1'b0};
+  endfunction
+endclass
+
 class slv_tb_filter_tests extends slv_tb_coherent_tests;
 
   function new(virtual slv_tb_ctrl_if vif, int num_hosts, int num_mports, int block_shift);
@@ -14,6 +81,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       "coherent_evict_same_hash": test_coherent_evict_same_hash();
       "coherent_evict_older_read": test_coherent_evict_older(1'b0);
       "coherent_evict_emptied_way": test_coherent_evict_older(1'b1);
+      "coherent_evict_held_read": test_coherent_evict_held_read();
       "coherent_bi_port_reset": test_coherent_bi_port_reset();
       "coherent_port_reset_64": test_coherent_port_reset_64();
       "coherent_port_reset_pulse": test_coherent_port_reset_pulse();
@@ -424,6 +492,289 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       if (round == 5) for (int index = 0; index < 9; index++) read_current(follower, index, offset);
     end
     wait_quiet(20_000, "read-back");
+    record_cache_counts();
+    check_logs();
+  endtask
+
+  // Victim line of the first eviction outcome of a pipeline since the trace was cleared
+  function longint first_victim(int pipe);
+    foreach (slv_tb_filter_trace::items[pipe][i]) begin
+      slv_tb_filter_trace::item_t item;
+      item = slv_tb_filter_trace::items[pipe][i];
+      if (item.kind == slv_tb_filter_trace::RESULT && item.outcome == SF_EVICT) return item.line;
+    end
+    return -1;
+  endfunction
+
+  // Whether read ready stayed low from the first cycle to the last
+  function bit ready_low(int pipe, longint first, longint last);
+    bit value;
+    bit known;
+    known = 1'b0;
+    value = 1'b1;
+    foreach (slv_tb_filter_trace::items[pipe][i]) begin
+      slv_tb_filter_trace::item_t item;
+      item = slv_tb_filter_trace::items[pipe][i];
+      if (item.kind != slv_tb_filter_trace::READ_READY || item.cycle > last) continue;
+      if (item.cycle <= first) begin
+        known = 1'b1;
+        value = item.entry[0];
+      end else if (item.entry[0]) begin
+        return 1'b0;
+      end
+    end
+    return known && !value;
+  endfunction
+
+  // The miss in the full set must evict the read's line while the read waits for a table entry
+  // at the port, and the read's next lookup must follow the eviction's back-invalidate. The
+  // read counts as waiting from the cycle in which it would have transferred with an entry free,
+  // which is its REQ transfer plus the miss's own latency from REQ to lookup.
+  function void check_held_read(int pipe, slv_model_txn miss, slv_model_txn read, longint miss_line,
+                                longint line, string name);
+    slv_tb_filter_trace::item_t items[$];
+    op_e op;
+    longint miss_cycle;
+    longint evict_cycle;
+    longint due_cycle;
+    longint early_transfer;
+    longint report_cycle;
+    longint lookup_cycle;
+    longint done_cycle;
+    longint transfer_cycle;
+    int miss_entry;
+    int order;
+    int evictions;
+    int reports;
+    int entry;
+    items = slv_tb_filter_trace::items[pipe];
+    op = (read.opcode == REQ_RDS) ? OP_RDS : OP_RDNC;
+    miss_cycle = -1;
+    evict_cycle = -1;
+    early_transfer = -1;
+    report_cycle = -1;
+    lookup_cycle = -1;
+    done_cycle = -1;
+    transfer_cycle = -1;
+    miss_entry = -1;
+    order = -1;
+    evictions = 0;
+    reports = 0;
+    entry = -1;
+
+    // The miss, its eviction outcome and the eviction entry reported for it
+    foreach (items[i]) begin
+      if (miss_cycle < 0 && items[i].kind == slv_tb_filter_trace::TRANSFER
+          && items[i].host == miss.host && items[i].op == OP_RDE && items[i].line == miss_line) begin
+        miss_cycle = items[i].cycle;
+        miss_entry = items[i].entry;
+      end
+      if (items[i].kind != slv_tb_filter_trace::RESULT || items[i].outcome != SF_EVICT) continue;
+      if (evict_cycle < 0 && items[i].entry == miss_entry && items[i].line == line) begin
+        evict_cycle = items[i].cycle;
+        order = evictions;
+      end
+      evictions++;
+    end
+    if (evict_cycle < 0) begin
+      model.error($sformatf("%0s round: the miss of line 0x%0h (lookup at cycle %0d) got no SF_EVICT naming line 0x%0h in pipeline %0d, so the case did not arise",
+                            name, miss_line, miss_cycle, line, pipe));
+      return;
+    end
+    model.bump("evictions seen");
+    foreach (items[i]) begin
+      if (items[i].kind != slv_tb_filter_trace::EVICT_ENTRY) continue;
+      if (reports == order) begin
+        entry = items[i].entry;
+        report_cycle = items[i].cycle;
+      end
+      reports++;
+    end
+    if (entry < 0) begin
+      model.error($sformatf("%0s round: the tracker reported no eviction entry for the SF_EVICT of line 0x%0h at cycle %0d",
+                            name, line, evict_cycle));
+      return;
+    end
+
+    // The eviction's own lookup, and the end of its back-invalidate
+    foreach (items[i]) begin
+      if (items[i].cycle < report_cycle) continue;
+      if (lookup_cycle < 0 && items[i].kind == slv_tb_filter_trace::TRANSFER
+          && items[i].op == OP_EVICT && items[i].entry == entry)
+        lookup_cycle = items[i].cycle;
+      if (done_cycle < 0 && items[i].kind == slv_tb_filter_trace::BI_DONE && items[i].entry == entry)
+        done_cycle = items[i].cycle;
+    end
+    if (lookup_cycle < 0 || done_cycle < 0 || done_cycle < lookup_cycle) begin
+      model.error($sformatf("%0s round: eviction entry 0x%0h of line 0x%0h has lookup cycle %0d and back-invalidate done cycle %0d",
+                            name, entry, line, lookup_cycle, done_cycle));
+      return;
+    end
+
+    // The read's lookups before and after the eviction outcome
+    foreach (items[i]) begin
+      if (items[i].kind != slv_tb_filter_trace::TRANSFER || items[i].host != read.host
+          || items[i].op != op || items[i].line != line)
+        continue;
+      if (items[i].cycle <= evict_cycle && early_transfer < 0) early_transfer = items[i].cycle;
+      if (items[i].cycle > evict_cycle && transfer_cycle < 0) transfer_cycle = items[i].cycle;
+    end
+    due_cycle = longint'(read.issue_cycle) + miss_cycle - longint'(miss.issue_cycle);
+    $display("cycle %0d: %0s round in pipeline %0d: REQs of the miss and the read at cycles %0d and %0d, miss looks up at cycle %0d, read due at cycle %0d, SF_EVICT of line 0x%0h at cycle %0d, eviction entry 0x%0h looks up at cycle %0d, its back-invalidate done at cycle %0d, the read looks up at cycle %0d",
+             cycle, name, pipe, miss.issue_cycle, read.issue_cycle, miss_cycle, due_cycle, line,
+             evict_cycle, entry, lookup_cycle, done_cycle, transfer_cycle);
+
+    // The case arose only if the read waited for an entry when the eviction came
+    if (early_transfer >= 0 || due_cycle > evict_cycle || !ready_low(pipe, due_cycle, evict_cycle)) begin
+      model.error($sformatf("%0s round: the read of line 0x%0h was not waiting for a table entry when its line was evicted at cycle %0d (due at cycle %0d, read ready low throughout: %0d, lookup at cycle %0d), so the case did not arise",
+                            name, line, evict_cycle, due_cycle, ready_low(pipe, due_cycle, evict_cycle),
+                            early_transfer));
+      return;
+    end
+    model.bump("held reads checked");
+    if (transfer_cycle < 0)
+      model.error($sformatf("%0s round: the read of line 0x%0h never looked up after the eviction of its line",
+                            name, line));
+    else if (transfer_cycle <= done_cycle)
+      model.error($sformatf("%0s round: the read of line 0x%0h looked up at cycle %0d, before the back-invalidate of its line's eviction (SF_EVICT at cycle %0d) was done at cycle %0d",
+                            name, line, transfer_cycle, evict_cycle, done_cycle));
+  endfunction
+
+  // A read waits in the tracker's read lookup register for a table entry when a miss in a full
+  // set evicts its line. The owner answers the victim's BIInv late, after a forced WrBack.
+  task test_coherent_evict_held_read();
+    longint set_offsets[2];
+    bit set_used[longint];
+    int owner;
+    int reader;
+    int entries;
+    int set_bits;
+    required = '{"coherent fills checked", "coherent RdNC data checked", "BISNP checked",
+                 "back-invalidates answered", "write-backs accepted", "forced write-backs",
+                 "evictions seen", "held reads checked", "directed checks"};
+    min_transactions = 30;
+
+    // Table entries and set index bits of a filter half in the small builds
+    entries = (num_hosts >= 8) ? 16 : 4;
+    set_bits = (num_hosts >= 8) ? 10 : 6;
+    setup_coherent(12, 8'b0000_0011, 1'b0);
+    owner = 0;
+    reader = 1;
+    host_ctl[reader].quiet();
+    set_offsets = '{40, 41};
+    foreach (set_offsets[i]) set_used[set_offsets[i] & ((longint'(1) << set_bits) - 1)] = 1'b1;
+
+    for (int round = 0; round < 2; round++) begin
+      slv_model_txn txn;
+      slv_model_txn holds[$];
+      slv_model_txn miss;
+      slv_model_txn read;
+      slv_line_t expected;
+      longint hold_offsets[$];
+      longint offset;
+      longint victim_line;
+      longint seen_line;
+      longint started;
+      int opcode;
+      int pipe;
+      int pointer;
+      int victim;
+      int prior;
+      string name;
+      opcode = (round == 0) ? REQ_RDS : REQ_RDNC;
+      name = (round == 0) ? "RdS" : "RdNC";
+      offset = set_offsets[round];
+      pipe = pipe_of(offset);
+
+      // Fill the set one line at a time, so way w holds the owner's modified line of block w
+      for (int index = 0; index < 8; index++) own_modified(owner, index, offset);
+
+      // Find the victim pointer with a ninth line, which evicts the way at the pointer
+      slv_tb_filter_trace::clear();
+      slv_tb_filter_trace::enabled = 1'b1;
+      take(reader, 8, offset, REQ_RDE, txn);
+      wait_quiet(10_000, "eviction at the victim pointer");
+      seen_line = first_victim(pipe);
+      pointer = -1;
+      for (int index = 0; index < 8; index++)
+        if (shared_device_line(index, offset) == seen_line) pointer = index;
+      if (pointer < 0)
+        fail_now($sformatf("%0s round: the ninth line of set %0d evicted line 0x%0h, not a line of the set",
+                           name, offset, seen_line));
+      victim = (pointer + 1) % 8;
+      victim_line = shared_device_line(victim, offset);
+      $display("cycle %0d: %0s round: the ninth line evicted way %0d, so the next miss evicts line 0x%0h",
+               cycle, name, pointer, victim_line);
+
+      // Clean lines of other sets of the half, owned by the owner
+      for (longint candidate = 100; hold_offsets.size() < entries - 1; candidate++) begin
+        longint set;
+        set = candidate & ((longint'(1) << set_bits) - 1);
+        if (pipe_of(candidate) != pipe || set_used.exists(set)) continue;
+        set_used[set] = 1'b1;
+        hold_offsets.push_back(candidate);
+      end
+      foreach (hold_offsets[i])
+        holds.push_back(caches[owner].request(shared_line(owner, 10 + round, hold_offsets[i]), REQ_RDE));
+      wait_all(holds, 20_000);
+      holds.delete();
+
+      // Hold every table entry but one with RdEs whose BIInvs the owner does not answer yet
+      caches[owner].hold_acks = 1'b1;
+      caches[owner].hold_wrbacks = 1'b1;
+      prior = caches[owner].snoops_seen;
+      foreach (hold_offsets[i])
+        holds.push_back(caches[reader].request(shared_line(reader, 10 + round, hold_offsets[i]), REQ_RDE));
+      started = cycle;
+      while (caches[owner].snoops_seen - prior < entries - 1) begin
+        @(posedge vif.clk);
+        if (cycle - started > 5_000)
+          fail_now($sformatf("%0s round: the owner received %0d of %0d BIInvs", name,
+                             caches[owner].snoops_seen - prior, entries - 1));
+      end
+      repeat (20) @(posedge vif.clk);
+      $display("cycle %0d: %0s round: %0d table entries of pipeline %0d wait for the owner", cycle,
+               name, entries - 1, pipe);
+
+      // The miss takes the last entry and evicts, and the read of its victim follows it
+      expected = current_value(victim, offset);
+      prior = snoops_at(owner, victim, offset);
+      slv_tb_filter_trace::clear();
+      miss = caches[reader].request(shared_line(reader, 9, offset), REQ_RDE);
+      read = caches[reader].request(shared_line(reader, victim, offset), opcode);
+      started = cycle;
+      while (first_victim(pipe) < 0) begin
+        @(posedge vif.clk);
+        if (cycle - started > 5_000) fail_now($sformatf("%0s round: the miss in the full set did not evict", name));
+      end
+      if (first_victim(pipe) != victim_line)
+        fail_now($sformatf("%0s round: the miss evicted line 0x%0h, not line 0x%0h, so the case did not arise",
+                           name, first_victim(pipe), victim_line));
+      while (snoops_at(owner, victim, offset) == prior) begin
+        @(posedge vif.clk);
+        if (cycle - started > 5_000) fail_now($sformatf("%0s round: the eviction sent the owner no BIInv", name));
+      end
+
+      // Free the other entries, and let the victim's WrBack and BIAck wait long enough for a
+      // read of memory
+      caches[owner].release_acks();
+      repeat (2_000) @(posedge vif.clk);
+      caches[owner].hold_wrbacks = 1'b0;
+      wait_all(holds, 40_000);
+      wait_txn(miss, 40_000);
+      wait_txn(read, 40_000);
+      wait_quiet(20_000, "held read");
+      slv_tb_filter_trace::enabled = 1'b0;
+      expect_data(read, expected, $sformatf("%0s of an evicted line written back late", name));
+      check_held_read(pipe, miss, read, shared_device_line(9, offset), victim_line, name);
+      $display("cycle %0d: %0s round at line offset %0d done", cycle, name, offset);
+    end
+
+    // One response for every request
+    model.bump("directed checks");
+    if (model.counted("responses") != sum_hosts("sent"))
+      model.error($sformatf("%0d responses to %0d requests", model.counted("responses"),
+                            sum_hosts("sent")));
     record_cache_counts();
     check_logs();
   endtask

@@ -14,7 +14,12 @@ module slv_tb_lookup_monitor
     input logic       sf_trk_read_ready,
     input logic       sf_trk_wrback_ready,
     input logic       sf_trk_result_valid,
-    input sf_result_t sf_trk_result
+    input sf_result_t sf_trk_result,
+
+    input logic                 trk_sf_evict_valid,
+    input logic [TRK_IDX_W-1:0] trk_sf_evict_entry,
+    input logic                 sf_trk_bi_done_valid,
+    input logic [TRK_IDX_W-1:0] sf_trk_bi_done_entry
 );
 
   bit rds_pending[1<<TRK_IDX_W];
@@ -55,6 +60,20 @@ module slv_tb_lookup_monitor
 
       // Count read slots that the tracker left unused
       if (in_window && sf_trk_read_ready && !transfer) slv_tb_lookup_counts::unused[PIPE]++;
+
+      // Log the port while a test asks for it
+      if (slv_tb_filter_trace::enabled) begin
+        slv_tb_filter_trace::read_ready(PIPE, cycle, sf_trk_read_ready);
+        if (trk_sf_lookup_valid)
+          slv_tb_filter_trace::lookup(PIPE, cycle, transfer, trk_sf_lookup);
+        if (sf_trk_result_valid) slv_tb_filter_trace::result(PIPE, cycle, sf_trk_result);
+        if (trk_sf_evict_valid)
+          slv_tb_filter_trace::add(PIPE, cycle, slv_tb_filter_trace::EVICT_ENTRY,
+                                   int'(trk_sf_evict_entry));
+        if (sf_trk_bi_done_valid)
+          slv_tb_filter_trace::add(PIPE, cycle, slv_tb_filter_trace::BI_DONE,
+                                   int'(sf_trk_bi_done_entry));
+      end
     end
   end
 
@@ -63,12 +82,16 @@ endmodule
 bind slv_sf slv_tb_lookup_monitor #(
     .PIPE(PIPE)
 ) u_slv_tb_lookup_monitor (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .trk_sf_lookup_valid(trk_sf_lookup_valid),
-    .trk_sf_lookup      (trk_sf_lookup),
-    .sf_trk_read_ready  (sf_trk_read_ready),
-    .sf_trk_wrback_ready(sf_trk_wrback_ready),
-    .sf_trk_result_valid(sf_trk_result_valid),
-    .sf_trk_result      (sf_trk_result)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .trk_sf_lookup_valid (trk_sf_lookup_valid),
+    .trk_sf_lookup       (trk_sf_lookup),
+    .sf_trk_read_ready   (sf_trk_read_ready),
+    .sf_trk_wrback_ready (sf_trk_wrback_ready),
+    .sf_trk_result_valid (sf_trk_result_valid),
+    .sf_trk_result       (sf_trk_result),
+    .trk_sf_evict_valid  (trk_sf_evict_valid),
+    .trk_sf_evict_entry  (trk_sf_evict_entry),
+    .sf_trk_bi_done_valid(sf_trk_bi_done_valid),
+    .sf_trk_bi_done_entry(sf_trk_bi_done_entry)
 );
