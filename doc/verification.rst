@@ -1327,8 +1327,8 @@ error records by host and tag.
        330,000 cycles).
      - Every response and line against the reference model, and every bound
        checker, the tracker entry checker among them. The filter must evict
-       at least once. Seed 1 gives 27,688 evictions in the reduced build and
-       30,892 at full size (``make test``).
+       at least once. Seed 1 gives 27,894 evictions in the reduced build and
+       30,800 at full size (``make test``).
      - passes
    * - ``edge_slot_pool_full_reduced``
      - Host 0 sends 40 RdNC to lines of one pipeline and holds DRS ready
