@@ -596,6 +596,84 @@ module slv_trk_formal
     end
   end
 
+  // Keep the entries held by each eviction
+  // An SF_EVICT holds every coherent read of its victim's hash that has not passed the filter,
+  // other than its requester, and every one allocated while the eviction lives. The hold starts
+  // two cycles after the outcome, because the tracker registers the outcome and then the hold,
+  // and ends in the cycle after the eviction's sf_trk_bi_done.
+  logic [EVICT_RESERVE-1:0]              hold_due_q;
+  logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_hold_q;
+  logic [EVICT_RESERVE-1:0]              record_release;
+  logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_match;
+  logic [EVICT_RESERVE-1:0][ENTRIES-1:0] record_alloc;
+  logic [      ENTRIES-1:0]              alloc_hit;
+  logic [      ENTRIES-1:0]              read_passed;
+  logic [      ENTRIES-1:0]              held;
+
+  assign read_passed = shadow_cleared_q | bi_wait_q;
+
+  always_comb begin
+    held = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      alloc_hit[entry] = alloc_fire && (alloc_entry == LOCAL_W'(entry));
+    end
+    for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+      record_release[record] = ((record_state_q[record] == RECORD_EXECUTED) ||
+                                execute_here[record]) && bi_done_hit[record_evict_q[record]];
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        record_match[record][entry] = shadow_valid_q[entry] && shadow_coherent_read_q[entry] &&
+            !read_passed[entry] && (record_requester_q[record] != LOCAL_W'(entry)) &&
+            (shadow_key_q[entry] == {1'b1, hash_of_line(record_line_q[record])});
+        record_alloc[record][entry] = alloc_hit[entry] && request_coherent_read &&
+            (request_key == {1'b1, hash_of_line(record_line_q[record])}) &&
+            (record_state_q[record] != RECORD_FREE) && !record_release[record];
+      end
+      held |= record_hold_q[record];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_due_q <= '0;
+      record_hold_q <= '0;
+    end else begin
+      hold_due_q <= open_here;
+      for (int unsigned record = 0; record < EVICT_RESERVE; record++) begin
+        if (record_release[record]) begin
+          record_hold_q[record] <= '0;
+        end else begin
+          record_hold_q[record] <= (record_hold_q[record] & ~alloc_hit) | record_alloc[record] |
+              (record_match[record] & {ENTRIES{hold_due_q[record]}});
+        end
+      end
+    end
+  end
+
+  // Mark a held read in the read lookup register until it transfers
+  logic [ENTRIES-1:0] read_register;
+  logic [ENTRIES-1:0] register_held_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      read_register[entry] = u_trk.u_lookup.read_valid_l &&
+          (u_trk.u_lookup.read_lookup_l.entry[LOCAL_W-1:0] == LOCAL_W'(entry));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      register_held_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (alloc_hit[entry] || (lookup_fire && (lookup_entry == LOCAL_W'(entry)))) begin
+          register_held_q[entry] <= 1'b0;
+        end else if (held[entry] && read_register[entry]) begin
+          register_held_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Constrain the environment
   logic tag_in_use;
 
@@ -797,6 +875,13 @@ module slv_trk_formal
     end
   end
 
+  // Transfer a read only for an entry that no eviction holds
+  always_comb begin
+    if (rst_n && lookup_fire && lookup_read) begin
+      assert (!held[lookup_entry]);
+    end
+  end
+
   // Take an eviction entry in the cycle after each SF_EVICT and report it in the next
   always_comb begin
     if (rst_n) begin
@@ -835,6 +920,7 @@ module slv_trk_formal
       cover (lane_shared);
       cover (alloc_fire && (lane_queued != '0) && (shadow_key_q[0] == request_key) &&
              lane_queued[0]);
+      cover (lookup_fire && lookup_read && register_held_q[lookup_entry] && !held[lookup_entry]);
     end
   end
 
