@@ -649,9 +649,10 @@ module slv_trk_formal
     end
   end
 
-  // Mark a held read in the read lookup register until it transfers
+  // Mark a held read in the read lookup register, and one that left it untransferred
   logic [ENTRIES-1:0] read_register;
   logic [ENTRIES-1:0] register_held_q;
+  logic [ENTRIES-1:0] register_left_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -663,12 +664,19 @@ module slv_trk_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       register_held_q <= '0;
+      register_left_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (alloc_hit[entry] || (lookup_fire && (lookup_entry == LOCAL_W'(entry)))) begin
           register_held_q[entry] <= 1'b0;
-        end else if (held[entry] && read_register[entry]) begin
-          register_held_q[entry] <= 1'b1;
+          register_left_q[entry] <= 1'b0;
+        end else begin
+          if (held[entry] && read_register[entry]) begin
+            register_held_q[entry] <= 1'b1;
+          end
+          if (register_held_q[entry] && !read_register[entry]) begin
+            register_left_q[entry] <= 1'b1;
+          end
         end
       end
     end
@@ -921,6 +929,7 @@ module slv_trk_formal
       cover (alloc_fire && (lane_queued != '0) && (shadow_key_q[0] == request_key) &&
              lane_queued[0]);
       cover (lookup_fire && lookup_read && register_held_q[lookup_entry] && !held[lookup_entry]);
+      cover (lookup_fire && lookup_read && register_left_q[lookup_entry] && !held[lookup_entry]);
     end
   end
 
