@@ -133,7 +133,8 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
        and, for a request, its host. An eviction looks up only once reported,
        with its
        victim line. Each ``SF_EVICT`` takes a free entry in the next cycle,
-       which is reported to the filter in the cycle after, in order
+       which is reported to the filter in the cycle after, in order. A read
+       lookup transfers only for an entry that no live eviction holds
      - ``slv_trk``
      - as above
      - abc bmc3
