@@ -731,6 +731,14 @@ statement is reached.
    * - ``slv_trk_order``
      - The NDR of a refused WrBack is taken
      - 7
+   * - ``slv_trk_order``
+     - A read held in the read lookup register transfers after its
+       eviction's ``sf_trk_bi_done``
+     - 9
+   * - ``slv_trk_order``
+     - A held read dropped from the read lookup register transfers after its
+       eviction's ``sf_trk_bi_done``
+     - 11
    * - ``slv_dbuf_slots``
      - All four slots allocated and one released
      - 5
@@ -932,8 +940,8 @@ Tracker (``formal/slv_trk_formal.sv``):
   filter reports it a cycle later at the earliest, so the same-cycle case is
   explored beyond what the filter does.
 * The rule that a WrBack makes the unissued entries of its line wait for it
-  is not proved, nor that an eviction holds the older entries of its victim
-  that had not passed the filter.
+  is not proved. Of an eviction's hold, the proof covers only coherent reads
+  and their lookups, so it does not show that a held entry never issues.
 * One memory port is used. The depth is 12 cycles.
 
 Data buffer (``formal/slv_dbuf_formal.sv``):

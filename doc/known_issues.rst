@@ -337,17 +337,19 @@ Weaknesses found by reading
        ``private_accept``).
    * - ``slv_trk``
      - The order proof's filter stand-in gives every outcome the filter
-       allows, but the proof does not check that an eviction holds the older
-       entries of its victim's hash that had not passed the filter, and it
-       proves no progress, so an entry left waiting after ``SF_RETRY``, or
+       allows, but the proof checks an eviction's hold of the entries of its
+       victim's hash only for the lookups of coherent reads, not for issue,
+       and it proves no progress, so an entry left waiting after ``SF_RETRY``, or
        one whose predecessor's wake went to another entry, would not fail
        it. Only the testbench watchdogs catch a request that is never
        released. EVICT_RESERVE is 1 in the proof, so two live evictions are
        not explored there.
    * - ``slv_trk``
      - The filter's ready reaches the payload RAM's read arbiter and address
-       through the lookup register's refill in the same cycle. This path is
-       timed only before placement and without wires (``make synth``).
+       through the lookup register's refill in the same cycle, and the read
+       register's entry selects its hold bit out of 128 to gate
+       ``trk_sf_lookup_valid``. These paths are timed only before placement
+       and without wires (``make synth``).
    * - ``slv_trk``
      - No unit test sends two reads and two WrBacks of one line at proof
        size, because ``trk_proof_wrback_pair`` cannot (see Failing tests).
