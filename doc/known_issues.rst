@@ -198,10 +198,11 @@ Missed targets
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
      - Missed after two attempts, and met since. The last clean-checkout run
-       took 1,402 s of wall clock and 8,339 s of CPU time, with the proofs
-       at 1,339 s. Earlier runs took from 1,337 s to 2,166 s of wall
-       clock, because the proofs' time follows the machine's load, so a
-       loaded machine can still take the run past half an hour.
+       took 1,702 s of wall clock and 8,467 s of CPU time, with the proofs
+       at 1,410 s, while a layout and a synthesis run shared the machine.
+       Earlier runs took from 1,188 s to 2,166 s of wall clock, because
+       the proofs' time follows the machine's load, so a loaded machine can
+       still take the run past half an hour.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
        at 450 MHz at the slow corner and hold at the fast corner
        (``make pnr``)

@@ -1736,10 +1736,9 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 352 tests of
-``dv/tests.list``. The 16 known issues failed as listed. Every test left its
-data file except ``edge_sf_overflow_reduced_s3``, which a bound assertion
-stops, and the data of the other 15 known issues is included.
+a clean checkout of this revision's RTL and testbench, over the 356 tests of
+``dv/tests.list``. The 15 known issues failed as listed. Every test left its
+data file, and the data of the known issues is included.
 
 .. list-table::
    :header-rows: 1
@@ -1765,7 +1764,7 @@ stops, and the data of the other 15 known issues is included.
      - 97.7% (88)
      - 0
    * - trk
-     - 99.7% (654)
+     - 99.7% (659)
      - 100.0% (200)
      - 0
    * - sf
