@@ -633,6 +633,18 @@ Weaknesses found by reading
        been steady for 32 cycles or more. The QoS checker's
        ``load_class_from_occupancy``, bound in every top-level run, catches
        it.
+   * - Top-level and unit checks
+     - The held-read rows (``coherent_evict_held_read``, ``_reduced``,
+       ``trk_full_held_read`` and ``trk_proof_held_read``) raise an
+       eviction's hold only while the filter's read ready is low, so their
+       own checks miss a read register that sees the hold a cycle late and
+       lets a read transfer in the cycle the hold and the ready rise
+       together. The tracker checker's ``lookup_read_unheld`` and the
+       tracker proof catch it. The top-level rows take only the first
+       lookup of the held read after its eviction, so a second, stale lookup
+       of it passes their checks, which the unit rows and
+       ``lookup_drop_in_place`` catch. No top-level row drops a read while
+       a WrBack waits in its register, which only the unit rows test.
    * - Coverage
      - ``make coverage`` merges the data of every test of the list, the
        known issues included. It matches cover point bins by name and sums
