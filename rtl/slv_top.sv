@@ -204,6 +204,7 @@ module slv_top
   logic       [NUM_HOSTS-1:0][TAG_W-1:0]       hport_sf_birsp_tag;
   logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   sf_hport_busy_by_pipe;
   logic       [NUM_HOSTS-1:0]                  sf_hport_busy;
+  logic       [NUM_HOSTS-1:0]                  hport_sf_host_busy;
   logic       [NUM_PIPES-1:0][NUM_HOSTS-1:0]   hport_trk_drs_take;
   logic       [NUM_HOSTS-1:0][SLOT_IDX_W-1:0]  hport_trk_drs_slot;
   logic                                        dcm_sf_flush_valid;
@@ -338,6 +339,7 @@ module slv_top
         .trk_hport_busy        (trk_hport_busy[host]),
         .dbuf_hport_busy       (dbuf_hport_busy[host]),
         .sf_hport_busy         (sf_hport_busy[host]),
+        .hport_sf_host_busy    (hport_sf_host_busy[host]),
         .qos_hport_load_class  (qos_hport_load_class),
         .hport_csr_event_valid (hport_csr_event_valid[host]),
         .hport_csr_event       (hport_csr_event[host]),
@@ -474,7 +476,7 @@ module slv_top
         .hport_sf_birsp_tag   (hport_sf_birsp_tag),
         .csr_sf_range         (csr_dec_range),
         .hport_sf_reset_active(hport_reset_active),
-        .trk_sf_host_busy     (trk_hport_busy),
+        .hport_sf_host_busy   (hport_sf_host_busy),
         .sf_hport_busy        (sf_hport_busy_by_pipe[pipe]),
         .dcm_sf_flush_valid   (dcm_sf_flush_valid),
         .dcm_sf_flush_block   (dcm_sf_flush_block),

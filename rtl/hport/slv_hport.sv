@@ -84,6 +84,7 @@ module slv_hport
     input logic trk_hport_busy,
     input logic dbuf_hport_busy,
     input logic sf_hport_busy,
+    output logic hport_sf_host_busy,
 
     input logic [LOAD_CLASS_W-1:0] qos_hport_load_class,
 
@@ -218,6 +219,9 @@ module slv_hport
       grant_drain_q <= grant_any ? GRANT_DRAIN_W'(GRANT_DRAIN_CYCLES) : grant_drain_q - 1'b1;
     end
   end
+
+  // Keep the filter's reset pass back while a request of the host can still reach the filter
+  assign hport_sf_host_busy = trk_hport_busy || (grant_drain_q != '0);
 
   // Open the port after initialisation and outside a port reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -44,7 +44,7 @@ module slv_sf
 
     // Port reset walk
     input  logic [NUM_HOSTS-1:0] hport_sf_reset_active,
-    input  logic [NUM_HOSTS-1:0] trk_sf_host_busy,
+    input  logic [NUM_HOSTS-1:0] hport_sf_host_busy,
     output logic [NUM_HOSTS-1:0] sf_hport_busy,
 
     // Block flush
@@ -136,7 +136,7 @@ module slv_sf
       .walk_init_set            (walk_init_set),
       .sf_init_done             (sf_init_done),
       .hport_sf_reset_active    (hport_sf_reset_active),
-      .trk_sf_host_busy         (trk_sf_host_busy),
+      .hport_sf_host_busy       (hport_sf_host_busy),
       .sf_hport_busy            (sf_hport_busy),
       .dcm_sf_flush_valid       (dcm_sf_flush_valid),
       .dcm_sf_flush_block       (dcm_sf_flush_block),

@@ -17,7 +17,7 @@ module slv_sf_walk
 
     // Port reset
     input  logic [NUM_HOSTS-1:0] hport_sf_reset_active,
-    input  logic [NUM_HOSTS-1:0] trk_sf_host_busy,
+    input  logic [NUM_HOSTS-1:0] hport_sf_host_busy,
     output logic [NUM_HOSTS-1:0] sf_hport_busy,
 
     // Block flush
@@ -88,11 +88,14 @@ module slv_sf_walk
   logic reset_request_s0;
   logic reset_grant_s0;
 
+  // Hold the port in reset from its first cycle until the host's pass has ended
+  // Busy follows reset active without a register, because the walk sees a reset only a cycle
+  // later and a one-cycle reset of an idle port would otherwise end before the walk knew of it.
   always_comb begin
     for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
       host_join[host] = (host_state_q[host] == HOST_WAIT) && hport_sf_reset_active[host]
-          && !trk_sf_host_busy[host];
-      sf_hport_busy[host] = (host_state_q[host] == HOST_WAIT) || (host_state_q[host] == HOST_WALK);
+          && !hport_sf_host_busy[host];
+      sf_hport_busy[host] = hport_sf_reset_active[host] && (host_state_q[host] != HOST_CLEAN);
     end
   end
 
@@ -113,9 +116,7 @@ module slv_sf_walk
             end
           end
           HOST_WAIT: begin
-            if (!hport_sf_reset_active[host]) begin
-              host_state_q[host] <= HOST_IDLE;
-            end else if (pass_start && host_join[host]) begin
+            if (pass_start && host_join[host]) begin
               host_state_q[host] <= HOST_WALK;
             end
           end
