@@ -2028,9 +2028,14 @@ After reset each half writes zeros to every set, one per cycle, and raises
 ``sf_init_done``. No lookup is accepted before then.
 
 The port-reset walker removes hosts whose port is in reset. ``sf_hport_busy``
-of a host rises in the cycle after its ``hport_sf_reset_active`` rises. The
-host joins a pass once ``trk_sf_host_busy`` shows that its last tracker entry
-has retired, and hosts that are ready together share one pass. A pass sends
+of a host is asserted from the first cycle of its port reset until its pass
+has ended. It follows ``hport_sf_reset_active`` without a register, because
+the walker's state moves a cycle later and a reset of one cycle would
+otherwise end unseen. The host joins a pass once ``hport_sf_host_busy`` is
+low. The port keeps it high while the host has a tracker entry and for 8
+cycles after the port's last grant, so a request granted before the reset
+has added its host to the filter before the pass starts. Hosts that are
+ready together share one pass. A pass sends
 one operation per set through the set pipeline. It clears the hosts from every
 sharer mask, clears the owned flag of a way left without holders and empties
 such a way unless it is marked. It sends no back-invalidate. ``sf_hport_busy``
