@@ -333,11 +333,11 @@ module slv_sf_chk
     else $error("BIAck tag %0d from host %0d not pending", hport_sf_birsp_tag[host], host);
 
     busy_follows_reset :
-    assert property ($rose(hport_sf_reset_active[host]) |=> sf_hport_busy[host])
+    assert property ($rose(hport_sf_reset_active[host]) |-> sf_hport_busy[host])
     else $error("host %0d not busy in the filter after its reset started", host);
 
     busy_only_in_reset :
-    assert property (sf_hport_busy[host] |-> $past(hport_sf_reset_active[host]))
+    assert property (sf_hport_busy[host] |-> hport_sf_reset_active[host])
     else $error("host %0d busy in the filter outside a reset", host);
   end
 
