@@ -7,8 +7,10 @@ owner sets at a small size. A seventh proves the round-robin bound that
 ``slv_rr_bound_chk`` checks in simulation, and an eighth proves that the
 index-only find-first and round-robin picks equal their full forms. A ninth
 proves that the snoop filter's flush walker never reports a flush done while a
-set still waits for a revisit. Each unit is proved alone inside a harness
-(``formal/slv_<unit>_formal.sv``) that drives its inputs freely under the
+set still waits for a revisit, and that its reset pass holds a host port in
+reset until every set has been cleared of the host. Each unit is proved alone
+inside a harness (``formal/slv_<unit>_formal.sv``) that drives its inputs
+freely under the
 assumptions listed below, keeps shadow state built from the unit's ports, and
 states each property as an immediate assertion of one expression. Yosys reads
 the sources with ``read_slang``, which accepts no implication or sequence
@@ -176,6 +178,30 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - none
      - PASS
      - about 1 s for each task
+   * - ``sf_hport_busy`` of a host is asserted in the first cycle of its
+       ``hport_sf_reset_active`` and in every later cycle of the reset until
+       the host's pass has ended. A reset operation carries only hosts whose
+       reset is active and whose ``hport_sf_host_busy`` is low
+     - ``slv_sf_walk``
+     - SETS 4 and NUM_HOSTS 2 (``reset``), SETS 8 and NUM_HOSTS 8
+       (``reset_sets8``), host ports as described under `Assumptions and
+       what is not covered`_
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - 1 s for ``reset``, 125 s for ``reset_sets8``
+   * - When ``sf_hport_busy`` of a host falls during its reset, a reset
+       operation that carries the host has been granted on every set since
+       the host's ``hport_sf_host_busy`` was last high, and
+       ``lookup_reset_busy`` is low
+     - ``slv_sf_walk``
+     - as above
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - same tasks
    * - A requester of ``slv_rr_arb``, whose pointer moves past every
        winner, is passed over at most N - 1 times before its own grant,
        counting the grants to others in cycles where it asks
@@ -243,7 +269,7 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - bounded
      - 20
      - PASS
-     - 72 s
+     - 76 s
    * - While no back-invalidate of a line is waiting, a host that owns the
        line is its only holder
      - ``slv_sf``
@@ -304,7 +330,7 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - bounded
      - 24
      - PASS
-     - 34 s
+     - 39 s
    * - The two owner-set properties above, in the ``move`` task
      - as above
      - as above, with one ADD and one MOVE and every input but host 1's
@@ -415,25 +441,25 @@ run ended within them.
      - cover
      - PASS
      - 60 s
-     - 86 s
+     - 67 s
      - 180 s
    * - ``slv_sf_inclusion``
      - narrow
      - PASS
-     - 34 s
-     - 49 s
+     - 39 s
+     - 56 s
      - 120 s
    * - ``slv_sf_inclusion``
      - narrow_cover
      - PASS
-     - 33 s
-     - 46 s
+     - 31 s
+     - 41 s
      - 120 s
    * - ``slv_sf_inclusion``
      - prove
      - PASS
-     - 72 s
-     - 104 s
+     - 76 s
+     - 81 s
      - 240 s
    * - ``slv_owner``
      - cover
@@ -462,8 +488,8 @@ run ended within them.
    * - ``slv_sf_walk``
      - cover
      - PASS
-     - 1 s
      - 2 s
+     - 3 s
      - 120 s
    * - ``slv_sf_walk``
      - prove
@@ -471,6 +497,24 @@ run ended within them.
      - 1 s
      - 1 s
      - 120 s
+   * - ``slv_sf_walk``
+     - reset
+     - PASS
+     - 1 s
+     - 2 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - reset_cover
+     - PASS
+     - 3 s
+     - 4 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - reset_sets8
+     - PASS
+     - 125 s
+     - 130 s
+     - 720 s
    * - ``slv_sf_walk``
      - sets8
      - PASS
@@ -489,13 +533,19 @@ The ``slv_qos_progress`` rows are not from that run either. They come from
 the run of its five tasks alone that is given at the end of this section,
 after the harness took the host minimums.
 
-The ``slv_sf_walk`` rows are not from that run. They come from a later run of
-its three tasks alone, with ``scripts/run_formal.py --form ci --jobs 2 --only
-slv_sf_walk``, which is the command that
-``make formal-ci FORMAL_JOBS=2 FORMAL_TASKS=slv_sf_walk`` runs, at a load
-average of about 6. The script rounds to whole seconds, and the three tasks
-took 3 s of CPU time and 3 s of wall clock together. Their limits are the
-120 s minimum.
+The ``slv_sf_inclusion`` and ``slv_sf_walk`` rows are not from that run
+either. They come from a later run of their ten tasks alone, with
+``scripts/run_formal.py --form ci --jobs 2 --only
+slv_sf_walk,slv_sf_inclusion``, which is the command that ``make formal-ci
+FORMAL_JOBS=2 FORMAL_TASKS=slv_sf_walk,slv_sf_inclusion`` runs, in its own
+build folder, at a load average of 12 to 15. The ten tasks took 338 s of CPU
+time and 194 s of wall clock together. The script rounds to whole seconds.
+The limits of the ``slv_sf_inclusion`` tasks are unchanged, and the CPU time
+of each was at most a third of its limit. ``reset_sets8`` is the only walker
+task above the 120 s minimum. Like every ``abc pdr`` task its time follows the
+machine's load. Two further runs of it alone with ``sby``, at a load average
+of 11 to 17, took 211 s and 222 s of CPU time and 264 s and 233 s of wall
+clock, so its limit of 720 s is about three times the slower run.
 
 Every task passed. The run took 2,660 s of wall clock and 3,487 s of CPU time
 in all, of which the tracker and owner-set ``prove`` tasks took 2,562 s. The
@@ -865,6 +915,29 @@ statement is reached.
    * - ``slv_sf_walk``
      - A flush is done after two neighbouring sets were pending at once
      - 23
+   * - ``slv_sf_walk`` (``reset_cover``)
+     - A host waits 3 or more cycles of its reset for its
+       ``hport_sf_host_busy`` to fall, and its port is then released
+     - 17
+   * - ``slv_sf_walk`` (``reset_cover``)
+     - Two hosts that share one pass see ``sf_hport_busy`` fall in the same
+       cycle
+     - 17
+   * - ``slv_sf_walk`` (``reset_cover``)
+     - A reset of an idle port, begun after the sets are cleared, that the
+       port ends in the cycle after ``sf_hport_busy`` falls, as it does for a
+       one-cycle reset request. Reset active is high for 14 cycles in the
+       trace
+     - 20
+
+The ``reset_cover`` task also reaches the five flush cover points of the
+walker's ``cover`` task, at the same steps. In the trace of the short reset,
+the host joins a pass in the second cycle of reset active, the pass is
+granted its 4 sets in every other cycle from the third, and ``sf_hport_busy``
+falls 5 cycles after the last grant, once the last reset operation has left
+s3. No lookup takes a slot from the pass. A cover run of a copy of the
+harness (not kept) found no such reset of 13 cycles or fewer within 40 steps,
+so 14 cycles is the shortest at 4 sets within that bound.
 
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
@@ -987,7 +1060,9 @@ WrBack.
 
 * ``NUM_PIPES`` is 1, so the pipeline bit of entries and tags is always zero.
   Port reset and block flush are never requested, so the walkers are not
-  covered here. The flush walker has its own proof, described below.
+  covered here. ``hport_sf_host_busy`` follows the harness's tracker entries
+  alone, because the harness has no grant stage. The flush walker has its own
+  proof, described below.
 * Three lines of set 0 are used, two in one DPA block and one in the next,
   with fixed tags. Each host maps both blocks through its own range at a
   host-specific HPA, and also has an enabled range to another DPA block and
@@ -1067,18 +1142,65 @@ The environment is constrained as follows.
   The flush request can therefore fall before the flush is done, which
   ``slv_dcm`` never does.
 * Port resets are free as well. ``hport_sf_reset_active`` and
-  ``trk_sf_host_busy`` of every host change in any cycle, so reset passes
-  start, take slots ahead of the flush and end at any time.
+  ``hport_sf_host_busy`` of every host change in any cycle, so reset passes
+  start, take slots ahead of the flush and end at any time. The reset tasks
+  below hold them to the host port's rules.
 * No fairness is assumed, and progress is not proved. A flush that never ends
-  does not fail the proof. The proof also does not show that the first pass
-  visits every set, that operations carry the right block and hosts, or that
-  reset passes and the clear after reset are correct. Those walkers only
-  share the port with the flush here.
+  does not fail the proof. The flush proof also does not show that the first
+  pass visits every set, that flush operations carry the right block, or that
+  the clear after reset is correct.
 
 The ``prove`` task uses 4 sets and 2 hosts, and the ``sets8`` task 8 sets and
 8 hosts. The cover task uses the sizes of ``prove`` with ``smtbmc yices`` to
 a depth of 24. A flush cannot start before the 4 sets are cleared, so the
 first flush grant comes at step 6 at the earliest.
+
+The ``reset``, ``reset_sets8`` and ``reset_cover`` tasks read the same harness
+with ``SLV_SF_WALK_FORMAL_PORT`` defined, at the sizes of ``prove``, ``sets8``
+and ``cover``. The define adds the port-reset properties and drives each
+host's ``hport_sf_reset_active`` and ``hport_sf_host_busy`` as a host port
+does. In the RTL, a port holds ``hport_sf_host_busy`` high while the host has
+a request in the tracker and for GRANT_DRAIN_CYCLES (8) cycles after each REQ
+or RWD grant, so a granted request counts before it reaches the tracker. The
+harness does not model that. It assumes only the port's rules:
+
+* Reset active is low in the reset cycle of the harness.
+* A host's reset active falls only in a cycle after one in which
+  ``sf_hport_busy`` of the host was low.
+* While reset active stays high, ``hport_sf_host_busy`` never rises, because
+  a port grants nothing in reset and its work in flight only drains. It may
+  rise in the first cycle of reset active, for a request granted in the cycle
+  of the reset request.
+* Apart from these rules both signals are free, and the rest of the
+  environment is that of the flush proof.
+
+For each host the harness keeps one bit per set, built from the walker's
+outputs and the harness's inputs only. A bit is set in the cycle after a
+reset operation that carries the host is granted on its set (``walk_hosts_s0``
+bit set, ``walk_flush_s0`` low, ``lookup_walk_grant_s0`` high). Every bit is
+cleared in the cycle after one in which the host's reset active is low or its
+``hport_sf_host_busy`` is high, and a grant in such a cycle does not count.
+The host's pass has ended once every bit is set while ``lookup_reset_busy`` is
+low, and counts as ended until reset active falls. The tasks assert that:
+
+* ``sf_hport_busy`` is high in the first cycle of reset active, and in every
+  cycle of reset active before the host's pass has ended.
+* In a cycle where ``sf_hport_busy`` falls while reset active is high, every
+  bit of the host is set and ``lookup_reset_busy`` is low.
+* A granted reset operation carries only hosts whose reset active is high and
+  whose ``hport_sf_host_busy`` is low.
+
+The reset tasks do not show the following.
+
+* That a port meets the rules above. In particular, that 8 cycles are enough
+  for a granted request to reach the tracker's busy flag, and that the flag
+  stays high until the request can no longer add the host to a line, are not
+  proved here.
+* That a reset operation removes the host from the lines of its set.
+  ``lookup_reset_busy`` comes from the harness's pipeline model, and
+  ``slv_sf_lookup`` and the table are not included.
+* Progress. A pass that never ends keeps the port in reset without failing
+  the proof.
 
 Owner sets (``formal/slv_owner_formal.sv``):
 
@@ -1234,6 +1356,12 @@ was made by the name, message and signals of each assertion.
    * - ``slv_sf_formal.sv``
      - The walkers stay idle (``sf_hport_busy`` low)
      - holds only in the harness, which requests no port reset or flush
+   * - ``slv_sf_walk_formal.sv``
+     - The port-reset properties of the ``reset`` tasks: busy until the
+       host's pass has ended, every set cleared and no reset operation in
+       the pipeline when busy falls, and reset operations only for hosts in
+       reset whose ``hport_sf_host_busy`` is low
+     - not written yet
    * - ``slv_sf_inclusion_chk.sv``
      - ``owner_alone`` and the three grant checks
      - written as immediate assertions in the checker's clocked block, not
@@ -1360,6 +1488,39 @@ can fail. The RTL in ``rtl/`` was not changed.
      - ``slv_sf_walk``: ``flush_settled`` ignores ``lookup_flush_busy``
      - FAIL at step 31, the flush is done while a flush operation is still
        in the pipeline, and its report comes too late
+   * - ``slv_sf_walk`` reset
+     - ``slv_sf_walk`` as it was before busy followed reset active, with
+       only its host busy input renamed: busy comes from the state alone
+       (``HOST_WAIT`` or ``HOST_WALK``), and a reset that falls in
+       ``HOST_WAIT`` returns to ``HOST_IDLE``
+     - FAIL at step 1, ``sf_hport_busy`` is low in the first cycle of reset
+       active
+   * - ``slv_sf_walk`` reset_sets8
+     - as above
+     - FAIL at step 1, as above
+   * - ``slv_sf_walk`` reset
+     - ``slv_sf_walk``: a host joins a pass while its ``hport_sf_host_busy``
+       is high
+     - FAIL at step 6, a reset operation carries a host whose busy is high
+   * - ``slv_sf_walk`` reset_sets8
+     - as above
+     - FAIL at step 10, as above
+   * - ``slv_sf_walk`` reset
+     - ``slv_sf_walk``: the pass ends once its last set is offered, before
+       that set is granted
+     - FAIL at step 15, ``sf_hport_busy`` falls while set 3 has had no
+       reset operation
+   * - ``slv_sf_walk`` reset_sets8
+     - as above
+     - FAIL at step 30, as above with a set left out
+   * - ``slv_sf_walk`` reset
+     - ``slv_sf_walk``: the pass ends without waiting for
+       ``lookup_reset_busy``
+     - FAIL at step 14, ``sf_hport_busy`` falls while a reset operation is
+       still in the pipeline
+   * - ``slv_sf_walk`` reset_sets8
+     - as above
+     - FAIL at step 27, as above
 
 The snoop filter fault sits at the unit's ports rather than in a copy of the
 RTL. The walker faults were run with ``sby`` directly on a copy of the tree
@@ -1367,3 +1528,13 @@ that held the faulty ``slv_sf_walk.sv``. ``abc pdr`` does not look for the
 shortest trace. A BMC run (``smtbmc yices``) of the ``prove`` task against the
 walker before ``flush_revisit`` fails at step 21. The filter's ``narrow`` task and the owner-set ``move`` task have not
 been run against a fault.
+
+Every walker fault is a deliberate test bug, made only in such a copy. The
+two faults that end a pass early also fail the assertions at the fall of
+``sf_hport_busy``, in the same step. The other two were run again against
+copies of the harness (not kept) with fewer assertions. With the assertion on
+the hosts of a reset operation removed, the fault that joins a busy host
+fails at step 18, when busy falls with no set cleared. With the two busy
+assertions removed as well, the walker before busy followed reset active
+fails at step 3. There a reset of one cycle is released at once, and a second reset
+sees ``sf_hport_busy`` fall in its first cycle.

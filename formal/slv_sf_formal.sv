@@ -141,7 +141,7 @@ module slv_sf_formal
   logic       [NUM_HOSTS-1:0]            hport_sf_bisnp_take;
   logic       [NUM_HOSTS-1:0]            hport_sf_birsp_valid;
   logic       [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag;
-  logic       [NUM_HOSTS-1:0]            trk_sf_host_busy;
+  logic       [NUM_HOSTS-1:0]            hport_sf_host_busy;
   logic       [NUM_HOSTS-1:0]            sf_hport_busy;
   logic                                  sf_dcm_flush_done;
   logic                                  sf_init_done;
@@ -176,7 +176,7 @@ module slv_sf_formal
       .hport_sf_birsp_tag   (hport_sf_birsp_tag),
       .csr_sf_range         (csr_sf_range),
       .hport_sf_reset_active('0),
-      .trk_sf_host_busy     (trk_sf_host_busy),
+      .hport_sf_host_busy   (hport_sf_host_busy),
       .sf_hport_busy        (sf_hport_busy),
       .dcm_sf_flush_valid   (1'b0),
       .dcm_sf_flush_block   ('0),
@@ -407,11 +407,12 @@ module slv_sf_formal
   assign hport_sf_bisnp_take = bisnp_take;
 
   // Report a host busy while it has a request in the tracker
+  // The harness has no grant stage, so no granted request waits outside the tracker.
   always_comb begin
-    trk_sf_host_busy = '0;
+    hport_sf_host_busy = '0;
     for (int unsigned entry = 0; entry < TRK_ENTRIES; entry++) begin
       if (entry_valid_q[entry] && (entry_kind_q[entry] != KIND_EVICT)) begin
-        trk_sf_host_busy[entry_host_q[entry]] = 1'b1;
+        hport_sf_host_busy[entry_host_q[entry]] = 1'b1;
       end
     end
   end

@@ -9,9 +9,9 @@ module slv_sf_walk_formal
 ) (
     input logic clk,
 
-    // Host ports and tracker
+    // Host ports
     input logic [NUM_HOSTS-1:0] hport_sf_reset_active,
-    input logic [NUM_HOSTS-1:0] trk_sf_host_busy,
+    input logic [NUM_HOSTS-1:0] hport_sf_host_busy,
 
     // Block flush command
     input logic                   dcm_sf_flush_valid,
@@ -63,7 +63,7 @@ module slv_sf_walk_formal
       .walk_init_set            (walk_init_set),
       .sf_init_done             (sf_init_done),
       .hport_sf_reset_active    (hport_sf_reset_active),
-      .trk_sf_host_busy         (trk_sf_host_busy),
+      .hport_sf_host_busy       (hport_sf_host_busy),
       .sf_hport_busy            (sf_hport_busy),
       .dcm_sf_flush_valid       (dcm_sf_flush_valid),
       .dcm_sf_flush_block       (dcm_sf_flush_block),
@@ -191,5 +191,149 @@ module slv_sf_walk_formal
       cover (sf_dcm_flush_done && revisit_seen_q && (sf_hport_busy != '0));
     end
   end
+
+`ifdef SLV_SF_WALK_FORMAL_PORT
+  // Drive port resets as a host port does
+  // A port lowers reset active only in the cycle after it saw the filter's busy low, and grants
+  // nothing while in reset. A request granted just before the reset can still raise its busy in
+  // the first cycle of reset active.
+  logic [NUM_HOSTS-1:0] reset_active_q;
+  logic [NUM_HOSTS-1:0] host_busy_q;
+  logic [NUM_HOSTS-1:0] walk_busy_q;
+
+  always_ff @(posedge clk) begin
+    reset_active_q <= rst_n ? hport_sf_reset_active : '0;
+    host_busy_q    <= hport_sf_host_busy;
+    walk_busy_q    <= sf_hport_busy;
+  end
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (hport_sf_reset_active == '0);
+    end else begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (reset_active_q[host] && !hport_sf_reset_active[host]) begin
+          assume (!walk_busy_q[host]);
+        end
+        if (reset_active_q[host] && hport_sf_reset_active[host]) begin
+          assume (!hport_sf_host_busy[host] || host_busy_q[host]);
+        end
+      end
+    end
+  end
+
+  // Record the sets cleared for each host in its reset
+  // A set counts once a reset operation that carries the host is granted on it, in a cycle of the
+  // reset after the host's busy was last high.
+  logic                           reset_grant_s0;
+  logic [     SETS-1:0]           reset_grant_hit;
+  logic [NUM_HOSTS-1:0][SETS-1:0] cleared_q;
+  logic [NUM_HOSTS-1:0]           cleared_all;
+  logic [NUM_HOSTS-1:0]           pass_ended;
+  logic [NUM_HOSTS-1:0]           ended_q;
+  logic [NUM_HOSTS-1:0]           walk_fell;
+
+  assign reset_grant_s0 = lookup_walk_grant_s0 && !walk_flush_s0;
+
+  always_comb begin
+    for (int unsigned set = 0; set < SETS; set++) begin
+      reset_grant_hit[set] = reset_grant_s0 && (walk_set_s0 == SET_W'(set));
+    end
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      cleared_all[host] = &cleared_q[host];
+      pass_ended[host] = ended_q[host] || (cleared_all[host] && !lookup_reset_busy);
+      walk_fell[host] = hport_sf_reset_active[host] && walk_busy_q[host] && !sf_hport_busy[host];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_q <= '0;
+      ended_q   <= '0;
+    end else begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (!hport_sf_reset_active[host] || hport_sf_host_busy[host]) begin
+          cleared_q[host] <= '0;
+          ended_q[host]   <= 1'b0;
+        end else begin
+          if (walk_hosts_s0[host]) begin
+            cleared_q[host] <= cleared_q[host] | reset_grant_hit;
+          end
+          ended_q[host] <= pass_ended[host];
+        end
+      end
+    end
+  end
+
+  // Hold each port in reset until its pass has ended, and clear only hosts that wait for it
+  always_comb begin
+    if (rst_n) begin
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (hport_sf_reset_active[host] && !reset_active_q[host]) begin
+          assert (sf_hport_busy[host]);
+        end
+        if (hport_sf_reset_active[host] && !pass_ended[host]) begin
+          assert (sf_hport_busy[host]);
+        end
+        if (walk_fell[host]) begin
+          assert (cleared_all[host]);
+          assert (!lookup_reset_busy);
+        end
+        if (reset_grant_s0 && walk_hosts_s0[host]) begin
+          assert (hport_sf_reset_active[host] && !hport_sf_host_busy[host]);
+        end
+      end
+    end
+  end
+
+  // Track the reset cases to reach
+  logic [NUM_HOSTS-1:0]      walk_fell_q;
+  logic [NUM_HOSTS-1:0]      after_init_q;
+  logic [NUM_HOSTS-1:0][1:0] host_busy_cycles_q;
+  logic [NUM_HOSTS-1:0]      reset_fell;
+  logic [NUM_HOSTS-1:0]      short_reset;
+  logic [NUM_HOSTS-1:0]      busy_reset;
+  logic                      shared_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_fell_q        <= '0;
+      after_init_q       <= '0;
+      host_busy_cycles_q <= '0;
+      shared_seen_q      <= 1'b0;
+    end else begin
+      walk_fell_q <= walk_fell;
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (!hport_sf_reset_active[host]) begin
+          after_init_q[host] <= sf_init_done;
+          host_busy_cycles_q[host] <= '0;
+        end else if (hport_sf_host_busy[host] && (host_busy_cycles_q[host] != 2'd3)) begin
+          host_busy_cycles_q[host] <= host_busy_cycles_q[host] + 2'd1;
+        end
+      end
+      if (reset_grant_s0 && ((walk_hosts_s0 & (walk_hosts_s0 - 1'b1)) != '0)) begin
+        shared_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      reset_fell[host] = reset_active_q[host] && !hport_sf_reset_active[host];
+      short_reset[host] = reset_fell[host] && walk_fell_q[host] && ended_q[host]
+          && after_init_q[host] && (host_busy_cycles_q[host] == '0);
+      busy_reset[host] = walk_fell[host] && (host_busy_cycles_q[host] == 2'd3);
+    end
+  end
+
+  // Reach a shortest reset, a reset that waits for its host and a shared pass
+  always_comb begin
+    if (rst_n) begin
+      cover (short_reset != '0);
+      cover (busy_reset != '0);
+      cover (shared_seen_q && ((walk_fell & (walk_fell - 1'b1)) != '0));
+    end
+  end
+`endif
 
 endmodule
