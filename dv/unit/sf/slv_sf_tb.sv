@@ -136,7 +136,7 @@ module slv_sf_tb
   logic [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag;
   range_t [NUM_HOSTS-1:0][RANGES_PER_HOST-1:0] csr_sf_range;
   logic [NUM_HOSTS-1:0] hport_sf_reset_active;
-  logic [NUM_HOSTS-1:0] trk_sf_host_busy;
+  logic [NUM_HOSTS-1:0] hport_sf_host_busy;
   logic [NUM_HOSTS-1:0] sf_hport_busy;
   logic dcm_sf_flush_valid;
   logic [BLOCK_IDX_W-1:0] dcm_sf_flush_block;
@@ -177,7 +177,7 @@ module slv_sf_tb
       .hport_sf_birsp_tag   (hport_sf_birsp_tag),
       .csr_sf_range         (csr_sf_range),
       .hport_sf_reset_active(hport_sf_reset_active),
-      .trk_sf_host_busy     (trk_sf_host_busy),
+      .hport_sf_host_busy   (hport_sf_host_busy),
       .sf_hport_busy        (sf_hport_busy),
       .dcm_sf_flush_valid   (dcm_sf_flush_valid),
       .dcm_sf_flush_block   (dcm_sf_flush_block),
@@ -218,7 +218,14 @@ module slv_sf_tb
   bit walk_end_pending[NUM_HOSTS];
   longint walk_end_cycle[NUM_HOSTS];
   longint reset_rise_cycle[NUM_HOSTS];
+  longint release_after[NUM_HOSTS];
+  int release_spread;
   bit busy_fell[NUM_HOSTS];
+  bit busy_at_rise[NUM_HOSTS];
+  bit walk_late[NUM_HOSTS];
+  int pass_sets_seen[NUM_HOSTS];
+  longint pass_first_grant[NUM_HOSTS];
+  longint pass_set_cycle[NUM_HOSTS][SETS];
   logic [NUM_HOSTS-1:0] reset_prev;
   logic [NUM_HOSTS-1:0] busy_prev;
   int walks_done;
@@ -706,6 +713,7 @@ module slv_sf_tb
     observe_bisnp();
     observe_birsp();
     if (sf_trk_bi_done_valid) observe_bi_done();
+    observe_pass();
     observe_walkers();
     observe_flush();
     if (walk_watch) observe_walk();
@@ -1011,47 +1019,85 @@ module slv_sf_tb
     if (req.op == OP_EVICT) retire(req);
   endtask
 
+  // Sets of each host's reset pass, which may start only after the host released the filter
+  task automatic observe_pass();
+    int set;
+    if (!u_sf.lookup_walk_grant_s0 || u_sf.walk_flush_s0) return;
+    set = int'(u_sf.walk_set_s0);
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (!u_sf.walk_hosts_s0[host]) continue;
+      if (!hport_sf_reset_active[host] || !walk_opened[host] || (cycle <= walk_open_cycle[host]) ||
+          busy_fell[host]) begin
+        fail($sformatf(
+             "reset pass of host %0d granted set %0d while hport_sf_host_busy[%0d] held it back",
+             host,
+             set,
+             host
+             ));
+        continue;
+      end
+      if (pass_first_grant[host] < 0) pass_first_grant[host] = cycle;
+      if (pass_set_cycle[host][set] < walk_open_cycle[host]) pass_sets_seen[host]++;
+      pass_set_cycle[host][set] = cycle;
+    end
+  endtask
+
   task automatic observe_walkers();
     for (int host = 0; host < NUM_HOSTS; host++) begin
       bit active;
       bit busy;
       active = hport_sf_reset_active[host];
       busy   = sf_hport_busy[host];
+
+      // Busy from the first cycle of a reset
       if (active && !reset_prev[host]) begin
         reset_rise_cycle[host] = cycle;
         busy_fell[host] = 1'b0;
+        busy_at_rise[host] = busy;
+        if (!busy) begin
+          fail($sformatf("sf_hport_busy[%0d] low in the first cycle of its port reset", host));
+        end
       end
-      if (active && (cycle > reset_rise_cycle[host])) begin
-        if (!busy && busy_prev[host]) begin
-          if (!walk_opened[host] || (cycle <= walk_open_cycle[host])) begin
-            fail($sformatf("sf_hport_busy[%0d] fell before the tracker released the host", host));
+
+      // Pass done, once per reset
+      if (active && !busy && !busy_fell[host]) begin
+        if (!walk_opened[host] || (cycle <= walk_open_cycle[host])) begin
+          fail($sformatf("sf_hport_busy[%0d] fell before hport_sf_host_busy released the host",
+                         host));
+          // Remove the host from the model anyway, because the reset ends now
+          if (!walk_opened[host]) begin
+            walk_opened[host] = 1'b1;
+            walk_open_cycle[host] = cycle;
+            model.walk_begin(host);
           end
-          busy_fell[host] = 1'b1;
-          walk_end_pending[host] = 1'b1;
-          walk_end_cycle[host] = cycle;
-          walks_done++;
-          last_progress = cycle;
-        end else if (!busy && !busy_fell[host]) begin
+        end else if (pass_sets_seen[host] != SETS) begin
           fail($sformatf(
-               "sf_hport_busy[%0d] low %0d cycles after reset_active rose",
+               "sf_hport_busy[%0d] fell after its reset pass granted %0d of %0d sets",
                host,
-               cycle - reset_rise_cycle[host]
+               pass_sets_seen[host],
+               SETS
                ));
-          busy_fell[host] = 1'b1;
-        end else if (busy && busy_fell[host]) begin
-          fail($sformatf("sf_hport_busy[%0d] rose again during one port reset", host));
-          busy_fell[host] = 1'b0;
         end
-        if (busy && walk_opened[host] && (cycle > walk_open_cycle[host] + WALK_BOUND)) begin
-          fail($sformatf(
-               "port-reset walk of host %0d not done %0d cycles after the tracker released it",
-               host,
-               WALK_BOUND
-               ));
-          walk_open_cycle[host] = cycle;
-        end
+        busy_fell[host] = 1'b1;
+        walk_end_pending[host] = 1'b1;
+        walk_end_cycle[host] = cycle;
+        walks_done++;
+        last_progress = cycle;
+      end else if (active && busy && busy_fell[host]) begin
+        fail($sformatf("sf_hport_busy[%0d] rose again during one port reset", host));
+        busy_fell[host] = 1'b0;
       end
-      if (!active && !reset_prev[host] && busy) begin
+
+      if (busy && walk_opened[host] && !walk_late[host] &&
+          (cycle > walk_open_cycle[host] + WALK_BOUND)) begin
+        fail($sformatf(
+             "port-reset walk of host %0d not done %0d cycles after the host released it",
+             host,
+             WALK_BOUND
+             ));
+        walk_late[host] = 1'b1;
+      end
+      if (busy && !active) begin
         fail($sformatf("sf_hport_busy[%0d] high without a port reset", host));
       end
     end
@@ -1157,7 +1203,7 @@ module slv_sf_tb
     hport_sf_birsp_valid <= '0;
     hport_sf_birsp_tag <= '0;
     hport_sf_reset_active <= '0;
-    trk_sf_host_busy <= '0;
+    hport_sf_host_busy <= '0;
     dcm_sf_flush_valid <= 1'b0;
     dcm_sf_flush_block <= '0;
     take_enable <= '0;
@@ -1186,13 +1232,18 @@ module slv_sf_tb
     end
   endtask
 
+  // Host port model: reset active and the host's hold on the filter's pass
+  // Reset active falls in the first cycle the filter allows, the one after sf_hport_busy was low,
+  // so that the filter alone must keep the port in reset until the host is removed.
   task automatic drive_reset_and_busy();
     logic [NUM_HOSTS-1:0] busy;
     for (int host = 0; host < NUM_HOSTS; host++) begin
       int count;
+      bit active;
+      active = hport_sf_reset_active[host];
 
-      // Start or end a port reset
-      if (reset_req[host] && !hport_sf_reset_active[host]) begin
+      // Start a port reset
+      if (reset_req[host] && !active) begin
         longint dropped[$];
         host_epoch[host]++;
         foreach (cache[key]) if (int'(key & 15) == host) dropped.push_back(key);
@@ -1204,30 +1255,38 @@ module slv_sf_tb
           end
         end
         walk_opened[host] = 1'b0;
-      end
-      hport_sf_reset_active[host] <= reset_req[host];
+        release_after[host] = cycle + draw(release_spread + 1);
+        active = 1'b1;
 
+      // End it after a cycle with the filter done
+      end else if (active && !reset_req[host] && !busy_prev[host]) begin
+        active = 1'b0;
+      end
+      hport_sf_reset_active[host] <= active;
+
+      // Requests of the host that can still reach the filter
       count = 0;
       foreach (alive[index])
       if ((alive[index].host == host) && (alive[index].op != OP_EVICT)) count++;
       foreach (alloc_queue[index]) if (alloc_queue[index].host == host) count++;
       busy[host] = count != 0;
 
-      // Release the walk only with no read between the filter port and the model
-      if (reset_req[host] && hport_sf_reset_active[host] && !walk_opened[host]) begin
-        if ((count == 0) && !read_in_flight()) begin
+      // Release the pass only with no read between the filter port and the model
+      if (active && !walk_opened[host]) begin
+        if ((count == 0) && !read_in_flight() && (cycle >= release_after[host])) begin
           walk_opened[host] = 1'b1;
           walk_open_cycle[host] = cycle + 1;
           model.walk_begin(host);
           block_reads_now = 1'b1;
+          walk_late[host] = 1'b0;
+          pass_sets_seen[host] = 0;
+          pass_first_grant[host] = -1;
         end else begin
           busy[host] = 1'b1;
         end
-      end else if (reset_req[host] && !hport_sf_reset_active[host]) begin
-        busy[host] = 1'b1;
       end
     end
-    trk_sf_host_busy <= busy;
+    hport_sf_host_busy <= busy;
   endtask
 
   task automatic drive_traffic();
@@ -1593,12 +1652,17 @@ module slv_sf_tb
              flush_groups.size());
   endtask
 
-  task automatic port_reset(int host, input int hold_cycles = 0);
+  // Port reset from a request held until the pass is done, or from a one-cycle request
+  task automatic port_reset(int host, input int hold_cycles = 0, input bit pulse = 1'b0);
     longint start;
-    $display("[%0d] port reset of host %0d", cycle, host);
+    $display("[%0d] port reset of host %0d%s", cycle, host, pulse ? ", one-cycle request" : "");
     busy_fell[host] = 1'b0;
     reset_req[host] = 1'b1;
     start = cycle;
+    if (pulse) begin
+      tick();
+      reset_req[host] = 1'b0;
+    end
     while (!busy_fell[host]) begin
       tick();
       if (cycle - start > WALK_BOUND + FLUSH_BOUND) begin
@@ -1607,10 +1671,24 @@ module slv_sf_tb
         break;
       end
     end
-    ticks(hold_cycles + 1 + draw(5));
-    reset_req[host] = 1'b0;
+    if (!pulse) begin
+      ticks(hold_cycles + 1 + draw(5));
+      reset_req[host] = 1'b0;
+    end
+    wait_reset_end(host, start);
     ticks(3);
     $display("[%0d] port reset of host %0d done", cycle, host);
+  endtask
+
+  // Wait for reset active to fall
+  task automatic wait_reset_end(int host, longint start);
+    while (hport_sf_reset_active[host]) begin
+      tick();
+      if (cycle - start > WALK_BOUND + FLUSH_BOUND) begin
+        fail($sformatf("reset active of host %0d never fell", host));
+        break;
+      end
+    end
   endtask
 
   // Lines used by random traffic
@@ -1665,6 +1743,10 @@ module slv_sf_tb
       walk_opened[host] = 1'b0;
       walk_end_pending[host] = 1'b0;
       busy_fell[host] = 1'b0;
+      walk_late[host] = 1'b0;
+      pass_sets_seen[host] = 0;
+      pass_first_grant[host] = -1;
+      for (int set = 0; set < SETS; set++) pass_set_cycle[host][set] = -1;
     end
     reset_prev = '0;
     busy_prev = '0;
@@ -2604,7 +2686,7 @@ module slv_sf_tb
       tick();
       if ((resets > 0) && (requests_issued >= next_reset) && (NUM_HOSTS > 1)) begin
         next_reset += reset_every;
-        port_reset(draw(NUM_HOSTS), draw(50));
+        port_reset(draw(NUM_HOSTS), draw(50), chance(50));
       end
       if ((flushes > 0) && (requests_issued >= next_flush)) begin
         next_flush += flush_every;
@@ -2671,6 +2753,7 @@ module slv_sf_tb
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     ack_max = 12;
+    release_spread = 8;
     take_rate = 70;
     idle_rate = 10;
     foreign_rate = 20;
