@@ -28,6 +28,7 @@ bind slv_sf slv_sf_chk #(
     .hport_sf_birsp_valid         (hport_sf_birsp_valid),
     .hport_sf_birsp_tag           (hport_sf_birsp_tag),
     .hport_sf_reset_active        (hport_sf_reset_active),
+    .hport_sf_host_busy           (hport_sf_host_busy),
     .sf_hport_busy                (sf_hport_busy),
     .dcm_sf_flush_valid           (dcm_sf_flush_valid),
     .sf_dcm_flush_done            (sf_dcm_flush_done),

@@ -39,6 +39,7 @@ module slv_sf_chk
     input logic       [NUM_HOSTS-1:0]            hport_sf_birsp_valid,
     input logic       [NUM_HOSTS-1:0][TAG_W-1:0] hport_sf_birsp_tag,
     input logic       [NUM_HOSTS-1:0]            hport_sf_reset_active,
+    input logic       [NUM_HOSTS-1:0]            hport_sf_host_busy,
     input logic       [NUM_HOSTS-1:0]            sf_hport_busy,
 
     // Manager
@@ -332,13 +333,27 @@ module slv_sf_chk
         |-> tag_pending_q[host][TABLE_IDX_W'(hport_sf_birsp_tag[host][BI_LOCAL_W-1:0])])
     else $error("BIAck tag %0d from host %0d not pending", hport_sf_birsp_tag[host], host);
 
-    busy_follows_reset :
+    busy_from_reset_start :
     assert property ($rose(hport_sf_reset_active[host]) |-> sf_hport_busy[host])
-    else $error("host %0d not busy in the filter after its reset started", host);
+    else $error("host %0d not busy in the filter in the first cycle of its reset", host);
 
     busy_only_in_reset :
     assert property (sf_hport_busy[host] |-> hport_sf_reset_active[host])
     else $error("host %0d busy in the filter outside a reset", host);
+
+    busy_while_host_busy :
+    assert property (hport_sf_reset_active[host] && hport_sf_host_busy[host]
+                     |-> sf_hport_busy[host])
+    else $error("host %0d out of its reset pass while it still has requests for the filter", host);
+
+    one_pass_per_reset :
+    assert property (hport_sf_reset_active[host] && !sf_hport_busy[host]
+                     |=> !hport_sf_reset_active[host] || !sf_hport_busy[host])
+    else $error("host %0d busy in the filter again within one reset", host);
+
+    reset_ends_after_pass :
+    assert property ($fell(hport_sf_reset_active[host]) |-> $past(!sf_hport_busy[host]))
+    else $error("reset of host %0d ended while the filter still held it", host);
   end
 
   for (genvar index = 0; index < BIT_ENTRIES; index++) begin : g_entry

@@ -23,6 +23,8 @@ dv/chk/slv_credit_tx_chk.sv
 dv/chk/slv_ram_1p_chk.sv
 dv/chk/slv_ram_1r1w_chk.sv
 dv/chk/slv_common_binds.sv
+dv/chk/slv_sf_chk.sv
+dv/chk/slv_sf_binds.sv
 dv/chk/slv_sf_inclusion_chk.sv
 dv/chk/slv_sf_inclusion_binds.sv
 dv/chk/slv_sf_walk_chk.sv
