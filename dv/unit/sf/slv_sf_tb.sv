@@ -2388,6 +2388,158 @@ module slv_sf_tb
     wait_quiet();
   endtask
 
+  // Directed: the shortest port reset the filter allows, on an idle host
+  task automatic run_port_reset_pulse();
+    int sets[$];
+    line_t lines[$];
+    line_t shared[$];
+    longint start;
+    int set_count;
+    set_count = (SETS > 16) ? 4 : 3;
+    for (int count = 0; count < set_count; count++) begin
+      int set;
+      line_t owned;
+      line_t alone;
+      line_t both;
+      do set = pick_set(); while (contains(sets, set));
+      sets.push_back(set);
+      owned = fresh_line(set);
+      alone = fresh_line(set);
+      both  = fresh_line(set);
+      take_line(0, OP_RDE, owned, HOST_M);
+      take_line(0, OP_RDS, alone);
+      take_line(0, OP_RDS, both);
+      take_line(1, OP_RDS, both);
+      lines.push_back(owned);
+      lines.push_back(alone);
+      shared.push_back(both);
+    end
+    wait_quiet();
+    $display("[%0d] port_reset_pulse: host 0 holds %0d lines in sets %p", cycle,
+             lines.size() + shared.size(), sets);
+
+    // One-cycle request, with the host releasing the filter at once
+    release_spread = 0;
+    start = cycle;
+    reset_req[0] = 1'b1;
+    tick();
+    reset_req[0] = 1'b0;
+    wait_reset_end(0, start);
+    $display("[%0d] port_reset_pulse: reset active for %0d cycles, busy in its first cycle %b",
+             cycle, cycle - reset_rise_cycle[0], busy_at_rise[0]);
+    $display("[%0d] port_reset_pulse: pass of %0d sets from cycle %0d", cycle, pass_sets_seen[0],
+             pass_first_grant[0]);
+    if (!busy_at_rise[0]) fail("port_reset_pulse: sf_hport_busy[0] low in the first reset cycle");
+    if (!busy_fell[0]) fail("port_reset_pulse: reset active fell before sf_hport_busy[0] did");
+    if (pass_sets_seen[0] != SETS) begin
+      fail($sformatf("port_reset_pulse: the pass of host 0 granted %0d of %0d sets",
+                     pass_sets_seen[0], SETS));
+    end
+    ticks(2);
+
+    // No line names host 0 any more
+    foreach (lines[index]) begin
+      expect_req(issue(1, OP_RDE, lines[index]), SF_PROCEED, '0,
+                 "port_reset_pulse: RdE of a line only host 0 held");
+    end
+    foreach (shared[index]) begin
+      expect_req(issue(1, OP_RDE, shared[index]), SF_PROCEED, '0,
+                 "port_reset_pulse: RdE of a line host 0 shared");
+    end
+    foreach (lines[index]) begin
+      if (model.names(0, lines[index])) begin
+        fail($sformatf("port_reset_pulse: reference model still names host 0 for line %h",
+                       lines[index]));
+      end
+    end
+    wait_quiet();
+  endtask
+
+  // Directed: reads granted before a port reset reach the filter during it
+  task automatic run_port_reset_late_busy();
+    int set;
+    int set2;
+    line_t fresh;
+    line_t hit;
+    line_t held[$];
+    trk_req late_fresh;
+    trk_req late_hit;
+    longint start;
+    longint last_accept;
+    set = pick_set();
+    do set2 = pick_set(); while (set2 == set);
+    fresh = fresh_line(set);
+    hit   = fresh_line(set2);
+    take_line(1, OP_RDS, hit);
+    for (int index = 0; index < 3; index++) begin
+      held.push_back(fresh_line(set));
+      take_line(0, OP_RDS, held[index]);
+    end
+    wait_quiet();
+    $display("[%0d] port_reset_late_busy: lines %h and %h, sets %0d and %0d", cycle, fresh, hit,
+             set, set2);
+
+    // Two reads the host port granted, held back from the filter port
+    late_fresh = issue(0, OP_RDS, fresh);
+    late_hit = issue(0, OP_RDS, hit);
+    late_fresh.hold = 1'b1;
+    late_hit.hold = 1'b1;
+    ticks(3);
+
+    // One-cycle request, reset active then ended by the model as early as it may
+    release_spread = 0;
+    start = cycle;
+    reset_req[0] = 1'b1;
+    tick();
+    reset_req[0] = 1'b0;
+    for (int step = 0; step < 24; step++) begin
+      tick();
+      if (!hport_sf_reset_active[0]) begin
+        fail("port_reset_late_busy: reset active fell while host 0 still had reads for the filter");
+        break;
+      end
+    end
+    late_fresh.hold = 1'b0;
+    late_hit.hold = 1'b0;
+    expect_req(late_fresh, SF_PROCEED, '0, "port_reset_late_busy: RdS miss presented in the reset");
+    expect_req(late_hit, SF_PROCEED, '0, "port_reset_late_busy: RdS hit presented in the reset");
+    wait_reset_end(0, start);
+    last_accept = (late_fresh.first_accept > late_hit.first_accept) ? late_fresh.first_accept :
+        late_hit.first_accept;
+    $display("[%0d] port_reset_late_busy: reset from cycle %0d, reads accepted at %0d and %0d",
+             cycle, reset_rise_cycle[0], late_fresh.first_accept, late_hit.first_accept);
+    $display("[%0d] port_reset_late_busy: host released at %0d, pass from %0d", cycle,
+             walk_open_cycle[0], pass_first_grant[0]);
+
+    // The pass ran after the reads, then ended the reset
+    if ((late_fresh.first_accept <= reset_rise_cycle[0]) ||
+        (late_hit.first_accept <= reset_rise_cycle[0])) begin
+      fail("port_reset_late_busy: a read reached the filter before the reset began");
+    end
+    if (pass_first_grant[0] < 0) begin
+      fail("port_reset_late_busy: no reset pass carried host 0");
+    end else if (pass_first_grant[0] <= last_accept) begin
+      fail($sformatf("port_reset_late_busy: the pass started at cycle %0d, before the read at %0d",
+                     pass_first_grant[0], last_accept));
+    end
+    if (!busy_fell[0] || (pass_sets_seen[0] != SETS)) begin
+      fail($sformatf("port_reset_late_busy: reset ended after a pass of %0d of %0d sets",
+                     pass_sets_seen[0], SETS));
+    end
+    ticks(2);
+
+    // No line names host 0 any more
+    expect_req(issue(1, OP_RDE, fresh), SF_PROCEED, '0,
+               "port_reset_late_busy: RdE of the line host 0 read during its reset");
+    expect_req(issue(1, OP_RDE, hit), SF_PROCEED, '0,
+               "port_reset_late_busy: RdE of the line host 0 shared during its reset");
+    foreach (held[index]) begin
+      expect_req(issue(1, OP_RDE, held[index]), SF_PROCEED, '0,
+                 "port_reset_late_busy: RdE of a line host 0 held before its reset");
+    end
+    wait_quiet();
+  endtask
+
   // Directed: block flush with traffic on another block
   task automatic run_flush();
     int block;
@@ -2794,6 +2946,8 @@ module slv_sf_tb
       "wrback_illegal": run_wrback_illegal();
       "table_full": run_table_full();
       "port_reset": run_port_reset();
+      "port_reset_pulse": run_port_reset_pulse();
+      "port_reset_late_busy": run_port_reset_late_busy();
       "flush": run_flush();
       "flush_drain": run_flush_drain();
       "flush_revisit": run_flush_revisit();
