@@ -229,6 +229,9 @@ module slv_sf_tb
   logic [NUM_HOSTS-1:0] reset_prev;
   logic [NUM_HOSTS-1:0] busy_prev;
   int walks_done;
+  int resets_started;
+  int resets_held;
+  int resets_pulsed;
 
   bit flush_req;
   int flush_req_block;
@@ -1240,10 +1243,12 @@ module slv_sf_tb
     for (int host = 0; host < NUM_HOSTS; host++) begin
       int count;
       bit active;
+      bit starting;
       active = hport_sf_reset_active[host];
+      starting = reset_req[host] && !active;
 
       // Start a port reset
-      if (reset_req[host] && !active) begin
+      if (starting) begin
         longint dropped[$];
         host_epoch[host]++;
         foreach (cache[key]) if (int'(key & 15) == host) dropped.push_back(key);
@@ -1270,6 +1275,10 @@ module slv_sf_tb
       if ((alive[index].host == host) && (alive[index].op != OP_EVICT)) count++;
       foreach (alloc_queue[index]) if (alloc_queue[index].host == host) count++;
       busy[host] = count != 0;
+      if (starting) begin
+        resets_started++;
+        if (count != 0) resets_held++;
+      end
 
       // Release the pass only with no read between the filter port and the model
       if (active && !walk_opened[host]) begin
@@ -1655,11 +1664,14 @@ module slv_sf_tb
   // Port reset from a request held until the pass is done, or from a one-cycle request
   task automatic port_reset(int host, input int hold_cycles = 0, input bit pulse = 1'b0);
     longint start;
-    $display("[%0d] port reset of host %0d%s", cycle, host, pulse ? ", one-cycle request" : "");
+    string kind;
+    kind = pulse ? "one-cycle request" : "request held through the pass";
+    $display("[%0d] port reset of host %0d, %s", cycle, host, kind);
     busy_fell[host] = 1'b0;
     reset_req[host] = 1'b1;
     start = cycle;
     if (pulse) begin
+      resets_pulsed++;
       tick();
       reset_req[host] = 1'b0;
     end
@@ -2421,6 +2433,7 @@ module slv_sf_tb
     // One-cycle request, with the host releasing the filter at once
     release_spread = 0;
     start = cycle;
+    resets_pulsed++;
     reset_req[0] = 1'b1;
     tick();
     reset_req[0] = 1'b0;
@@ -2489,6 +2502,7 @@ module slv_sf_tb
     // One-cycle request, reset active then ended by the model as early as it may
     release_spread = 0;
     start = cycle;
+    resets_pulsed++;
     reset_req[0] = 1'b1;
     tick();
     reset_req[0] = 1'b0;
@@ -2921,6 +2935,9 @@ module slv_sf_tb
     wrback_full_accepts = 0;
     marked_retries_seen = 0;
     walks_done = 0;
+    resets_started = 0;
+    resets_held = 0;
+    resets_pulsed = 0;
     flushes_done = 0;
     flush_drop_cycle = 0;
     traffic_on = 1'b0;
@@ -2963,6 +2980,8 @@ module slv_sf_tb
              model.count_filter_wrback, model.count_table_wrback, model.count_refused);
     $display("[%0d] retries for a marked line %0d, for no slot %0d, walks %0d, flushes %0d", cycle,
              model.count_marked_retry, model.count_slot_retry, walks_done, flushes_done);
+    $display("[%0d] port resets %0d, %0d with requests still to reach the filter, %0d one-cycle",
+             cycle, resets_started, resets_held, resets_pulsed);
     foreach (error_kinds[kind]) begin
       if (error_kinds[kind] > KIND_REPORTS) begin
         $display("[%0d] %0d errors of kind:%s", cycle, error_kinds[kind], kind);
