@@ -32,6 +32,7 @@ dv/chk/slv_trk_proof_chk.sv
 dv/chk/slv_dbuf_proof_chk.sv
 dv/chk/slv_qos_proof_chk.sv
 dv/chk/slv_owner_chk.sv
+dv/chk/slv_grant_trk_chk.sv
 dv/chk/slv_sf_chk.sv
 dv/chk/slv_sf_binds.sv
 dv/chk/slv_sf_walk_chk.sv

@@ -1,10 +1,11 @@
 // Host port checker binding
 
 bind slv_hport slv_hport_chk #(
-    .NUM_PIPES       (NUM_PIPES),
-    .LINK_CREDITS_MAX(LINK_CREDITS_MAX),
-    .ORDER_COUNT_W   (ORDER_COUNT_W),
-    .RWD_LINES       (RWD_LINES)
+    .NUM_PIPES         (NUM_PIPES),
+    .LINK_CREDITS_MAX  (LINK_CREDITS_MAX),
+    .ORDER_COUNT_W     (ORDER_COUNT_W),
+    .RWD_LINES         (RWD_LINES),
+    .GRANT_DRAIN_CYCLES(GRANT_DRAIN_CYCLES)
 ) u_slv_hport_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -57,6 +58,10 @@ bind slv_hport slv_hport_chk #(
     .sf_hport_bisnp_valid  (sf_hport_bisnp_valid),
     .sf_hport_bisnp        (sf_hport_bisnp),
     .hport_sf_bisnp_take   (hport_sf_bisnp_take),
+    .trk_hport_busy        (trk_hport_busy),
+    .dbuf_hport_busy       (dbuf_hport_busy),
+    .sf_hport_busy         (sf_hport_busy),
+    .hport_sf_host_busy    (hport_sf_host_busy),
     .req_tag_set_valid     (req_tag_set_valid),
     .rwd_tag_set_valid     (rwd_tag_set_valid),
     .req_credit_count      (u_ingress.u_req_credit.credit_count),
@@ -84,5 +89,8 @@ bind slv_hport slv_hport_chk #(
     .drs_spare_room        (u_egress.drs_spare_room),
     .drs_return_valid      (u_egress.drs_return_valid_d),
     .drs_inside            (u_egress.drs_inside_q),
+    .ingress_idle          (ingress_idle),
+    .egress_idle           (egress_idle),
+    .snoop_idle            (snoop_idle),
     .hport_csr_error_pulse (hport_csr_error_pulse)
 );

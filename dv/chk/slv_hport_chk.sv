@@ -3,17 +3,18 @@
 module slv_hport_chk
   import slv_pkg::*;
 #(
-    parameter  int unsigned NUM_PIPES        = 2,
-    parameter  int unsigned LINK_CREDITS_MAX = 16,
-    parameter  int unsigned ORDER_COUNT_W    = 3,
-    parameter  int unsigned RWD_LINES        = 4,
-    localparam int unsigned REQ_COUNT_W      = $clog2(REQ_CREDITS + 1),
-    localparam int unsigned RWD_COUNT_W      = $clog2(RWD_CREDITS + 1),
-    localparam int unsigned BIRSP_COUNT_W    = $clog2(BIRSP_CREDITS + 1),
-    localparam int unsigned LINK_COUNT_W     = $clog2(LINK_CREDITS_MAX + 1),
-    localparam int unsigned LINE_COUNT_W     = $clog2(RWD_LINES + 1),
-    localparam int unsigned SPARE_W          = $clog2(RWD_LINES - RWD_CREDITS + 2),
-    localparam int unsigned OWED_W           = $clog2(RWD_CREDITS + 1)
+    parameter  int unsigned NUM_PIPES          = 2,
+    parameter  int unsigned LINK_CREDITS_MAX   = 16,
+    parameter  int unsigned ORDER_COUNT_W      = 3,
+    parameter  int unsigned RWD_LINES          = 4,
+    parameter  int unsigned GRANT_DRAIN_CYCLES = 8,
+    localparam int unsigned REQ_COUNT_W        = $clog2(REQ_CREDITS + 1),
+    localparam int unsigned RWD_COUNT_W        = $clog2(RWD_CREDITS + 1),
+    localparam int unsigned BIRSP_COUNT_W      = $clog2(BIRSP_CREDITS + 1),
+    localparam int unsigned LINK_COUNT_W       = $clog2(LINK_CREDITS_MAX + 1),
+    localparam int unsigned LINE_COUNT_W       = $clog2(RWD_LINES + 1),
+    localparam int unsigned SPARE_W            = $clog2(RWD_LINES - RWD_CREDITS + 2),
+    localparam int unsigned OWED_W             = $clog2(RWD_CREDITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,6 +76,12 @@ module slv_hport_chk
     input bisnp_msg_t  [NUM_PIPES-1:0]                 sf_hport_bisnp,
     input logic        [NUM_PIPES-1:0]                 hport_sf_bisnp_take,
 
+    // Drain status for port reset
+    input logic trk_hport_busy,
+    input logic dbuf_hport_busy,
+    input logic sf_hport_busy,
+    input logic hport_sf_host_busy,
+
     // Design state
     input logic                     req_tag_set_valid,
     input logic                     rwd_tag_set_valid,
@@ -103,6 +110,9 @@ module slv_hport_chk
     input logic                     drs_spare_room,
     input logic                     drs_return_valid,
     input logic [ORDER_COUNT_W-1:0] drs_inside,
+    input logic                     ingress_idle,
+    input logic                     egress_idle,
+    input logic                     snoop_idle,
 
     // Error counter pulses
     input logic [PORT_ERROR_KINDS-1:0] hport_csr_error_pulse
@@ -413,6 +423,63 @@ module slv_hport_chk
   a_reset_starts :
   assert property (lnk_hport_reset_req || csr_hport_reset_req |=> hport_reset_active)
   else $error("port reset did not start after its request");
+
+  // A port reset ends only after a cycle in which the filter's pass was done and no request of
+  // the host could still reach the filter
+  a_reset_end_filter :
+  assert property ($fell(
+      hport_reset_active
+  ) |-> !$past(
+      sf_hport_busy
+  ) && !$past(
+      hport_sf_host_busy
+  ))
+  else $error("port reset ended while the filter or a request of the host was busy");
+
+  a_reset_end_drained :
+  assert property ($fell(
+      hport_reset_active
+  ) |-> $past(
+      !trk_hport_busy && !dbuf_hport_busy && (sf_hport_bisnp_valid == '0) && ingress_idle
+      && egress_idle && snoop_idle
+  ))
+  else $error("port reset ended before the tracker, buffer, snoop offers or port had drained");
+
+  // No grant while the port is in reset
+  a_no_grant_in_reset :
+  assert property (hport_reset_active |-> (qos_hport_req_pop == '0) && (qos_hport_rwd_pop == '0))
+  else $error("request granted during a port reset");
+
+  // Count GRANT_DRAIN_CYCLES down after each grant, as the tracker's busy flag lags a grant by up
+  // to that many cycles
+  localparam int unsigned GRANT_WINDOW_W = $clog2(GRANT_DRAIN_CYCLES + 1);
+
+  logic grant_any;
+  logic [GRANT_WINDOW_W-1:0] grant_window_q;
+
+  assign grant_any = (qos_hport_req_pop != '0) || (qos_hport_rwd_pop != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_window_q <= '0;
+    end else if (grant_any) begin
+      grant_window_q <= GRANT_WINDOW_W'(GRANT_DRAIN_CYCLES);
+    end else if (grant_window_q != '0) begin
+      grant_window_q <= grant_window_q - 1'b1;
+    end
+  end
+
+  // Keep the host busy towards the filter from a grant until the tracker's flag takes over
+  a_host_busy_after_grant :
+  assert property (grant_window_q != '0 |-> hport_sf_host_busy)
+  else
+    $error(
+        "host busy low %0d cycles after a grant", 32'(GRANT_DRAIN_CYCLES + 1) - 32'(grant_window_q)
+    );
+
+  a_host_busy_tracker :
+  assert property (trk_hport_busy |-> hport_sf_host_busy)
+  else $error("host busy low while the tracker holds a request of the host");
 
   // Every response answers an outstanding tag, once
   a_ndr_tag_outstanding :
@@ -757,7 +824,8 @@ module slv_hport_chk
         hport_trk_ndr_take,
         hport_qos_req_valid,
         hport_qos_rwd_valid,
-        hport_csr_error_pulse
+        hport_csr_error_pulse,
+        hport_sf_host_busy
       }
   ))
   else $error("control output unknown after reset");

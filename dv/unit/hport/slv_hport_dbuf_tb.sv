@@ -82,6 +82,7 @@ module slv_hport_dbuf_tb;
   bisnp_msg_t hport_lnk_bisnp_msg;
   logic lnk_hport_bisnp_credit;
   logic hport_reset_active;
+  logic hport_sf_host_busy;
   logic [NUM_PIPES-1:0] hport_qos_req_valid;
   host_req_t [NUM_PIPES-1:0] hport_qos_req;
   logic [NUM_PIPES-1:0] qos_hport_req_pop;
@@ -198,6 +199,7 @@ module slv_hport_dbuf_tb;
       .trk_hport_busy        (1'b0),
       .dbuf_hport_busy       (host_busy[0]),
       .sf_hport_busy         (1'b0),
+      .hport_sf_host_busy    (hport_sf_host_busy),
       .qos_hport_load_class  ('0),
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),

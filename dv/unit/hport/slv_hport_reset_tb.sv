@@ -1,4 +1,4 @@
-// Host port global reset test
+// Host port reset test
 
 module slv_hport_reset_tb;
   import slv_pkg::*;
@@ -13,6 +13,12 @@ module slv_hport_reset_tb;
   localparam int unsigned LINK_CREDITS = 4;
   localparam int unsigned DECODE_CYCLES = 4;
   localparam int unsigned WAIT_LIMIT = 200;
+
+  // A grant shows in the tracker's busy flag in the fourth cycle after it, as in the device
+  localparam int unsigned TRACKER_CYCLES = 4;
+  localparam int unsigned TRACKER_HOLD = 12;
+  localparam int unsigned PULSE_WALK_CYCLES = 12;
+  localparam int unsigned GRANT_WALK_CYCLES = 6;
 
   logic clk;
   logic rst_n;
@@ -50,6 +56,8 @@ module slv_hport_reset_tb;
   /* verilator lint_on UNUSEDSIGNAL */
   logic lnk_hport_bisnp_credit;
   logic lnk_hport_reset_req;
+  logic link_reset_level;
+  logic link_reset_pulse;
   logic csr_hport_reset_req;
   logic hport_reset_active;
   logic init_done;
@@ -91,6 +99,7 @@ module slv_hport_reset_tb;
   logic trk_hport_busy;
   logic dbuf_hport_busy;
   logic sf_hport_busy;
+  logic hport_sf_host_busy;
   logic [LOAD_CLASS_W-1:0] qos_hport_load_class;
   logic hport_csr_event_valid;
   logic hport_ras_error_valid;
@@ -165,6 +174,7 @@ module slv_hport_reset_tb;
       .trk_hport_busy        (trk_hport_busy),
       .dbuf_hport_busy       (dbuf_hport_busy),
       .sf_hport_busy         (sf_hport_busy),
+      .hport_sf_host_busy    (hport_sf_host_busy),
       .qos_hport_load_class  (qos_hport_load_class),
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
@@ -172,6 +182,21 @@ module slv_hport_reset_tb;
       .hport_ras_error       (hport_ras_error),
       .hport_csr_error_pulse (hport_csr_error_pulse)
   );
+
+  assign lnk_hport_reset_req = link_reset_level || link_reset_pulse;
+
+  // Filter's port reset pass, busy from the first cycle of a port reset until the pass is done
+  typedef enum int unsigned {
+    WALK_IDLE,
+    WALK_WAIT,
+    WALK_PASS,
+    WALK_CLEAN
+  } walk_e;
+
+  walk_e walk_state;
+  int unsigned walk_left;
+
+  assign sf_hport_busy = hport_reset_active && (walk_state != WALK_CLEAN);
 
   // Test state
   typedef struct {
@@ -208,6 +233,18 @@ module slv_hport_reset_tb;
   bit request_before;
   bit active_before;
   int unsigned reset_events;
+  int unsigned walk_cycles;
+  int unsigned walk_passes;
+  int walk_start_cycle;
+  int walk_end_cycle;
+  int reset_start_cycle;
+  int reset_end_cycle;
+  int unsigned tracker_arrival[$];
+  int unsigned tracker_left;
+  int tracker_first_cycle;
+  int grant_cycle;
+  bit grant_at_reset;
+  bit pulse_armed;
 
   function automatic logic [BEAT_W-1:0] random_beat();
     logic [BEAT_W-1:0] beat;
@@ -255,6 +292,9 @@ module slv_hport_reset_tb;
     drs_expected.delete();
     granted.delete();
     req_pending = 1'b0;
+    tracker_arrival.delete();
+    tracker_left = 0;
+    walk_passes = 0;
   endtask
 
   // Clock
@@ -271,8 +311,53 @@ module slv_hport_reset_tb;
       lnk_hport_bisnp_credit <= 1'b0;
       dbuf_hport_drs_valid   <= 1'b0;
       dbuf_hport_rdata_valid <= 1'b0;
+      trk_hport_busy         <= 1'b0;
+      walk_state             <= WALK_IDLE;
     end else begin
       cycle++;
+
+      // A granted request is busy towards the filter until the tracker model shows it
+      if (tracker_arrival.size() != 0 && !hport_sf_host_busy)
+        fail("host busy low towards the filter with a grant not yet in the tracker");
+      if (trk_hport_busy && !hport_sf_host_busy)
+        fail("host busy low towards the filter while the tracker holds a request");
+
+      // Model the filter's pass, which starts once no request of the host can reach the filter
+      case (walk_state)
+        WALK_IDLE: if (hport_reset_active) walk_state <= WALK_WAIT;
+        WALK_WAIT: begin
+          if (hport_reset_active && !hport_sf_host_busy) begin
+            if (tracker_arrival.size() != 0 || trk_hport_busy)
+              fail("filter pass started with a request of the host still on its way");
+            walk_state <= (walk_cycles == 0) ? WALK_CLEAN : WALK_PASS;
+            walk_left <= walk_cycles;
+            walk_start_cycle = cycle;
+            $display("cycle %0d: filter pass starts", cycle);
+          end
+        end
+        WALK_PASS: begin
+          walk_left <= walk_left - 1;
+          if (walk_left <= 1) begin
+            walk_state <= WALK_CLEAN;
+            walk_end_cycle = cycle;
+            walk_passes++;
+          end
+        end
+        default: if (!hport_reset_active) walk_state <= WALK_IDLE;
+      endcase
+      if (!hport_reset_active && (walk_state == WALK_WAIT || walk_state == WALK_PASS))
+        fail("port reset ended before the filter's pass");
+      if (hport_reset_active && !active_before) reset_start_cycle = cycle;
+      if (!hport_reset_active && active_before) reset_end_cycle = cycle;
+
+      // Model the tracker's busy flag of the host
+      while (tracker_arrival.size() != 0 && tracker_arrival[0] <= cycle) begin
+        void'(tracker_arrival.pop_front());
+        if (tracker_first_cycle < 0) tracker_first_cycle = cycle + 1;
+        tracker_left = TRACKER_HOLD;
+      end
+      trk_hport_busy <= tracker_left != 0;
+      if (tracker_left != 0) tracker_left--;
 
       // A port reset starts in the cycle after its request, and never without one
       if (hport_reset_active && !active_before && !request_before)
@@ -383,8 +468,11 @@ module slv_hport_reset_tb;
 
       // Record grants
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-        if (hport_qos_req_valid[pipe] && qos_hport_req_pop[pipe])
+        if (hport_qos_req_valid[pipe] && qos_hport_req_pop[pipe]) begin
           granted.push_back(hport_qos_req[pipe]);
+          tracker_arrival.push_back(cycle + TRACKER_CYCLES - 1);
+          grant_cycle = cycle;
+        end
       end
 
       // Offer read lines and answer beat reads
@@ -404,10 +492,21 @@ module slv_hport_reset_tb;
     end
   end
 
-  // Pop valid heads while a grant is wanted
+  // Pop valid heads while a grant is wanted, and pulse a link reset request for one cycle
   always @(negedge clk) begin
-    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      qos_hport_req_pop[pipe] <= rst_n && grant_on && hport_qos_req_valid[pipe];
+    link_reset_pulse <= 1'b0;
+    if (pulse_armed) begin
+      pulse_armed = 1'b0;
+      link_reset_pulse <= 1'b1;
+    end
+    if (grant_at_reset && (hport_qos_req_valid != '0)) begin
+      grant_at_reset = 1'b0;
+      link_reset_pulse <= 1'b1;
+      qos_hport_req_pop <= hport_qos_req_valid;
+    end else begin
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        qos_hport_req_pop[pipe] <= rst_n && grant_on && hport_qos_req_valid[pipe];
+      end
     end
   end
 
@@ -496,10 +595,115 @@ module slv_hport_reset_tb;
     else $display("cycle %0d: DRS line after %s returned on its credit", cycle, after);
   endtask
 
+  // Wait for reset active to take a level, and report whether it did
+  task automatic wait_reset_active(input logic level, output bit reached);
+    reached = 1'b0;
+    for (int waited = 0; waited < WAIT_LIMIT && !reached; waited++) begin
+      @(posedge clk);
+      reached = hport_reset_active == level;
+    end
+  endtask
+
+  // Pulse a link reset request for one cycle on an idle port, with a filter pass longer than that
+  task automatic reset_pulse_idle();
+    bit reached;
+    int unsigned events_before;
+    int unsigned passes_before;
+    walk_cycles = PULSE_WALK_CYCLES;
+    repeat (10) @(posedge clk);
+    if (hport_qos_req_valid != '0 || trk_hport_busy || hport_sf_host_busy)
+      fail("port not idle before the reset pulse");
+    events_before = reset_events;
+    passes_before = walk_passes;
+    $display("cycle %0d: one-cycle link reset request on an idle port", cycle);
+    pulse_armed = 1'b1;
+    wait_reset_active(1'b1, reached);
+    if (!reached) begin
+      fail("port reset did not start after a one-cycle request");
+      return;
+    end
+    wait_reset_active(1'b0, reached);
+    if (!reached) begin
+      fail("port reset never ended");
+      return;
+    end
+
+    // Check that reset active held until the filter's pass was done
+    $display("cycle %0d: port reset active from cycle %0d, filter pass from cycle %0d to %0d",
+             cycle, reset_start_cycle, walk_start_cycle, walk_end_cycle);
+    if (walk_passes != passes_before + 1)
+      fail("no filter pass ran for the one-cycle reset request");
+    else if (reset_end_cycle - walk_end_cycle > 3)
+      fail($sformatf("port reset ended %0d cycles after the filter's pass",
+                     reset_end_cycle - walk_end_cycle));
+    check_credits("the reset pulse");
+    if (reset_events != events_before + 1)
+      fail($sformatf("%0d port reset events for the pulse, expected 1",
+                     reset_events - events_before));
+  endtask
+
+  // Grant a read in the cycle of a one-cycle link reset request
+  task automatic reset_with_grant();
+    bit reached;
+    int unsigned grants_before;
+    int unsigned passes_before;
+    walk_cycles = GRANT_WALK_CYCLES;
+    repeat (10) @(posedge clk);
+
+    // Queue a read and hold its grant back
+    req_pending_tag = TAG_W'(23);
+    req_pending = 1'b1;
+    reached = 1'b0;
+    for (int waited = 0; waited < WAIT_LIMIT && !reached; waited++) begin
+      @(posedge clk);
+      reached = hport_qos_req_valid != '0;
+    end
+    if (!reached) begin
+      fail("read never offered to the grant stage");
+      return;
+    end
+    grants_before = granted.size();
+    passes_before = walk_passes;
+    tracker_first_cycle = -1;
+    walk_start_cycle = -1;
+    $display("cycle %0d: granting the read in the cycle of a one-cycle link reset request", cycle);
+    grant_at_reset = 1'b1;
+    wait_reset_active(1'b1, reached);
+    if (!reached) begin
+      fail("port reset did not start after a one-cycle request");
+      return;
+    end
+    wait_reset_active(1'b0, reached);
+    if (!reached) begin
+      fail("port reset never ended");
+      return;
+    end
+
+    // Check the order: grant, tracker busy, filter pass, end of reset
+    $display("cycle %0d: grant in cycle %0d, reset active from %0d, tracker busy from %0d", cycle,
+             grant_cycle, reset_start_cycle, tracker_first_cycle);
+    $display("cycle %0d: filter pass from cycle %0d to %0d", cycle, walk_start_cycle,
+             walk_end_cycle);
+    if (granted.size() != grants_before + 1) fail("read not granted with the reset request");
+    else if (reset_start_cycle != grant_cycle + 1)
+      fail($sformatf("port reset started in cycle %0d, expected %0d", reset_start_cycle,
+                     grant_cycle + 1));
+    if (tracker_first_cycle != grant_cycle + int'(TRACKER_CYCLES))
+      fail($sformatf("tracker model busy from cycle %0d, expected %0d", tracker_first_cycle,
+                     grant_cycle + int'(TRACKER_CYCLES)));
+    if (walk_passes != passes_before + 1) fail("no filter pass ran for the reset");
+    else if (walk_start_cycle < tracker_first_cycle + int'(TRACKER_HOLD))
+      fail($sformatf("filter pass started in cycle %0d, before the tracker model's busy fell",
+                     walk_start_cycle));
+    check_credits("the reset with a grant");
+  endtask
+
   // Stimulus
   initial begin
     int unsigned seed;
+    string test_name;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "global";
 
     rst_n = 1'b1;
     init_done = 1'b0;
@@ -515,7 +719,19 @@ module slv_hport_reset_tb;
     lnk_hport_ndr_credit = 1'b0;
     lnk_hport_drs_credit = 1'b0;
     lnk_hport_bisnp_credit = 1'b0;
-    lnk_hport_reset_req = 1'b0;
+    link_reset_level = 1'b0;
+    link_reset_pulse = 1'b0;
+    pulse_armed = 1'b0;
+    grant_at_reset = 1'b0;
+    walk_state = WALK_IDLE;
+    walk_left = 0;
+    walk_cycles = 1 + $urandom % 20;
+    walk_start_cycle = -1;
+    walk_end_cycle = -1;
+    reset_start_cycle = -1;
+    reset_end_cycle = -1;
+    tracker_first_cycle = -1;
+    grant_cycle = -1;
     csr_hport_reset_req = 1'b0;
     dbuf_hport_drs_valid = 1'b0;
     dbuf_hport_drs = '0;
@@ -539,7 +755,6 @@ module slv_hport_reset_tb;
     sf_hport_bisnp = '0;
     trk_hport_busy = 1'b0;
     dbuf_hport_busy = 1'b0;
-    sf_hport_busy = 1'b0;
     qos_hport_load_class = '0;
 
     // Global reset alone
@@ -553,6 +768,17 @@ module slv_hport_reset_tb;
     if (req_credit != 0 || hport_lnk_req_ready) fail("port open before initialisation");
     init_done <= 1'b1;
     check_credits("the global reset");
+
+    // Run one port reset case on the idle port, or go on with global resets
+    if (test_name != "global") begin
+      if (test_name == "pulse") reset_pulse_idle();
+      else if (test_name == "inflight") reset_with_grant();
+      else fail({"unknown test ", test_name});
+      if (errors == 0) $display("PASS");
+      else $display("FAIL with %0d errors", errors);
+      $finish;
+    end
+
     first_read_before_drs_credit(TAG_W'(17), SLOT_IDX_W'(9), "the global reset");
     if (reset_events != 0) fail($sformatf("%0d port reset events with no request", reset_events));
 
@@ -584,11 +810,11 @@ module slv_hport_reset_tb;
 
     // Request a port reset from the link in the first cycle after the global reset
     rst_n <= 1'b1;
-    lnk_hport_reset_req <= 1'b1;
+    link_reset_level <= 1'b1;
     repeat (2) @(posedge clk);
     init_done <= 1'b1;
     repeat (3) @(posedge clk);
-    lnk_hport_reset_req <= 1'b0;
+    link_reset_level <= 1'b0;
     for (int waited = 0; waited < WAIT_LIMIT && hport_reset_active; waited++) @(posedge clk);
     if (hport_reset_active) fail("port reset never ended");
     check_credits("the port reset");

@@ -78,6 +78,7 @@ module slv_hport_smoke_tb;
   logic trk_hport_busy;
   logic dbuf_hport_busy;
   logic sf_hport_busy;
+  logic hport_sf_host_busy;
   logic [LOAD_CLASS_W-1:0] qos_hport_load_class;
   logic hport_csr_event_valid;
   event_t hport_csr_event;
@@ -158,6 +159,7 @@ module slv_hport_smoke_tb;
       .trk_hport_busy        (trk_hport_busy),
       .dbuf_hport_busy       (dbuf_hport_busy),
       .sf_hport_busy         (sf_hport_busy),
+      .hport_sf_host_busy    (hport_sf_host_busy),
       .qos_hport_load_class  (qos_hport_load_class),
       .hport_csr_event_valid (hport_csr_event_valid),
       .hport_csr_event       (hport_csr_event),
@@ -239,6 +241,7 @@ module slv_hport_smoke_tb;
   logic [TAG_W-1:0] drs_first_tag;
 
   logic [BISNP_TAGS-1:0] sf_pending;
+  logic sf_snoop_busy;
   logic [TAG_W-1:0] host_bisnp_queue[$];
   bisnp_msg_t sf_sent[BISNP_TAGS];
   logic [BISNP_TAGS-1:0] sf_sent_valid;
@@ -292,6 +295,20 @@ module slv_hport_smoke_tb;
   logic overrun_waiting;
   int unsigned overrun_pulses;
   int unsigned bad_birsp_pulses;
+
+  // Filter's port reset pass, busy from the first cycle of a port reset until the pass is done
+  typedef enum int unsigned {
+    WALK_IDLE,
+    WALK_WAIT,
+    WALK_PASS,
+    WALK_CLEAN
+  } walk_e;
+
+  walk_e walk_state;
+  int unsigned walk_left;
+  int unsigned walk_passes;
+
+  assign sf_hport_busy = sf_snoop_busy || (hport_reset_active && (walk_state != WALK_CLEAN));
 
   // Draw a 256-bit beat
   function automatic logic [BEAT_W-1:0] random_beat();
@@ -503,6 +520,35 @@ module slv_hport_smoke_tb;
         csr_hport_reset_req <= 1'b1;
         $display("cycle %0d: register reset in the cycle after a grant", cycle);
       end
+
+      // A grant is busy towards the filter until the tracker model holds it
+      if (grant_queue.size() != 0 && !hport_sf_host_busy)
+        fail("host busy low towards the filter with a grant not yet in the tracker");
+      if (trk_hport_busy && !hport_sf_host_busy)
+        fail("host busy low towards the filter while the tracker holds a request");
+
+      // Filter's pass starts once no request of the host can reach the filter
+      case (walk_state)
+        WALK_IDLE: if (hport_reset_active) walk_state <= WALK_WAIT;
+        WALK_WAIT: begin
+          if (hport_reset_active && !hport_sf_host_busy) begin
+            if (grant_queue.size() != 0 || trk_hport_busy)
+              fail("filter pass started with a request of the host still on its way");
+            walk_state <= WALK_PASS;
+            walk_left <= 1 + $urandom % 40;
+          end
+        end
+        WALK_PASS: begin
+          walk_left <= walk_left - 1;
+          if (walk_left <= 1) begin
+            walk_state <= WALK_CLEAN;
+            walk_passes++;
+          end
+        end
+        default: if (!hport_reset_active) walk_state <= WALK_IDLE;
+      endcase
+      if (!hport_reset_active && (walk_state == WALK_WAIT || walk_state == WALK_PASS))
+        fail("port reset ended before the filter's pass");
 
       // Grant stage pops reach the tracker after the decode stages
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -979,15 +1025,16 @@ module slv_hport_smoke_tb;
       end
       dbuf_hport_drs_valid <= drs_queue.size() != 0;
       dbuf_hport_drs <= (drs_queue.size() != 0) ? drs_queue[0] : '0;
+      // A grant shows in the tracker's busy flag only once it has reached the tracker model
       begin
         logic busy;
-        busy = grant_queue.size() != 0;
+        busy = 1'b0;
         for (int pipe = 0; pipe < NUM_PIPES; pipe++) busy |= ndr_queue[pipe].size() != 0;
         for (int slot = 0; slot < SLOTS; slot++) busy |= slot_busy[slot] && !slot_state[slot].read;
         trk_hport_busy <= busy;
       end
       dbuf_hport_busy <= (slot_busy != '0);
-      sf_hport_busy   <= (sf_pending != '0);
+      sf_snoop_busy   <= (sf_pending != '0);
     end
   end
 
@@ -1298,7 +1345,10 @@ module slv_hport_smoke_tb;
     dbuf_hport_drs = '0;
     trk_hport_busy = 1'b0;
     dbuf_hport_busy = 1'b0;
-    sf_hport_busy = 1'b0;
+    sf_snoop_busy = 1'b0;
+    walk_state = WALK_IDLE;
+    walk_left = 0;
+    walk_passes = 0;
     slot_busy = '0;
     sf_pending = '0;
     next_slot = 0;
@@ -1398,6 +1448,7 @@ module slv_hport_smoke_tb;
            "dup expected %0d, pulses %0d, other pulses %0d", dup_expected, dup_pulses, other_pulses
            ));
     if (reset_events != 3) fail($sformatf("%0d port reset events", reset_events));
+    if (walk_passes != 3) fail($sformatf("%0d filter passes for 3 port resets", walk_passes));
     if (reads_done < 50 || writes_done < 30 || birsp_count < 10) fail("too little traffic");
 
     // Count the DRS load class checks
