@@ -466,7 +466,8 @@ module slv_hport_reset_tb;
       end
       if (hport_lnk_req_credit && !hport_reset_active) link_open = 1'b1;
 
-      // Record grants
+      // Record grants, none of them during a port reset
+      if (hport_reset_active && (qos_hport_req_pop != '0)) fail("read granted during a port reset");
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         if (hport_qos_req_valid[pipe] && qos_hport_req_pop[pipe]) begin
           granted.push_back(hport_qos_req[pipe]);
@@ -502,7 +503,7 @@ module slv_hport_reset_tb;
     if (grant_at_reset && (hport_qos_req_valid != '0)) begin
       grant_at_reset = 1'b0;
       link_reset_pulse <= 1'b1;
-      qos_hport_req_pop <= hport_qos_req_valid;
+      qos_hport_req_pop <= hport_qos_req_valid & (~hport_qos_req_valid + 1'b1);
     end else begin
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         qos_hport_req_pop[pipe] <= rst_n && grant_on && hport_qos_req_valid[pipe];
@@ -642,7 +643,8 @@ module slv_hport_reset_tb;
                      reset_events - events_before));
   endtask
 
-  // Grant a read in the cycle of a one-cycle link reset request
+  // Grant one of two queued reads in the cycle of a one-cycle link reset request
+  // The grant stage keeps popping during the reset, so the other read must be dropped unseen.
   task automatic reset_with_grant();
     bit reached;
     int unsigned grants_before;
@@ -650,30 +652,41 @@ module slv_hport_reset_tb;
     walk_cycles = GRANT_WALK_CYCLES;
     repeat (10) @(posedge clk);
 
-    // Queue a read and hold its grant back
-    req_pending_tag = TAG_W'(23);
-    req_pending = 1'b1;
+    // Queue two reads and hold their grants back
+    for (int read = 0; read < 2; read++) begin
+      req_pending_tag = TAG_W'(23 + read);
+      req_pending = 1'b1;
+      reached = 1'b0;
+      for (int waited = 0; waited < WAIT_LIMIT && !reached; waited++) begin
+        @(posedge clk);
+        reached = !req_pending && !lnk_hport_req_valid;
+      end
+    end
     reached = 1'b0;
     for (int waited = 0; waited < WAIT_LIMIT && !reached; waited++) begin
       @(posedge clk);
       reached = hport_qos_req_valid != '0;
     end
     if (!reached) begin
-      fail("read never offered to the grant stage");
+      fail("reads never offered to the grant stage");
       return;
     end
+    repeat (DECODE_CYCLES) @(posedge clk);
     grants_before = granted.size();
     passes_before = walk_passes;
     tracker_first_cycle = -1;
     walk_start_cycle = -1;
-    $display("cycle %0d: granting the read in the cycle of a one-cycle link reset request", cycle);
+    $display("cycle %0d: granting one of two reads with a one-cycle link reset request", cycle);
     grant_at_reset = 1'b1;
+    grant_on = 1'b1;
     wait_reset_active(1'b1, reached);
     if (!reached) begin
+      grant_on = 1'b0;
       fail("port reset did not start after a one-cycle request");
       return;
     end
     wait_reset_active(1'b0, reached);
+    grant_on = 1'b0;
     if (!reached) begin
       fail("port reset never ended");
       return;
@@ -684,7 +697,9 @@ module slv_hport_reset_tb;
              grant_cycle, reset_start_cycle, tracker_first_cycle);
     $display("cycle %0d: filter pass from cycle %0d to %0d", cycle, walk_start_cycle,
              walk_end_cycle);
-    if (granted.size() != grants_before + 1) fail("read not granted with the reset request");
+    if (granted.size() != grants_before + 1)
+      fail($sformatf("%0d reads granted around the reset request, expected 1",
+                     granted.size() - grants_before));
     else if (reset_start_cycle != grant_cycle + 1)
       fail($sformatf("port reset started in cycle %0d, expected %0d", reset_start_cycle,
                      grant_cycle + 1));
