@@ -427,19 +427,11 @@ module slv_hport_chk
   // A port reset ends only after a cycle in which the filter's pass was done and no request of
   // the host could still reach the filter
   a_reset_end_filter :
-  assert property ($fell(
-      hport_reset_active
-  ) |-> !$past(
-      sf_hport_busy
-  ) && !$past(
-      hport_sf_host_busy
-  ))
+  assert property ($fell(hport_reset_active) |-> $past(!sf_hport_busy && !hport_sf_host_busy))
   else $error("port reset ended while the filter or a request of the host was busy");
 
   a_reset_end_drained :
-  assert property ($fell(
-      hport_reset_active
-  ) |-> $past(
+  assert property ($fell(hport_reset_active) |-> $past(
       !trk_hport_busy && !dbuf_hport_busy && (sf_hport_bisnp_valid == '0) && ingress_idle
       && egress_idle && snoop_idle
   ))
