@@ -109,7 +109,7 @@ Findings
      - Allocation decides blocked as an OR of matches. Counts are built in
        the next stage.
      - ``make synth`` at full size, before placement: no tracker path has
-       less than 213.8 ps of setup slack at 450 MHz
+       less than 207.2 ps of setup slack at 450 MHz
    * - R10
      - The reduced build is larger than a whole-block layout run can take.
      - medium

@@ -95,7 +95,7 @@ its target is listed in Known issues.
 | Standard cells at full size, ASAP7, every module mapped on its own | at most 650,000 | missed: 773,064 cells (93,369.8 µm²), beside 80 macros (45,060.0 µm²) | `make area` |
 | Tracker, both halves, full size | at most 200,000 cells | missed after two attempts: 227,073 after the second (from 403,115), and 229,321 on this RTL, whose response stage spends 1,860 cells on a status select of its own to meet setup; reduced build 63,012 (from 77,838) | `make area` |
 | Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 after the second (from 266,219), and 137,816 on this RTL; reduced build 16,779 (from 23,150) | `make area` |
-| Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 213.8 ps with an ideal clock and no wires, in the tracker, from an eviction record's entry through the WrBack lookup pick and the payload RAM arbitration into an entry's release flag, and 241.3 ps outside it, from the QoS configuration registers into a host port's ingress mover register | `make synth` |
+| Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 146.8 ps with an ideal clock and no wires, in the host ports, from one port's reset-active register through the grant stage into another port's ingress mover register, and 207.2 ps in the tracker, from an eviction record's entry through the WrBack lookup pick and the payload RAM arbitration into an entry's release flag | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
 | Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
