@@ -669,8 +669,8 @@ Weaknesses found by reading
    * - ``make synth``
      - The full-size design is timed only before placement, with an ideal
        clock and no wires, and at the slow corner. Its worst setup slack
-       there, 146.8 ps, is about a fifteenth of the period, and wires and the
-       clock tree can take that. Hold is not timed at full size at all, because
+       there, 146.8 ps, is about a fifteenth of the period. How much of it
+       wires and the clock tree take at full size is not known. Hold is not timed at full size at all, because
        the hold buffers come from layout and only the reduced build is laid
        out.
    * - Timing constraints
