@@ -86,6 +86,7 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
       "coherent_port_reset_64": test_coherent_port_reset_64();
       "coherent_port_reset_pulse": test_coherent_port_reset_pulse();
       "coherent_port_reset_inflight": test_coherent_port_reset_inflight();
+      "coherent_port_reset_sweep": test_coherent_port_reset_sweep();
       "coherent_release": test_coherent_release();
       "coherent_flush_revisit": test_coherent_flush_revisit();
       default: super.run_test(name);
@@ -1061,6 +1062,221 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
         model.error($sformatf("reset %0d cycles after the RdS: the reset host was snooped for the line",
                               delay));
     end
+    check_logs();
+  endtask
+
+  // Request a port reset held from cycle first for length cycles, and return the first cycle in
+  // which reset active is high. Call it between clock edges, at least 3 cycles before first when
+  // the request is a PORT_RESET write, because a write takes effect 3 cycles after its call.
+  task sweep_reset(input int host, input bit by_register, input longint first, input int length,
+                   output longint risen);
+    risen = -1;
+    fork
+      begin
+        if (by_register) begin
+          repeat (int'(first - 3 - cycle)) @(negedge vif.clk);
+          host_ctl[host].reset_requested = 1'b1;
+          reg_write(REG_PORT_RESET, 32'(1 << host));
+          @(negedge vif.clk);
+          repeat (length - 3) @(negedge vif.clk);
+          reg_write(REG_PORT_RESET, 32'h0);
+        end else begin
+          repeat (int'(first - cycle)) @(negedge vif.clk);
+          vif.port_reset_req[host] <= 1'b1;
+          repeat (length) @(negedge vif.clk);
+          vif.port_reset_req[host] <= 1'b0;
+        end
+      end
+      begin
+        do begin
+          @(negedge vif.clk);
+          if (vif.port_reset_active[host]) risen = cycle;
+        end while (risen < 0 && cycle < first + 100);
+      end
+    join
+  endtask
+
+  // Port resets from the link for 1, 2, 3 and 6 cycles and through PORT_RESET for 3 and 6 cycles,
+  // each requested 0 to 23 cycles after the transfer of the last of four reads. Before the reads
+  // the host took two lines from the other host, wrote one back and kept the other modified.
+  // Afterwards the other host takes every line with RdE and the reset host must see no BIInv.
+  task test_coherent_port_reset_sweep();
+    localparam int LINES = 7;
+    localparam int SHARED_LINE = 0;
+    localparam int WRITTEN_LINE = 1;
+    localparam int DIRTY_LINE = 2;
+    localparam int FIRST_READ = 3;
+    slv_model_txn txn;
+    slv_model_txn pending[$];
+    slv_model_txn burst[4];
+    longint offsets[LINES];
+    slv_line_t expected[LINES];
+    int owner;
+    int taker;
+    int sources[$];
+    int lengths[$];
+    int round;
+    int lowest_delay;
+    int highest_delay;
+    required = '{"coherent fills checked", "directed checks", "BISNP checked",
+                 "BISNP after a port reset checked", "back-invalidates answered",
+                 "write-backs accepted", "requests abandoned"};
+    min_transactions = 1_000;
+    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b0, 0, -1);
+    owner = 0;
+    taker = 1;
+    foreach (offsets[i]) offsets[i] = 40 + i;
+    sources = '{0, 0, 0, 0, 1, 1};
+    lengths = '{1, 2, 3, 6, 3, 6};
+
+    // Give every line to the other host
+    foreach (offsets[i]) pending.push_back(caches[taker].request(shared_line(taker, 0, offsets[i]), REQ_RDE));
+    wait_all(pending, 20_000);
+    pending.delete();
+    wait_quiet(10_000, "first takes");
+
+    round = 0;
+    lowest_delay = 1_000;
+    highest_delay = -1_000;
+    foreach (lengths[choice]) begin
+      for (int delay = 0; delay < 24; delay++) begin
+        bit by_register;
+        int length;
+        int last_opcode;
+        int biinvs_before;
+        int tags[4];
+        longint planned;
+        longint request_cycle;
+        longint risen;
+        longint started;
+        by_register = sources[choice] == 1;
+        length = lengths[choice];
+        last_opcode = ((delay + choice) % 2 == 0) ? REQ_RDS : REQ_RDE;
+
+        // The other host dirties four lines and writes two back clean
+        foreach (offsets[i]) begin
+          longint line;
+          line = shared_line(taker, 0, offsets[i]);
+          if (caches[taker].state_of(line) != COPY_EXCLUSIVE && caches[taker].state_of(line) != COPY_MODIFIED)
+            model.error($sformatf("line %0d: the other host does not own it at the start of a round", offsets[i]));
+          else if (i == WRITTEN_LINE || i == DIRTY_LINE || i == FIRST_READ || i == FIRST_READ + 2)
+            caches[taker].store(line);
+          else if (i == FIRST_READ + 1 || i == FIRST_READ + 3)
+            pending.push_back(caches[taker].write_back(line));
+        end
+        wait_all(pending, 20_000);
+        pending.delete();
+        for (int i = FIRST_READ; i < LINES; i++) expected[i] = cached_data(taker, 0, offsets[i]);
+        expected[SHARED_LINE] = cached_data(taker, 0, offsets[SHARED_LINE]);
+
+        // The reset host takes a shared copy and two owned copies from the other host
+        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[SHARED_LINE]), REQ_RDS));
+        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[WRITTEN_LINE]), REQ_RDE));
+        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[DIRTY_LINE]), REQ_RDE));
+        wait_all(pending, 20_000);
+        foreach (pending[i]) begin
+          model.bump("directed checks");
+          if (!pending[i].resp_drs)
+            model.error($sformatf("%0s: expected DRS, got NDR %0s", pending[i].describe(),
+                                  status_name(pending[i].resp_status)));
+        end
+        pending.delete();
+
+        // The other host takes the shared line back, which back-invalidates the reset host
+        biinvs_before = snoops_at(owner, 0, offsets[SHARED_LINE]);
+        take(taker, 0, offsets[SHARED_LINE], REQ_RDE, txn);
+        wait_quiet(10_000, "shared line taken back");
+        model.bump("directed checks");
+        if (snoops_at(owner, 0, offsets[SHARED_LINE]) != biinvs_before + 1)
+          model.error($sformatf("round %0d: the reset host held line %0d shared and received %0d BIInvs for the other host's RdE, expected 1",
+                                round, offsets[SHARED_LINE],
+                                snoops_at(owner, 0, offsets[SHARED_LINE]) - biinvs_before));
+
+        // Write one line back and keep the other modified, whose data the reset will lose
+        expected[DIRTY_LINE] = cached_data(owner, 0, offsets[DIRTY_LINE]);
+        caches[owner].store(shared_line(owner, 0, offsets[WRITTEN_LINE]));
+        caches[owner].store(shared_line(owner, 0, offsets[DIRTY_LINE]));
+        expected[WRITTEN_LINE] = cached_data(owner, 0, offsets[WRITTEN_LINE]);
+        txn = caches[owner].write_back(shared_line(owner, 0, offsets[WRITTEN_LINE]));
+        wait_txn(txn, 20_000);
+        started = cycle;
+        while (host_busy(owner) || host_ctl[owner].req_credits != REQ_CREDITS) begin
+          @(posedge vif.clk);
+          if (cycle - started > 10_000) fail_now("the reset host's REQ credits did not come back before the burst");
+        end
+
+        // Four reads one cycle apart, the reset requested delay cycles after the last transfer
+        @(negedge vif.clk);
+        planned = cycle + 4;
+        for (int i = 0; i < 4; i++)
+          burst[i] = caches[owner].request(shared_line(owner, 0, offsets[FIRST_READ + i]),
+                                           (i == 3) ? last_opcode : ((i + delay) % 2 == 0) ? REQ_RDE : REQ_RDS);
+        request_cycle = planned + delay;
+        biinvs_before = caches[owner].snoops_seen;
+        sweep_reset(owner, by_register, request_cycle, length, risen);
+        model.bump("directed checks");
+        if (!burst[3].issued || burst[3].issue_cycle != planned)
+          model.error($sformatf("round %0d: the last read transferred %0s, planned for cycle %0d, so the reset offset is not the one asked for",
+                                round, burst[3].issued ? $sformatf("at cycle %0d", burst[3].issue_cycle)
+                                                             : "not at all", planned));
+        if (risen != request_cycle + 1)
+          model.error($sformatf("round %0d: %0s request from cycle %0d, reset active first high at cycle %0d",
+                                round, by_register ? "PORT_RESET" : "link", request_cycle, risen));
+        foreach (burst[i]) tags[i] = int'(burst[i].tag);
+        if (risen - 1 - burst[3].issue_cycle < lowest_delay) lowest_delay = int'(risen - 1 - burst[3].issue_cycle);
+        if (risen - 1 - burst[3].issue_cycle > highest_delay) highest_delay = int'(risen - 1 - burst[3].issue_cycle);
+
+        // Leave reset, with every credit back
+        started = cycle;
+        while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
+          @(posedge vif.clk);
+          if (cycle - started > 100_000) fail_now($sformatf("round %0d: the reset host stayed in reset", round));
+        end
+        $display("cycle %0d: round %0d: %0s reset of %0d cycles, %0d cycles after an %0s: active from cycle %0d to %0d",
+                 cycle, round, by_register ? "PORT_RESET" : "link", length, risen - 1 - burst[3].issue_cycle,
+                 (last_opcode == REQ_RDS) ? "RdS" : "RdE", risen, cycle);
+        repeat (30) @(posedge vif.clk);
+        check_credits(owner);
+
+        // Reuse every tag of the burst, which must be free in the device
+        foreach (tags[i]) begin
+          txn = host_ctl[owner].send(1'b0, REQ_RDNC, HPA_LINE_W'(shared_line(owner, 0, 900 + i)));
+          txn.want_tag = tags[i];
+          pending.push_back(txn);
+        end
+        wait_all(pending, 20_000);
+        foreach (pending[i]) expect_data(pending[i], '0, "read with a tag that was outstanding at the port reset");
+        pending.delete();
+
+        // The other host takes every line the reset host touched
+        foreach (offsets[i]) begin
+          longint line;
+          line = shared_line(taker, 0, offsets[i]);
+          if (caches[taker].state_of(line) == COPY_EXCLUSIVE || caches[taker].state_of(line) == COPY_MODIFIED)
+            pending.push_back(caches[taker].write_back(line));
+          else caches[taker].drop(line);
+        end
+        wait_all(pending, 20_000);
+        pending.delete();
+        foreach (offsets[i]) pending.push_back(caches[taker].request(shared_line(taker, 0, offsets[i]), REQ_RDE));
+        wait_all(pending, 20_000);
+        wait_quiet(10_000, "lines taken after the reset");
+        foreach (pending[i])
+          expect_data(pending[i], expected[i], $sformatf("RdE of line %0d after the other host's port reset", offsets[i]));
+        pending.delete();
+        model.bump("directed checks");
+        if (caches[owner].snoops_seen != biinvs_before)
+          model.error($sformatf("round %0d: %0s reset of %0d cycles %0d cycles after the last read: the reset host received %0d BIInvs for lines it held or asked for before the reset",
+                                round, by_register ? "PORT_RESET" : "link", length,
+                                delay, caches[owner].snoops_seen - biinvs_before));
+
+        // Empty the event log, which holds fewer entries than the resets of the sweep
+        drain_events();
+        round++;
+      end
+    end
+    notes.push_back($sformatf("%0d port resets, from %0d to %0d cycles after the last read", round,
+                              lowest_delay, highest_delay));
     check_logs();
   endtask
 

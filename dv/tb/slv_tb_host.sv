@@ -85,9 +85,14 @@ module slv_tb_host
   bit link_open;
   slv_model_txn abandoned[$];
 
+  // Lines asked for with RdS or RdE since the port last left reset, checked against every BISNP
+  bit after_port_reset;
+  bit asked_since_reset[longint];
+
   initial begin
     in_global_reset = 1'b1;
     in_port_reset = 1'b0;
+    after_port_reset = 1'b0;
     req_txn = null;
     rwd_txn = null;
   end
@@ -188,6 +193,8 @@ module slv_tb_host
     end
     ctl.sent_in_pipe[ctl.pipe_of(txn.addr)]++;
     model.on_request(txn, cycle);
+    if (!txn.rwd && (txn.opcode == REQ_RDS || txn.opcode == REQ_RDE))
+      asked_since_reset[longint'(txn.addr)] = 1'b1;
     ctl.outstanding[int'(txn.tag)] = txn;
   endfunction
 
@@ -331,6 +338,7 @@ module slv_tb_host
       ctl.link_open_cycle = -1;
       foreach (ctl.link_first_grant[channel]) ctl.link_first_grant[channel] = -1;
       in_port_reset = 1'b0;
+      asked_since_reset.delete();
       ctl.req_credits = 0;
       ctl.rwd_credits = 0;
       ctl.birsp_credits = 0;
@@ -481,6 +489,14 @@ module slv_tb_host
         if (!ctl.allow_bisnp)
           fail($sformatf("BISNP tag %0d line 0x%0h with no shared-coherent block", bisnp_msg.tag,
                          bisnp_msg.addr));
+
+        // The filter forgets the host in its port reset, so only a line asked for since counts
+        if (after_port_reset) begin
+          model.bump("BISNP after a port reset checked");
+          if (!asked_since_reset.exists(longint'(bisnp_msg.addr)))
+            fail($sformatf("BISNP tag %0d for line 0x%0h, which the host has not asked for with RdS or RdE since its port reset ended at cycle %0d",
+                           bisnp_msg.tag, bisnp_msg.addr, ctl.reset_end_cycle));
+        end
         if (ctl.cache != null) ctl.cache.on_snoop(bisnp_msg);
         else biack_tags.push_back(int'(bisnp_msg.tag));
       end
@@ -519,6 +535,7 @@ module slv_tb_host
         ctl.in_reset = 1'b1;
         ctl.reset_requested = 1'b0;
         ctl.resets_seen++;
+        asked_since_reset.delete();
         if (ctl.cache != null) ctl.cache.port_reset_start();
         ctl.biack_ready.delete();
         abandon_all();
@@ -545,6 +562,8 @@ module slv_tb_host
         in_port_reset = 1'b0;
         ctl.in_reset = 1'b0;
         settle(cycle);
+        asked_since_reset.delete();
+        after_port_reset = 1'b1;
         if (ctl.cache != null) ctl.cache.port_reset_end();
         link_to_grant[NDR] = ctl.link_ndr_credits;
         link_to_grant[DRS] = ctl.link_drs_credits;
