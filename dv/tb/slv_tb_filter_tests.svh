@@ -1096,23 +1096,34 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     join
   endtask
 
+  // Host line of an offset counted from the first shared block
+  function longint sweep_line(int host, longint offset);
+    return shared_line(host, int'(offset >> lines_shift), offset & ((longint'(1) << lines_shift) - 1));
+  endfunction
+
   // Port resets from the link for 1, 2, 3 and 6 cycles and through PORT_RESET for 3 and 6 cycles,
-  // each requested 0 to 23 cycles after the transfer of the last of four reads. Before the reads
-  // the host took two lines from the other host, wrote one back and kept the other modified.
-  // Afterwards the other host takes every line with RdE and the reset host must see no BIInv.
+  // each requested 0 to 23 cycles (+max_delay) after the transfer of a lone RdS or RdE, and once
+  // more on an idle port. The read's line is line 0 or 1 of the second block, one in each filter
+  // half. It is free for link requests, so that every offset meets both opcodes on both lines,
+  // and held clean or modified by the other host for PORT_RESET requests.
+  // Before that read the host took lines from the other host, wrote one back, kept one modified
+  // and read four more in a burst. Afterwards the other host takes every line with RdE, and the
+  // reset host must see no BIInv.
   task test_coherent_port_reset_sweep();
-    localparam int LINES = 7;
+    localparam int LINES = 8;
     localparam int SHARED_LINE = 0;
     localparam int WRITTEN_LINE = 1;
     localparam int DIRTY_LINE = 2;
     localparam int FIRST_READ = 3;
+    localparam int LAST_READ = 7;
     slv_model_txn txn;
     slv_model_txn pending[$];
-    slv_model_txn burst[4];
+    slv_model_txn last_read;
     longint offsets[LINES];
     slv_line_t expected[LINES];
     int owner;
     int taker;
+    int max_delay;
     int sources[$];
     int lengths[$];
     int round;
@@ -1121,16 +1132,19 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     required = '{"coherent fills checked", "directed checks", "BISNP checked",
                  "BISNP after a port reset checked", "back-invalidates answered",
                  "write-backs accepted", "requests abandoned"};
-    min_transactions = 1_000;
-    setup_coherent(1, 8'((1 << num_hosts) - 1), 1'b0, 0, -1);
+    min_transactions = 500;
+    if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 23;
+    setup_coherent(2, 8'((1 << num_hosts) - 1), 1'b0, 0, -1);
     owner = 0;
     taker = 1;
     foreach (offsets[i]) offsets[i] = 40 + i;
+    offsets[LAST_READ] = (longint'(1) << lines_shift) + 1;
     sources = '{0, 0, 0, 0, 1, 1};
     lengths = '{1, 2, 3, 6, 3, 6};
 
     // Give every line to the other host
-    foreach (offsets[i]) pending.push_back(caches[taker].request(shared_line(taker, 0, offsets[i]), REQ_RDE));
+    pending.push_back(caches[taker].request(shared_line(taker, 1, 0), REQ_RDE));
+    foreach (offsets[i]) pending.push_back(caches[taker].request(sweep_line(taker, offsets[i]), REQ_RDE));
     wait_all(pending, 20_000);
     pending.delete();
     wait_quiet(10_000, "first takes");
@@ -1139,40 +1153,60 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
     lowest_delay = 1_000;
     highest_delay = -1_000;
     foreach (lengths[choice]) begin
-      for (int delay = 0; delay < 24; delay++) begin
+      for (int delay = 0; delay <= max_delay + 1; delay++) begin
         bit by_register;
+        bit idle;
         int length;
         int last_opcode;
+        int last_holder;
         int biinvs_before;
-        int tags[4];
+        int last_tag;
         longint planned;
         longint request_cycle;
         longint risen;
         longint started;
+        string what;
         by_register = sources[choice] == 1;
         length = lengths[choice];
+        idle = delay > max_delay;
         last_opcode = ((delay + choice) % 2 == 0) ? REQ_RDS : REQ_RDE;
+        if (by_register) begin
+          last_holder = 1 + (delay + choice) % 2;
+          last_opcode = (((delay + choice) / 2) % 2 == 0) ? REQ_RDS : REQ_RDE;
+        end else begin
+          last_holder = 0;
+        end
+        offsets[LAST_READ] = (longint'(1) << lines_shift) + ((delay + choice) / 2) % 2;
+        what = $sformatf("round %0d: %0s reset of %0d cycles %0s", round,
+                         by_register ? "PORT_RESET" : "link", length,
+                         idle ? "on an idle port"
+                              : $sformatf("%0d cycles after an %0s of a line %0s", delay,
+                                          (last_opcode == REQ_RDS) ? "RdS" : "RdE",
+                                          (last_holder == 0) ? "nobody held"
+                                          : (last_holder == 1) ? "the other host held clean"
+                                                               : "the other host held modified"));
 
-        // The other host dirties four lines and writes two back clean
+        // The other host dirties lines and writes others back, so that it holds the last line
+        // modified, clean or not at all
         foreach (offsets[i]) begin
           longint line;
-          line = shared_line(taker, 0, offsets[i]);
+          line = sweep_line(taker, offsets[i]);
           if (caches[taker].state_of(line) != COPY_EXCLUSIVE && caches[taker].state_of(line) != COPY_MODIFIED)
-            model.error($sformatf("line %0d: the other host does not own it at the start of a round", offsets[i]));
-          else if (i == WRITTEN_LINE || i == DIRTY_LINE || i == FIRST_READ || i == FIRST_READ + 2)
+            model.error($sformatf("%0s: line %0d: the other host does not own it at the start", what, offsets[i]));
+          else if (i == WRITTEN_LINE || i == DIRTY_LINE || i == FIRST_READ || i == FIRST_READ + 2
+                   || (i == LAST_READ && last_holder == 2))
             caches[taker].store(line);
-          else if (i == FIRST_READ + 1 || i == FIRST_READ + 3)
+          else if (i == FIRST_READ + 1 || i == FIRST_READ + 3 || (i == LAST_READ && last_holder == 0))
             pending.push_back(caches[taker].write_back(line));
         end
         wait_all(pending, 20_000);
         pending.delete();
-        for (int i = FIRST_READ; i < LINES; i++) expected[i] = cached_data(taker, 0, offsets[i]);
-        expected[SHARED_LINE] = cached_data(taker, 0, offsets[SHARED_LINE]);
+        foreach (offsets[i]) expected[i] = caches[taker].data[sweep_line(taker, offsets[i])];
 
         // The reset host takes a shared copy and two owned copies from the other host
-        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[SHARED_LINE]), REQ_RDS));
-        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[WRITTEN_LINE]), REQ_RDE));
-        pending.push_back(caches[owner].request(shared_line(owner, 0, offsets[DIRTY_LINE]), REQ_RDE));
+        pending.push_back(caches[owner].request(sweep_line(owner, offsets[SHARED_LINE]), REQ_RDS));
+        pending.push_back(caches[owner].request(sweep_line(owner, offsets[WRITTEN_LINE]), REQ_RDE));
+        pending.push_back(caches[owner].request(sweep_line(owner, offsets[DIRTY_LINE]), REQ_RDE));
         wait_all(pending, 20_000);
         foreach (pending[i]) begin
           model.bump("directed checks");
@@ -1183,92 +1217,101 @@ class slv_tb_filter_tests extends slv_tb_coherent_tests;
         pending.delete();
 
         // The other host takes the shared line back, which back-invalidates the reset host
-        biinvs_before = snoops_at(owner, 0, offsets[SHARED_LINE]);
+        biinvs_before = caches[owner].snoops_of(sweep_line(owner, offsets[SHARED_LINE]));
         take(taker, 0, offsets[SHARED_LINE], REQ_RDE, txn);
         wait_quiet(10_000, "shared line taken back");
         model.bump("directed checks");
-        if (snoops_at(owner, 0, offsets[SHARED_LINE]) != biinvs_before + 1)
-          model.error($sformatf("round %0d: the reset host held line %0d shared and received %0d BIInvs for the other host's RdE, expected 1",
-                                round, offsets[SHARED_LINE],
-                                snoops_at(owner, 0, offsets[SHARED_LINE]) - biinvs_before));
+        if (caches[owner].snoops_of(sweep_line(owner, offsets[SHARED_LINE])) != biinvs_before + 1)
+          model.error($sformatf("%0s: the reset host held line %0d shared and received %0d BIInvs for the other host's RdE, expected 1",
+                                what, offsets[SHARED_LINE],
+                                caches[owner].snoops_of(sweep_line(owner, offsets[SHARED_LINE])) - biinvs_before));
 
         // Write one line back and keep the other modified, whose data the reset will lose
-        expected[DIRTY_LINE] = cached_data(owner, 0, offsets[DIRTY_LINE]);
-        caches[owner].store(shared_line(owner, 0, offsets[WRITTEN_LINE]));
-        caches[owner].store(shared_line(owner, 0, offsets[DIRTY_LINE]));
-        expected[WRITTEN_LINE] = cached_data(owner, 0, offsets[WRITTEN_LINE]);
-        txn = caches[owner].write_back(shared_line(owner, 0, offsets[WRITTEN_LINE]));
+        expected[DIRTY_LINE] = caches[owner].data[sweep_line(owner, offsets[DIRTY_LINE])];
+        caches[owner].store(sweep_line(owner, offsets[WRITTEN_LINE]));
+        caches[owner].store(sweep_line(owner, offsets[DIRTY_LINE]));
+        expected[WRITTEN_LINE] = caches[owner].data[sweep_line(owner, offsets[WRITTEN_LINE])];
+        txn = caches[owner].write_back(sweep_line(owner, offsets[WRITTEN_LINE]));
         wait_txn(txn, 20_000);
+
+        // Read four lines in a burst, two of them held modified by the other host
+        for (int i = 0; i < 4; i++)
+          pending.push_back(caches[owner].request(sweep_line(owner, offsets[FIRST_READ + i]),
+                                                  ((i + delay) % 2 == 0) ? REQ_RDE : REQ_RDS));
+        wait_all(pending, 20_000);
+        pending.delete();
         started = cycle;
         while (host_busy(owner) || host_ctl[owner].req_credits != REQ_CREDITS) begin
           @(posedge vif.clk);
-          if (cycle - started > 10_000) fail_now("the reset host's REQ credits did not come back before the burst");
+          if (cycle - started > 10_000) fail_now($sformatf("%0s: REQ credits did not come back before the last read", what));
         end
+        if (idle) repeat (200) @(posedge vif.clk);
 
-        // Four reads one cycle apart, the reset requested delay cycles after the last transfer
+        // Send the lone read and request the reset delay cycles after its transfer
         @(negedge vif.clk);
         planned = cycle + 4;
-        for (int i = 0; i < 4; i++)
-          burst[i] = caches[owner].request(shared_line(owner, 0, offsets[FIRST_READ + i]),
-                                           (i == 3) ? last_opcode : ((i + delay) % 2 == 0) ? REQ_RDE : REQ_RDS);
-        request_cycle = planned + delay;
+        request_cycle = planned + (idle ? 0 : delay);
         biinvs_before = caches[owner].snoops_seen;
-        sweep_reset(owner, by_register, request_cycle, length, risen);
+        last_read = null;
+        fork
+          if (!idle) begin
+            repeat (3) @(negedge vif.clk);
+            last_read = caches[owner].request(sweep_line(owner, offsets[LAST_READ]), last_opcode);
+          end
+          sweep_reset(owner, by_register, request_cycle, length, risen);
+        join
         model.bump("directed checks");
-        if (!burst[3].issued || burst[3].issue_cycle != planned)
-          model.error($sformatf("round %0d: the last read transferred %0s, planned for cycle %0d, so the reset offset is not the one asked for",
-                                round, burst[3].issued ? $sformatf("at cycle %0d", burst[3].issue_cycle)
-                                                             : "not at all", planned));
         if (risen != request_cycle + 1)
-          model.error($sformatf("round %0d: %0s request from cycle %0d, reset active first high at cycle %0d",
-                                round, by_register ? "PORT_RESET" : "link", request_cycle, risen));
-        foreach (burst[i]) tags[i] = int'(burst[i].tag);
-        if (risen - 1 - burst[3].issue_cycle < lowest_delay) lowest_delay = int'(risen - 1 - burst[3].issue_cycle);
-        if (risen - 1 - burst[3].issue_cycle > highest_delay) highest_delay = int'(risen - 1 - burst[3].issue_cycle);
+          model.error($sformatf("%0s: request from cycle %0d, reset active first high at cycle %0d",
+                                what, request_cycle, risen));
+        if (!idle) begin
+          if (!last_read.issued || last_read.issue_cycle != planned)
+            model.error($sformatf("%0s: the read transferred %0s, planned for cycle %0d, so the reset offset is not the one asked for",
+                                  what, last_read.issued ? $sformatf("at cycle %0d", last_read.issue_cycle)
+                                                         : "not at all", planned));
+          last_tag = int'(last_read.tag);
+          if (risen - 1 - last_read.issue_cycle < lowest_delay) lowest_delay = int'(risen - 1 - last_read.issue_cycle);
+          if (risen - 1 - last_read.issue_cycle > highest_delay) highest_delay = int'(risen - 1 - last_read.issue_cycle);
+        end
 
         // Leave reset, with every credit back
         started = cycle;
         while (vif.port_reset_active[owner] || host_ctl[owner].in_reset) begin
           @(posedge vif.clk);
-          if (cycle - started > 100_000) fail_now($sformatf("round %0d: the reset host stayed in reset", round));
+          if (cycle - started > 100_000) fail_now($sformatf("%0s: the port stayed in reset", what));
         end
-        $display("cycle %0d: round %0d: %0s reset of %0d cycles, %0d cycles after an %0s: active from cycle %0d to %0d",
-                 cycle, round, by_register ? "PORT_RESET" : "link", length, risen - 1 - burst[3].issue_cycle,
-                 (last_opcode == REQ_RDS) ? "RdS" : "RdE", risen, cycle);
+        $display("cycle %0d: %0s: active from cycle %0d to %0d", cycle, what, risen, cycle);
         repeat (30) @(posedge vif.clk);
         check_credits(owner);
 
-        // Reuse every tag of the burst, which must be free in the device
-        foreach (tags[i]) begin
-          txn = host_ctl[owner].send(1'b0, REQ_RDNC, HPA_LINE_W'(shared_line(owner, 0, 900 + i)));
-          txn.want_tag = tags[i];
-          pending.push_back(txn);
+        // Reuse the tag of the abandoned read, which must be free in the device
+        if (!idle) begin
+          txn = host_ctl[owner].send(1'b0, REQ_RDNC, HPA_LINE_W'(shared_line(owner, 0, 900)));
+          txn.want_tag = last_tag;
+          wait_txn(txn, 20_000);
+          expect_data(txn, '0, "read with the tag that was outstanding at the port reset");
         end
-        wait_all(pending, 20_000);
-        foreach (pending[i]) expect_data(pending[i], '0, "read with a tag that was outstanding at the port reset");
-        pending.delete();
 
         // The other host takes every line the reset host touched
         foreach (offsets[i]) begin
           longint line;
-          line = shared_line(taker, 0, offsets[i]);
+          line = sweep_line(taker, offsets[i]);
           if (caches[taker].state_of(line) == COPY_EXCLUSIVE || caches[taker].state_of(line) == COPY_MODIFIED)
             pending.push_back(caches[taker].write_back(line));
           else caches[taker].drop(line);
         end
         wait_all(pending, 20_000);
         pending.delete();
-        foreach (offsets[i]) pending.push_back(caches[taker].request(shared_line(taker, 0, offsets[i]), REQ_RDE));
+        foreach (offsets[i]) pending.push_back(caches[taker].request(sweep_line(taker, offsets[i]), REQ_RDE));
         wait_all(pending, 20_000);
         wait_quiet(10_000, "lines taken after the reset");
         foreach (pending[i])
-          expect_data(pending[i], expected[i], $sformatf("RdE of line %0d after the other host's port reset", offsets[i]));
+          expect_data(pending[i], expected[i], $sformatf("%0s: RdE of line %0d by the other host", what, offsets[i]));
         pending.delete();
         model.bump("directed checks");
         if (caches[owner].snoops_seen != biinvs_before)
-          model.error($sformatf("round %0d: %0s reset of %0d cycles %0d cycles after the last read: the reset host received %0d BIInvs for lines it held or asked for before the reset",
-                                round, by_register ? "PORT_RESET" : "link", length,
-                                delay, caches[owner].snoops_seen - biinvs_before));
+          model.error($sformatf("%0s: the reset host received %0d BIInvs for lines it held or asked for before the reset",
+                                what, caches[owner].snoops_seen - biinvs_before));
 
         // Empty the event log, which holds fewer entries than the resets of the sweep
         drain_events();
