@@ -20,7 +20,7 @@ module slv_tb
   logic clk;
   logic rst_n;
   slv_tb_ctrl_if ctrl (.clk(clk));
-  slv_tb_lane_tests env;
+  slv_tb_reset_tests env;
 
   // Host ports
   logic       [NUM_HOSTS-1:0] lnk_slv_req_valid;

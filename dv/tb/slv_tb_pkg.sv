@@ -42,5 +42,6 @@ package slv_tb_pkg;
   `include "slv_tb_perf_tests.svh"
   `include "slv_tb_edge_tests.svh"
   `include "slv_tb_lane_tests.svh"
+  `include "slv_tb_reset_tests.svh"
 
 endpackage
