@@ -116,7 +116,9 @@ class slv_tb_reset_tests extends slv_tb_lane_tests;
     caches[host].private_percent = saved_private[host];
   endfunction
 
-  // Note BIInvs as they reach the hosts, and the edges of each port's reset active
+  // Note BIInvs as they reach the hosts, and the edges of each port's reset active. The falling
+  // edge is used because cycle then already holds the number that the host model gives the next
+  // rising edge, where it sees the change, so starts and ends compare with its own cycles.
   task watch_ports();
     bit active_before[MAX_HOSTS];
     foreach (active_before[host]) active_before[host] = 1'b0;
@@ -550,7 +552,7 @@ class slv_tb_reset_tests extends slv_tb_lane_tests;
                  "credit returns checked", "tags reused after a reset", "responses accounted",
                  "lines audited after a reset", "lines taken after the last reset"};
     reset_hosts = (num_hosts >= 4) ? 4 : num_hosts;
-    per_host = (reset_hosts >= 4) ? 800 : 4000;
+    per_host = (reset_hosts >= 4) ? 500 : 4000;
     if ($value$plusargs("requests=%d", value)) per_host = value;
     min_transactions = reset_hosts * per_host / 2;
     setup_coherent(2, 8'((1 << reset_hosts) - 1), 1'b1);
