@@ -272,9 +272,15 @@ class slv_tb_reset_tests extends slv_tb_lane_tests;
     if (seen && trigger == AFTER_FILL) model.bump("resets after a fill");
     repeat (delay) @(negedge vif.clk);
 
-    // Raise the link requests in this cycle, then PORT_RESET's by one write
+    // Raise the link requests in this cycle, then PORT_RESET's by one write. The host model is
+    // told of a link request too, because a request of one cycle has fallen again by the edge
+    // where the model first sees reset active, with ready already low.
     requested = cycle;
-    foreach (hosts[i]) if (sources[i] != FROM_REGISTER) vif.port_reset_req[hosts[i]] <= 1'b1;
+    foreach (hosts[i]) begin
+      if (sources[i] == FROM_REGISTER) continue;
+      vif.port_reset_req[hosts[i]] <= 1'b1;
+      host_ctl[hosts[i]].reset_requested = 1'b1;
+    end
     @(negedge vif.clk);
     foreach (hosts[i]) begin
       if (sources[i] == FROM_REGISTER) continue;
