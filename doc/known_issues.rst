@@ -157,28 +157,17 @@ Failing tests
        cycle. The seed also gives the shared block one interleave way, and
        one memory port's data bus carries 0.5 lines a cycle for both
        pipelines together.
-   * - ``coherent_port_reset_pulse``
-     - A link reset request (``lnk_slv_port_reset_req``) held high for one
-       cycle on an idle port whose host holds five lines takes the port into
-       reset and out again after 2 cycles, but the snoop filter still names
-       the host. When another host then takes the lines with RdE, each of
-       them sends the reset host a BIInv, the first at cycle 30,653 in
-       ``make test``. The Interface description (Host port reset) asks that
-       the filter removes the host from every line and does not ask for a
-       request longer than one cycle. The fault lies in how the filter's
-       port-reset pass learns that the host has no request left. The filter
-       sees the reset only from the cycle after it starts, and a one-cycle
-       reset of an idle port has ended by then.
-   * - ``coherent_port_reset_inflight``
-     - The test requests a port reset 0 to 23 cycles after the host sends an
-       RdS, and then lets another host take the line with RdE. Only the
-       reset requested one cycle after the RdS fails. That RdS is granted but
-       not yet allocated in the tracker when the filter's port-reset pass
-       starts, and the pass clears the set before the RdS adds the host back.
-       The RdE then sends the reset host a BIInv, at cycle 34,335 in
-       ``make test``. The fault lies in how the port-reset pass learns that
-       the host has no request left, because a request that is granted but
-       not yet allocated in the tracker is not counted.
+   * - ``coherent_port_reset_random_s3``
+     - A fault of the reference model, not of the device. Host 0 sends a
+       WrBack, and a port reset drops it from the port's queue before its
+       grant. After the reset the host sends a WrBack of the same line with
+       the same data, which the device writes to memory and answers with NDR
+       after the write response. The model keeps the dropped WrBack's record
+       waiting for memory (``on_abandon`` marks it uncertain only), credits
+       the one memory write to it, and then reports the later WrBack's NDR
+       as ahead of its memory write. The reduced build fails the same way
+       with seeds 11, 12, 13, 15 and 16 of the same test, which are not rows
+       of the test list.
 
 Missed targets
 --------------

@@ -15,7 +15,7 @@ device, one host model per host port, one AXI4 memory model per memory port and
 a control interface that carries the clock, the global reset, APB and the
 link-side port reset requests. The tests are methods of a chain of classes,
 one file an area, from ``slv_tb_tests`` (``dv/tb/slv_tb_tests.svh``) to
-``slv_tb_lane_tests`` (``dv/tb/slv_tb_lane_tests.svh``), which the top
+``slv_tb_reset_tests`` (``dv/tb/slv_tb_reset_tests.svh``), which the top
 instantiates. The base class ``slv_tb_env`` holds the APB requester, the
 fabric manager tasks and the final verdict.
 
@@ -39,7 +39,9 @@ fabric manager tasks and the final verdict.
        which the device must ignore. Counts DRS beats, RWD beats and NDR
        messages for the rate figures. A test can hold back the link's grants
        of one channel until a chosen cycle and read how many credits of each
-       channel the device holds.
+       channel the device holds. After a port reset, fails on a BISNP for a
+       line that the host has not asked for with RdS or RdE since the reset
+       ended.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
@@ -94,8 +96,8 @@ that the device never sends without one of the link's credits, that DRS beats
 of one line are adjacent with ``last`` on the second and poison on both, and
 that nothing is sent while the port is in reset.
 
-Besides the checkers of the units, every top-level build binds two checkers
-that look across units (both in ``dv/chk/chk.f``). The owner-set checker
+Besides the checkers of the units, every top-level build binds three checkers
+that look across units (all in ``dv/chk/chk.f``). The owner-set checker
 (``dv/chk/slv_owner_chk.sv``, bound into ``slv_top``) follows commands,
 sanitizes and the writer of every slot. A block starts a new tenure with
 each sanitize. The checker fails the run when a DRS beat carries a block's
@@ -109,6 +111,11 @@ grants, BIAcks, accepted WrBacks and port resets. It fails when a grant
 leaves another host with a conflicting copy, when an owned line has a second
 holder once no BIInv for it is waiting, and when a BIInv goes out twice for
 one line, to the host whose read caused it or outside the host's ranges.
+The grant checker (``dv/chk/slv_grant_trk_chk.sv``, bound into ``slv_top``)
+queues the REQ and RWD grants of each pipeline. It fails when a tracker
+allocation is not the oldest grant of its pipeline or names another host,
+when a grant waits more than 8 cycles for its allocation, and when a host
+with a grant on its way has ``hport_sf_host_busy`` low.
 Among the checkers of the units, the flush walker checker
 (``dv/chk/slv_sf_walk_chk.sv``, bound into each ``slv_sf_walk`` and also
 built into the filter's unit testbench) keeps the
@@ -481,6 +488,31 @@ still to come.
      - Port reset with 64 tags outstanding, coherent ones among them, then
        traffic that would meet a stale filter entry (finding R7)
      - passes
+   * - ``coherent_port_reset_pulse``, ``_reduced``
+     - A link reset request of one cycle on an idle port whose host holds
+       five lines, then another host takes the lines with RdE and the reset
+       host must receive no BIInv
+     - passes
+   * - ``coherent_port_reset_inflight``, ``_reduced``
+     - A port reset requested 0 to 23 cycles after an RdS, then another host
+       takes the line with RdE and the reset host must receive no BIInv
+     - passes
+   * - ``coherent_port_reset_sweep``, ``_reduced``
+     - Link reset requests of 1, 2, 3 and 6 cycles and ``PORT_RESET`` writes
+       of 3 and 6 cycles, 0 to 23 cycles after the host's last RdS or RdE (0
+       to 7 at full size) and on an idle port, after a WrBack, a modified
+       line and a burst of reads. The other host then takes every line with
+       RdE. No BIInv may reach the reset host, the data must match the
+       reference model, and the credits and the abandoned tag come back
+     - passes
+   * - ``coherent_port_reset_random_s1`` to ``_s3``, ``_reduced_s1`` to
+       ``_s3``
+     - Port resets of random hosts every 50 to 1,200 cycles under coherent
+       traffic, requested for 1 to 40 cycles from the link, ``PORT_RESET`` or
+       both, some on two hosts at once and some a few cycles after a read or
+       a fill. Every reset's earlier lines are audited for BIInvs, and
+       responses, credits and tags are checked
+     - passes, except ``_s3`` (see Known issues)
    * - ``coherent_release``, ``_reduced``
      - RELEASE of a shared block under traffic, flushed before it is
        sanitized, and the next owner reads zeros
@@ -1535,6 +1567,10 @@ asks for are listed in Formal proofs and in Coherence models.
    * - Port reset with 64 tags outstanding drains them, with no leaked
        tracker entry, buffer slot or filter entry
      - ``port_reset_64``, ``coherent_port_reset_64``
+   * - A port reset of any length, and one requested just after a read,
+       leaves no filter entry of the host
+     - ``coherent_port_reset_pulse``, ``coherent_port_reset_inflight``,
+       ``coherent_port_reset_sweep``, ``coherent_port_reset_random``
    * - Back-invalidates pending to a host in reset complete
      - ``coherent_bi_port_reset``, ``edge_reset_bisnp_waiting``
    * - Directed: an interleave change is refused while its block is active

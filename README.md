@@ -169,9 +169,9 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   regulated rate at full size, a grant-stage case with a long credit loop, a
   tracker case that the proof-size tracker cannot hold, a load-class seed
   whose rounds carry too few transactions at a 250-cycle latency, private
-  delivery beside coherent hits in both pipelines, and two port resets after
-  which the snoop filter still names the reset host (a one-cycle link reset
-  request, and a reset requested one cycle after an RdS).
+  delivery beside coherent hits in both pipelines, and a random port-reset
+  seed on which the reference model pairs a memory write with a WrBack that
+  the reset dropped.
 - `make ci` took 1,702 s on eight cores in its last clean-checkout run,
   within the half hour aimed at, but earlier runs took up to 2,166 s. The
   tests and proofs lanes set the time, and their length follows the
