@@ -555,7 +555,8 @@ one other proof task at a load average of 12 to 14, which took 575 s of CPU
 time in place of the 1,500 s and 2,323 s of wall clock of the run. A later
 ``make formal-ci FORMAL_TASKS=slv_trk_order/prove`` at a load average of about
 6 took 487 s of CPU time and 492 s of wall clock. With the new settings, the
-tasks of ``make formal-ci`` take about 2,560 s of CPU time. Their
+tasks of ``make formal-ci`` took about 2,560 s of CPU time, and the walker's
+port-reset tasks added about 130 s since. The tracker and owner-set tasks'
 last step costs the most, because the run time of ``abc bmc3`` grows two to
 four times with every step near their depths. Of their wall-clock times in
 the run, the tracker task had finished step 10 after 421 s of 2,323 s, and the
