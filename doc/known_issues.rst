@@ -417,6 +417,33 @@ Weaknesses found by reading
        alone (seed 6). The per-pool lanes pass eight of the nine and fail
        seed 5 only. A pass or a failure of seed 1 therefore says little about
        the private path.
+   * - ``slv_sf_walk``
+     - A fault that lets a host in reset join a pass already under way,
+       without it being among the pass's hosts, is caught by the walker's
+       ``reset`` proof but by no simulation row, because no test overlaps
+       two hosts' resets that way.
+   * - ``slv_hport``
+     - A grant reaches the tracker's allocation 3 cycles later in every case,
+       so a grant drain of 3 to 7 cycles behaves as the drain of 8 does and
+       no test can tell them apart. ``slv_grant_trk_chk`` fails a grant that
+       waits more than 8 cycles, which has never happened. The port checker's
+       ``a_reset_end_drained`` and ``a_host_busy_after_grant`` restate the
+       port's own expressions and fail only if those change.
+   * - Top-level checks
+     - ``coherent_port_reset_inflight`` catches a granted request that the
+       filter's pass does not wait for at one offset of its sweep only, and
+       ``coherent_port_reset_sweep`` catches it only on the lines of its
+       second block. The other hosts are idle in the sweep, so the grant
+       stage and the tracker are never contended at the reset.
+       ``coherent_port_reset_random`` aims no reset at a lone read of an
+       otherwise idle host. In the reduced build its final RdE audit skips
+       lines that both hosts asked for before their last resets, which only
+       its window audit covers.
+   * - Top-level checks
+     - A test that raises a one-cycle link reset request without setting
+       the host model's ``reset_requested`` can get a false "RWD ready low
+       while the host holds a credit" at the reset's first edge.
+       ``coherent_port_reset_random`` sets it.
    * - Top-level checks
      - Run with Verilator's random initial values drawn from seed 6 or 9
        (``+verilator+seed``, which ``make test`` sets from ``SEED``),
@@ -659,9 +686,9 @@ Weaknesses found by reading
      - The full-size design is timed only before placement, with an ideal
        clock and no wires, and at the slow corner. Its worst setup slack
        there, 146.8 ps, is about a fifteenth of the period. How much of it
-       wires and the clock tree take at full size is not known. Hold is not timed at full size at all, because
-       the hold buffers come from layout and only the reduced build is laid
-       out.
+       wires and the clock tree take at full size is not known. Hold is not
+       timed at full size at all, because the hold buffers come from layout
+       and only the reduced build is laid out.
    * - Timing constraints
      - The minimum port delay of 50 ps is no larger than the clock
        uncertainty, so a port input that reaches a flop or macro with no
