@@ -187,8 +187,8 @@ Missed targets
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
      - Missed after two attempts, and met since. The last clean-checkout run
-       took 1,702 s of wall clock and 8,467 s of CPU time, with the proofs
-       at 1,410 s, while a layout and a synthesis run shared the machine.
+       took 1,669 s of wall clock and 10,157 s of CPU time, with the proofs
+       at 1,609 s, while a layout run shared the machine.
        Earlier runs took from 1,188 s to 2,166 s of wall clock, because
        the proofs' time follows the machine's load, so a loaded machine can
        still take the run past half an hour.

@@ -1772,8 +1772,8 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 356 tests of
-``dv/tests.list``. The 15 known issues failed as listed. Every test left its
+a clean checkout of this revision's RTL and testbench, over the 374 tests of
+``dv/tests.list``. The 14 known issues failed as listed. Every test left its
 data file, and the data of the known issues is included.
 
 .. list-table::
@@ -1804,7 +1804,7 @@ data file, and the data of the known issues is included.
      - 100.0% (200)
      - 0
    * - sf
-     - 99.6% (540)
+     - 99.6% (538)
      - 100.0% (140)
      - 1
    * - dbuf
