@@ -571,12 +571,13 @@ Regulated rate
 ~~~~~~~~~~~~~~
 
 A host with a non-zero ``QOS_RATE`` is regulated. One token pays for one
-grant in either pipeline. Over any interval of ``T`` cycles, the grants of a
-regulated host in both pipelines together are at most ``rate x T + burst + 1``,
-where ``rate`` is in tokens per cycle and the 1 allows for the rounding of one
-token. A regulated host that has requests waiting and that nothing else holds
-back is granted at its rate, with three exceptions. With a burst of 0 it is
-never granted. With a burst of 1 it is granted once every
+grant in either pipeline, and the host's bucket holds at most ``burst`` tokens,
+where ``burst`` is ``QOS_BURST`` and a ``QOS_BURST`` of 0 is taken as 1. Over
+any interval of ``T`` cycles, the grants of a regulated host in both pipelines
+together are at most ``rate x T + burst + 1``, where ``rate`` is in tokens per
+cycle and the 1 allows for the rounding of one token. A regulated host that has
+requests waiting and that nothing else holds back is granted at its rate, with
+two exceptions. With a burst of 1 it is granted once every
 ``ceil(256 / QOS_RATE)`` cycles. With a burst of 2 and a ``QOS_RATE`` above
 256 it is granted in every cycle and a second time once every
 ``ceil(256 / (QOS_RATE - 256))`` cycles.

@@ -362,12 +362,6 @@ Weaknesses found by reading
        delay inside the allocating and completing clocks, which was argued
        from the RTL and is not checked.
    * - ``slv_qos``
-     - A regulated host with a QOS_BURST of 0 is never granted (Interface
-       specification, Regulated rate). The register accepts 0 without an
-       event or error, and the host's requests wait until a port reset drops
-       them or the register is written again. No test sets a burst of 0 on a
-       regulated host.
-   * - ``slv_qos``
      - With a QOS_BURST of 2 and a QOS_RATE above 256, a regulated host runs
        below its rate unless QOS_RATE - 256 divides 256 (Interface
        specification, Regulated rate). No test checks it.

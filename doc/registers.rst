@@ -449,7 +449,7 @@ Each host h has four registers at 0x200 + 0x10 x h.
      - QOS_BURST
      - RW
      - 16
-     - [15:0] token bucket cap in whole tokens
+     - [15:0] token bucket cap in whole tokens, 0 is treated as 1
    * - +0xC
      - QOS_MIN
      - RW

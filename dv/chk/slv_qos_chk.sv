@@ -304,6 +304,16 @@ module slv_qos_chk
     end
   end
 
+  // Take a burst of 0 as 1
+  longint burst_taken[NUM_HOSTS];
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      burst_taken[host] = (csr_qos_host_cfg[host].burst == '0) ? 1
+                          : longint'(csr_qos_host_cfg[host].burst);
+    end
+  end
+
   // Model each token bucket in 1/256 tokens
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_bucket
     longint level_q;
@@ -314,8 +324,8 @@ module slv_qos_chk
 
     always_comb begin
       level_next = level_q - 256 * longint'(host_spent[host]) + longint'(csr_qos_host_cfg[host].rate);
-      if (level_next > 256 * longint'(csr_qos_host_cfg[host].burst)) begin
-        level_next = 256 * longint'(csr_qos_host_cfg[host].burst);
+      if (level_next > 256 * burst_taken[host]) begin
+        level_next = 256 * burst_taken[host];
       end
       if (!regulated) begin
         level_next = 0;
@@ -351,8 +361,7 @@ module slv_qos_chk
     assign regulated = (csr_qos_host_cfg[host].rate != '0);
     assign setting_changed = (csr_qos_host_cfg[host].rate != rate_q)
                              || (csr_qos_host_cfg[host].burst != burst_q);
-    assign allowance_full = 256 * (longint'(csr_qos_host_cfg[host].burst) + 1)
-                            + longint'(csr_qos_host_cfg[host].rate);
+    assign allowance_full = 256 * (burst_taken[host] + 1) + longint'(csr_qos_host_cfg[host].rate);
     assign allowance_now = (!regulated || setting_changed) ? allowance_full : allowance_q;
 
     always_comb begin
@@ -385,7 +394,7 @@ module slv_qos_chk
           host_spent[host],
           allowance_now,
           csr_qos_host_cfg[host].rate,
-          csr_qos_host_cfg[host].burst
+          burst_taken[host]
       );
   end
 

@@ -20,6 +20,7 @@ module slv_qos_bucket #(
   localparam int unsigned LEVEL_W = BURST_W + FRACTION_W;
   localparam int unsigned REFILL_W = LEVEL_W + 1;
 
+  logic [BURST_W-1:0] burst_one;
   logic [LEVEL_W-1:0] level_q;
   logic [LEVEL_W-1:0] level_cap;
   logic [2:0][LEVEL_W-1:0] level_after;
@@ -32,8 +33,10 @@ module slv_qos_bucket #(
 
   // Refill for each possible spend
   // The three outcomes are formed ahead of the grant so that only a mux follows it. A grant spends
-  // only tokens the level holds, so the subtraction never wraps.
-  assign level_cap = {bucket_burst, FRACTION_W'(0)};
+  // only tokens the level holds, so the subtraction never wraps. A burst of 0 caps the level at one
+  // token, because a cap of zero would never let the host be granted.
+  assign burst_one = (bucket_burst == '0) ? BURST_W'(1) : bucket_burst;
+  assign level_cap = {burst_one, FRACTION_W'(0)};
 
   always_comb begin
     for (int unsigned spent = 0; spent < 3; spent++) begin
