@@ -180,6 +180,10 @@ module slv_qos_tb
     return (weight[host] == 0) ? 1 : weight[host];
   endfunction
 
+  function automatic int unsigned burst_of(input int unsigned host);
+    return (burst[host] == 0) ? 1 : burst[host];
+  endfunction
+
   function automatic int unsigned pool_size(input int unsigned pool);
     return (pool == ENTRIES_POOL) ? ENTRY_POOL : SLOT_POOL;
   endfunction
@@ -492,7 +496,7 @@ module slv_qos_tb
         preferred_pipe[host] = !preferred_pipe[host];
       end
       if (rate[host] == 0) continue;
-      cap = longint'(burst[host]) * 256;
+      cap = longint'(burst_of(host)) * 256;
       token_level[host] = token_level[host] - longint'(spent[host]) * 256 + rate[host];
       if (token_level[host] > cap) token_level[host] = cap;
 
@@ -505,7 +509,7 @@ module slv_qos_tb
                "host %0d exceeded rate %0d/256 and burst %0d over a window",
                host,
                rate[host],
-               burst[host]
+               burst_of(host)
                ));
         end
         if (mark < token_floor[host]) token_floor[host] = mark;
