@@ -154,6 +154,22 @@ module slv_qos_tb
   int unsigned unreserved_longest;
   longint unreserved_grants;
 
+  // Regulated host with a burst of 0, for the zero_burst test
+  bit zero_check;
+  bit zero_alone;
+  int unsigned zero_host;
+  int unsigned zero_interval;
+  int unsigned zero_bound;
+  longint zero_since;
+  int unsigned zero_wait;
+  longint zero_longest_gap;
+  int unsigned zero_longest_wait;
+  longint zero_grants;
+  longint zero_alone_grants;
+  longint zero_gaps_checked;
+  longint zero_excused;
+  longint worst_excess[NUM_HOSTS];
+
   // Report a failed check
   function automatic void fail(input string message);
     errors++;
@@ -449,6 +465,68 @@ module slv_qos_tb
       end
     end
 
+    // A host with a burst of 0 must be granted every ceil(256 / rate) cycles
+    // A cycle is excused when a hold, the pools or another host's head in the preferred pipeline
+    // could keep the host waiting. The count restarts there, because the bucket gains the rate in
+    // every cycle without a grant and one token is all it can hold.
+    if (zero_check) begin
+      int unsigned first_pipe;
+      bit zero_granted;
+      bit excused;
+      bit due;
+      first_pipe = (NUM_PIPES > 1) ? int'(preferred_pipe[zero_host]) : 0;
+      zero_granted = (spent[zero_host] != 0);
+      excused = dcm_qos_hold || !eligible_late[first_pipe][zero_host];
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if ((host != int'(zero_host)) && (hport_qos_req_valid[host][first_pipe] ||
+                                          hport_qos_rwd_valid[host][first_pipe])) begin
+          excused = 1'b1;
+        end
+      end
+      if (excused) zero_excused++;
+      if (zero_granted) begin
+        zero_grants++;
+        if (zero_alone) zero_alone_grants++;
+      end
+
+      if (zero_granted && !excused) begin
+        zero_gaps_checked++;
+        if (cycle - zero_since > zero_longest_gap) zero_longest_gap = cycle - zero_since;
+      end
+      if (zero_granted || excused) begin
+        zero_since = cycle;
+      end else if (cycle - zero_since >= zero_interval) begin
+        fail($sformatf(
+             "host %0d with a burst of 0 and rate %0d/256 not granted for %0d cycles, allowed %0d",
+             zero_host,
+             rate[zero_host],
+             cycle - zero_since,
+             zero_interval
+             ));
+        zero_since = cycle;
+      end
+
+      // Bound the wait with a token in hand beside other hosts
+      // A hold stops every arbiter, so it pauses the count rather than ending it.
+      due = (token_level[zero_host] >= 256) && eligible_late[first_pipe][zero_host];
+      if (zero_granted || (!due && !dcm_qos_hold)) begin
+        zero_wait = 0;
+      end else if (!dcm_qos_hold) begin
+        zero_wait++;
+        if (zero_wait > zero_longest_wait) zero_longest_wait = zero_wait;
+        if (zero_wait > zero_bound) begin
+          fail($sformatf(
+               "host %0d with a burst of 0 held a token for %0d cycles in pipe %0d, allowed %0d",
+               zero_host,
+               zero_wait,
+               first_pipe,
+               zero_bound
+               ));
+          zero_wait = 0;
+        end
+      end
+    end
+
     // Apply the grants to the model
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       for (int host = 0; host < NUM_HOSTS; host++) begin
@@ -504,6 +582,9 @@ module slv_qos_tb
       begin
         longint mark;
         mark = granted_total[host] * 256 - longint'(rate[host]) * (cycle + 1);
+        if (mark - token_floor[host] > worst_excess[host]) begin
+          worst_excess[host] = mark - token_floor[host];
+        end
         if (mark - token_floor[host] > cap) begin
           fail($sformatf(
                "host %0d exceeded rate %0d/256 and burst %0d over a window",
@@ -1008,6 +1089,76 @@ module slv_qos_tb
     end
   endtask
 
+  // Saturate from one regulated host with a burst of 0, alone and then beside other traffic
+  task automatic run_zero_burst();
+    int unsigned zero_rate;
+    int unsigned alone_cycles;
+    if (!$value$plusargs("rate=%d", zero_rate)) zero_rate = 5;
+    if (zero_rate == 0) fail("zero_burst: +rate must be non-zero");
+    zero_host = draw(NUM_HOSTS);
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      weight[host] = draw(6);
+      rate[host] = 0;
+      burst[host] = draw(4);
+      req_rate[host] = 0;
+      rwd_rate[host] = 0;
+    end
+    rate[zero_host] = zero_rate;
+    burst[zero_host] = 0;
+    req_rate[zero_host] = 100;
+    rwd_rate[zero_host] = 100;
+    random_minimums((ENTRY_POOL >= 64) ? 6 : 1);
+    apply_settings();
+
+    // Give a host with a token the wait allowed a host below its minimum
+    zero_interval = (256 + zero_rate - 1) / zero_rate;
+    zero_bound = 2 * weight_sum() + 16;
+    alone_cycles = run_cycles / 4;
+    hold_rate = 0;
+    free_enable = 1'b1;
+    free_latency_min = 1;
+    free_latency_max = 10;
+    wait_cycles(4);
+
+    // Start counting after reset, once the bucket refills
+    zero_since = cycle;
+    zero_alone = 1'b1;
+    zero_check = 1'b1;
+
+    $display("[%0d] zero_burst: host %0d alone at rate %0d/256, a grant every %0d cycles", cycle,
+             zero_host, zero_rate, zero_interval);
+    wait_cycles(alone_cycles);
+    $display("[%0d] zero_burst: host %0d granted %0d times alone, longest gap %0d cycles", cycle,
+             zero_host, zero_alone_grants, zero_longest_gap);
+    if (zero_gaps_checked == 0) fail("zero_burst: no grant was made with nothing holding it back");
+
+    // Add unregulated traffic, holds and long lifetimes
+    zero_alone = 1'b0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      if (host == int'(zero_host)) continue;
+      req_rate[host] = 10 + draw(80);
+      rwd_rate[host] = draw(50);
+    end
+    hold_rate = 2;
+    for (int phase = 0; phase < int'((run_cycles - alone_cycles + 4999) / 5000); phase++) begin
+      free_latency_max = (phase % 2 == 0) ? 40 : ENTRY_POOL * 3;
+      $display("[%0d] zero_burst: phase %0d beside other hosts, lifetimes up to %0d cycles", cycle,
+               phase, free_latency_max);
+      wait_cycles(5000);
+    end
+    zero_check = 1'b0;
+
+    $display("[%0d] zero_burst: host %0d granted %0d times, longest gap %0d of %0d in %0d gaps",
+             cycle, zero_host, zero_grants, zero_longest_gap, zero_interval, zero_gaps_checked);
+    $display("[%0d] zero_burst: longest wait with a token %0d of %0d cycles, %0d cycles excused",
+             cycle, zero_longest_wait, zero_bound, zero_excused);
+    $display("[%0d] zero_burst: worst excess over the rate %0.2f tokens, model allows %0d", cycle,
+             real'(worst_excess[zero_host]) / 256.0, burst_of(zero_host));
+    if (zero_grants == zero_alone_grants) begin
+      fail($sformatf("zero_burst: host %0d was never granted beside other hosts", zero_host));
+    end
+  endtask
+
   // No charge in any pipeline and no head of the host without a minimum
   function automatic bit drained();
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
@@ -1148,6 +1299,19 @@ module slv_qos_tb
     unreserved_bound = 0;
     unreserved_longest = 0;
     unreserved_grants = 0;
+    zero_check = 1'b0;
+    zero_alone = 1'b0;
+    zero_host = 0;
+    zero_interval = 0;
+    zero_bound = 0;
+    zero_since = 0;
+    zero_wait = 0;
+    zero_longest_gap = 0;
+    zero_longest_wait = 0;
+    zero_grants = 0;
+    zero_alone_grants = 0;
+    zero_gaps_checked = 0;
+    zero_excused = 0;
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       expect_valid[pipe]   = 1'b0;
       grants_by_pipe[pipe] = 0;
@@ -1178,6 +1342,7 @@ module slv_qos_tb
       preferred_pipe[host] = 1'b0;
       granted_total[host] = 0;
       token_floor[host] = 0;
+      worst_excess[host] = 0;
     end
     csr_qos_host_cfg = '0;
     csr_qos_load_threshold = '{COUNT_W'(300), COUNT_W'(200), COUNT_W'(100)};
@@ -1193,6 +1358,7 @@ module slv_qos_tb
       "pool": run_pool();
       "supply": run_supply();
       "min_limit": run_min_limit();
+      "zero_burst": run_zero_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
