@@ -465,7 +465,7 @@ module slv_qos_tb
       end
     end
 
-    // A host with a burst of 0 must be granted every ceil(256 / rate) cycles
+    // Check the gaps of the host with a burst of 0 against ceil(256 / rate) cycles
     // A cycle is excused when a hold, the pools or another host's head in the preferred pipeline
     // could keep the host waiting. The count restarts there, because the bucket gains the rate in
     // every cycle without a grant and one token is all it can hold.
@@ -495,7 +495,7 @@ module slv_qos_tb
       end
       if (zero_granted || excused) begin
         zero_since = cycle;
-      end else if (cycle - zero_since >= zero_interval) begin
+      end else if (cycle - zero_since >= longint'(zero_interval)) begin
         fail($sformatf(
              "host %0d with a burst of 0 and rate %0d/256 not granted for %0d cycles, allowed %0d",
              zero_host,
