@@ -34,6 +34,7 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       "load_class_held": test_load_class_held();
       "load_class_stalled": test_load_class_stalled();
       "qos_rate_interval": test_qos_rate_interval();
+      "qos_burst_zero": test_qos_burst_zero();
       default: super.run_test(name);
     endcase
   endtask
@@ -1359,6 +1360,216 @@ class slv_tb_qos_tests extends slv_tb_capacity_tests;
       end
     end
     set_bucket(0, 0, 16);
+    check_logs();
+  endtask
+
+  // Keep one host's queues topped up. Reads of its own lines alternate between the pipelines.
+  // Mixed traffic also sends two reads outside its ranges for every read of its own, and
+  // writes to the upper half of its block, so that no response channel runs full at one grant
+  // a cycle.
+  bit zero_feed;
+
+  function longint own_line_in_pipe(int host, int pipe, bit upper);
+    longint offset;
+    offset = longint'(rng.below(1 << (lines_shift - 1)));
+    if (upper) offset += longint'(1) << (lines_shift - 1);
+    if (pipe_of(offset) != pipe) offset ^= 1;
+    return line_addr(hpa_block(host, 0), offset);
+  endfunction
+
+  task feed_burst_zero(input int host, input bit mixed);
+    int read_pipe;
+    int write_pipe;
+    int sent;
+    read_pipe = 0;
+    write_pipe = 0;
+    sent = 0;
+    zero_feed = 1'b1;
+    fork
+      while (zero_feed) begin
+        while (host_ctl[host].req_queue.size() < 16) begin
+          longint addr;
+          if (mixed && sent % 3 != 0) begin
+            addr = line_addr(hpa_block(host, 3), longint'(rng.below(64)));
+          end else begin
+            addr = own_line_in_pipe(host, read_pipe, 1'b0);
+            read_pipe = 1 - read_pipe;
+          end
+          void'(host_ctl[host].send(1'b0, REQ_RDNC, HPA_LINE_W'(addr)));
+          sent++;
+        end
+        while (mixed && host_ctl[host].rwd_queue.size() < 8) begin
+          void'(host_ctl[host].send(1'b1, RWD_WRNC,
+                                    HPA_LINE_W'(own_line_in_pipe(host, write_pipe, 1'b1)),
+                                    rng.line()));
+          write_pipe = 1 - write_pipe;
+        end
+        @(posedge vif.clk);
+      end
+    join_none
+  endtask
+
+  // Grants over the samples against one every ceil(256 / rate) cycles. A span of N cycles
+  // holds N / interval such grants to within one. The credits lag the grants, a REQ credit by
+  // up to credit_delay cycles and an RWD credit until its line's data has moved, so at either
+  // end of the samples up to credit_delay / interval grants, and for mixed traffic the
+  // RWD_CREDITS lines of the port, may be counted on the wrong side.
+  function void check_grant_rate(int host, int rate, bit mixed, string what);
+    int interval;
+    int samples;
+    int granted;
+    real expected;
+    real tolerance;
+    interval = (256 + rate - 1) / rate;
+    samples = credit_trace[host].size();
+    granted = credit_trace[host][samples - 1] - credit_trace[host][0];
+    expected = real'(samples - 1) / real'(interval);
+    tolerance = 1.0 + real'(credit_delay) / real'(interval);
+    if (mixed) tolerance += real'(RWD_CREDITS);
+    $display("%0s host %0d: %0d grants in %0d cycles, one every %0d cycles gives %0.1f, tolerance %0.2f",
+             what, host, granted, samples - 1, interval, expected, tolerance);
+    notes.push_back($sformatf("%0s: %0d grants against %0.1f (tolerance %0.2f)", what, granted,
+                              expected, tolerance));
+    model.bump("grant rates checked");
+    if (real'(granted) < expected - tolerance || real'(granted) > expected + tolerance)
+      model.error($sformatf("%0s host %0d: %0d grants in %0d cycles, a burst of 1 gives one every %0d cycles, %0.1f within %0.2f",
+                            what, host, granted, samples - 1, interval, expected, tolerance));
+  endfunction
+
+  // Every interval between REQ credit returns of a host that sends only reads
+  function void check_grant_intervals(int host, int rate, longint strobes[$], string what);
+    int interval;
+    int wrong;
+    int shortest;
+    int longest;
+    interval = (256 + rate - 1) / rate;
+    wrong = 0;
+    shortest = 1 << 30;
+    longest = 0;
+    model.bump("grant intervals checked");
+    if (strobes.size() < 2) begin
+      model.error($sformatf("%0s host %0d: %0d REQ credits returned, no interval to check", what,
+                            host, strobes.size()));
+      return;
+    end
+    for (int index = 1; index < strobes.size(); index++) begin
+      int gap;
+      gap = int'(strobes[index] - strobes[index - 1]);
+      if (gap < shortest) shortest = gap;
+      if (gap > longest) longest = gap;
+      if (gap != interval) begin
+        if (wrong < 4)
+          $display("%0s host %0d: grant interval of %0d cycles ending at cycle %0d", what, host,
+                   gap, strobes[index]);
+        wrong++;
+      end
+    end
+    $display("%0s host %0d: %0d grant intervals of %0d to %0d cycles, expected %0d", what, host,
+             strobes.size() - 1, shortest, longest, interval);
+    if (wrong > 0)
+      model.error($sformatf("%0s host %0d: %0d of %0d grant intervals differ from %0d cycles (%0d to %0d)",
+                            what, host, wrong, strobes.size() - 1, interval, shortest, longest));
+  endfunction
+
+  // One rate with QOS_BURST at 0, the host saturating from an empty bucket
+  task burst_zero_phase(input int host, input int rate, input bit mixed, input int window);
+    bit [APB_ADDR_W-1:0] base;
+    bit [31:0] word;
+    int interval;
+    longint strobes[$];
+    string what;
+    base = REG_QOS_BASE + APB_ADDR_W'(host) * QOS_HOST_STRIDE;
+    interval = (256 + rate - 1) / rate;
+    what = $sformatf("burst 0 at rate %0d/256", rate);
+    set_bucket(host, rate, 0);
+    reg_read(base + QOS_BURST, word);
+    model.bump("directed checks");
+    if (word != 32'h0)
+      model.error($sformatf("%0s: QOS_BURST of host %0d reads 0x%0h", what, host, word));
+    $display("cycle %0d: %0s, host %0d saturating with %0s", cycle, what, host,
+             mixed ? "reads and writes" : "reads");
+    feed_burst_zero(host, mixed);
+
+    // Measure once the credits of the port's queues are spent
+    repeat ((REQ_CREDITS + RWD_CREDITS) * interval + 64) @(posedge vif.clk);
+    host_ctl[host].credit_log[slv_tb_host_ctl::CREDIT_REQ].delete();
+    host_ctl[host].log_credits = !mixed;
+    start_sampling();
+    repeat (window) @(posedge vif.clk);
+    stop_sampling();
+    host_ctl[host].log_credits = 1'b0;
+    strobes = host_ctl[host].credit_log[slv_tb_host_ctl::CREDIT_REQ];
+
+    // Drain before the checks, so that every response has been compared
+    zero_feed = 1'b0;
+    @(posedge vif.clk);
+    host_ctl[host].req_queue.delete();
+    host_ctl[host].rwd_queue.delete();
+    wait_idle(50_000);
+    on_cycles[host] = credit_trace[host].size();
+    check_rate(host, rate, 1, mixed, what);
+    check_grant_rate(host, rate, mixed, what);
+    if (!mixed) check_grant_intervals(host, rate, strobes, what);
+  endtask
+
+  // A regulated host with QOS_BURST at 0: a read on the idle device, then saturating traffic
+  task test_qos_burst_zero();
+    int host;
+    int rates[$] = '{5, 64, 256, 384};
+    bit [APB_ADDR_W-1:0] base;
+    bit [31:0] word;
+    slv_model_txn txn;
+    int bound;
+    longint waited;
+    required = '{"directed checks", "refusals checked", "read data checked",
+                 "write completions checked", "rate intervals checked",
+                 "memory rate intervals checked", "grant rates checked",
+                 "grant intervals checked"};
+    min_transactions = 5_000;
+
+    // Host 2, or the last host of a smaller build
+    host = (num_hosts > 2) ? 2 : num_hosts - 1;
+    base = REG_QOS_BASE + APB_ADDR_W'(host) * QOS_HOST_STRIDE;
+    wait_init();
+    for (int index = 0; index < num_hosts; index++) host_ctl[index].quiet();
+
+    // Burst 0, then rate 5, both read back
+    reg_write(base + QOS_BURST, 32'h0);
+    reg_write(base + QOS_RATE, 32'd5);
+    reg_read(base + QOS_BURST, word);
+    model.bump("directed checks");
+    if (word != 32'h0)
+      model.error($sformatf("QOS_BURST of host %0d reads 0x%0h after a write of 0", host, word));
+    reg_read(base + QOS_RATE, word);
+    model.bump("directed checks");
+    if (word != 32'd5)
+      model.error($sformatf("QOS_RATE of host %0d reads 0x%0h after a write of 5", host, word));
+
+    // One read outside every range. The bound adds the cycles of one token to the round of every
+    // host and the 14-cycle idle added latency target of the other idle-device bounds. A read
+    // that is never answered is left to the watchdog.
+    bound = (256 + 5 - 1) / 5 + num_hosts + 14;
+    txn = host_ctl[host].send(1'b0, REQ_RDNC, HPA_LINE_W'(line_addr(hpa_block(host, 3), 0)));
+    $display("cycle %0d: host %0d reads outside its ranges at rate 5/256 and burst 0, bound %0d cycles",
+             cycle, host, bound);
+    wait_txn(txn, longint'(watchdog_cycles) + 1000);
+    waited = txn.resp_cycle - txn.issue_cycle;
+    $display("cycle %0d: host %0d answered %0d cycles after the transfer", cycle, host, waited);
+    expect_status(txn, STATUS_DECODE_ERR, "read outside every range at burst 0");
+    notes.push_back($sformatf("read at burst 0 and rate 5/256 answered after %0d cycles, bound %0d",
+                              waited, bound));
+    if (waited > bound)
+      model.error($sformatf("host %0d at burst 0 and rate 5/256: NDR %0d cycles after the transfer, bound %0d",
+                            host, waited, bound));
+
+    // Saturating traffic from an empty bucket. From a rate of 256, reads of its own lines alone
+    // would fill the host's DRS channel at one grant every two cycles, so the host also reads
+    // outside its ranges and writes, and can then offer more than one request a cycle.
+    setup_private(1, 1'b0, (num_mports >= 4) ? WAYS_4 : WAYS_2, 0, 1'b0, 512);
+    mem_ctl.quiet();
+    mem_ctl.latency = 16;
+    foreach (rates[index]) burst_zero_phase(host, rates[index], rates[index] >= 256, 8192);
+    set_bucket(host, 0, 16);
     check_logs();
   endtask
 
