@@ -902,6 +902,30 @@ to hosts by block owner.
      - At each rate, each of 120 intervals between host 0's REQ credit returns
        (40 at a rate of 3) is ``ceil(256 / QOS_RATE)`` cycles
      - passes
+   * - ``qos_burst_zero``, ``_reduced``
+     - Host 2 (host 1 in the reduced build) has QOS_BURST written 0 and then
+       QOS_RATE 5 on the idle device, reads both back and sends one RdNC
+       outside its decoder ranges. It then saturates from an empty bucket at
+       QOS_BURST 0 and rates of 5, 64, 256 and 384 for 8,192 cycles each, at
+       a 16-cycle memory latency. At 5 and 64 it reads its own lines in both
+       pipelines. From 256 it also reads outside its ranges and writes,
+       because reads alone would fill its DRS channel at one grant every two
+       cycles.
+     - The RdNC gets an NDR with ``STATUS_DECODE_ERR`` within the 52 cycles
+       of one token plus one round of every host and the 14-cycle idle added
+       latency target (74 cycles at full size, 68 reduced). A read that is
+       never answered is failed by the watchdog. At each rate the host's
+       credits and memory bursts keep to the bounds of ``qos_rate_limit``
+       for a burst of 1, and its grants, counted as credits, are one every
+       ``ceil(256 / QOS_RATE)`` cycles to within one grant plus the grants of
+       the 16-cycle REQ credit delay and, with writes, the 4 RWD credits.
+       With reads alone, every interval between its REQ credit returns is
+       ``ceil(256 / QOS_RATE)`` cycles.
+     - passes (NDR 53 cycles after the transfer, 157, 2,048, 8,192 and 8,192
+       grants against 157.5, 2,048, 8,192 and 8,192). With QOS_BURST written
+       2 instead of 0 in a copy of the test, the full-size run failed at a
+       rate of 5 (160 grants, 127 of 159 intervals of 51 cycles) and at 384
+       (11,006 grants).
 
 Registers
 ~~~~~~~~~
@@ -1558,6 +1582,8 @@ asks for are listed in Formal proofs and in Coherence models.
      - ``qos_weighted_share``, ``qos_weighted_share_reduced``
    * - A regulated host never exceeds its rate by more than one burst
      - ``qos_rate_limit_reduced``, and ``qos_rate_limit`` (see Known issues)
+   * - A regulated host with a QOS_BURST of 0 is served as with a burst of 1
+     - ``qos_burst_zero``, ``qos_burst_zero_reduced``
    * - A line poisoned in memory reaches only its reader, marked poisoned,
        and is logged once
      - ``ras_poison_read``, ``ras_poison_coherent``,
