@@ -8,11 +8,13 @@ owner sets at a small size. A seventh proves the round-robin bound that
 index-only find-first and round-robin picks equal their full forms. A ninth
 proves that the snoop filter's flush walker never reports a flush done while a
 set still waits for a revisit, and that its reset pass holds a host port in
-reset until every set has been cleared of the host. Each unit is proved alone
-inside a harness (``formal/slv_<unit>_formal.sv``) that drives its inputs
-freely under the
-assumptions listed below, keeps shadow state built from the unit's ports, and
-states each property as an immediate assertion of one expression. Yosys reads
+reset until every set has been cleared of the host. A tenth proves the token
+bucket of one host at full width: a regulated host holds a token within
+ceil(256 / QOS_RATE) cycles of its last grant, its grants stay within the
+rate bound, and a host without a rate keeps an empty bucket. Each unit is
+proved alone inside a harness (``formal/slv_<unit>_formal.sv``) that drives
+its inputs freely under the assumptions listed below, keeps shadow state
+built from the unit's ports, and states each property as an immediate assertion of one expression. Yosys reads
 the sources with ``read_slang``, which accepts no implication or sequence
 operator, so every property is also written as concurrent SVA in a bound
 checker that Verilator runs in simulation. The owner-set proof is the
@@ -259,6 +261,45 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
      - none, and 22 for the induction
      - PASS
      - 219 s for ``progress``, 14 s for ``progress_induction``
+   * - A regulated host holds a whole token (``bucket_has_one``) once the
+       sum of QOS_RATE over the cycles since its last grant, or since reset,
+       reaches one token, that is within ceil(256 / QOS_RATE) cycles
+     - ``slv_qos_bucket``
+     - RATE_W 16, BURST_W 16, FRACTION_W 8, QOS_RATE and QOS_BURST free
+       and held, 0 included
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - 35 s for the ``refill`` task
+   * - With a QOS_RATE of 0 the bucket reads unregulated and holds no whole
+       token
+     - ``slv_qos_bucket``
+     - as above
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - same task
+   * - Over every interval of T cycles, a regulated host spends at most
+       QOS_RATE x T / 256 + burst + 1 tokens, with a QOS_BURST of 0 taken
+       as 1
+     - ``slv_qos_bucket``
+     - as above
+     - abc pdr
+     - unbounded
+     - none
+     - PASS
+     - 4 s for the ``bound`` task
+   * - The allowance that the ``bound`` task keeps as a difference equals
+       the plain allowance (see `Induction`_)
+     - ``slv_qos_bucket``
+     - as above
+     - smtbmc yices
+     - unbounded (k-induction)
+     - 2
+     - PASS
+     - 29 s for the ``tracker`` task
    * - A read is granted (its ``SF_PROCEED``, its ``sf_trk_bi_done`` or the
        wake of its eviction) only while no other host may hold its line in
        conflict with it: no owner for RdNC and RdS, no holder for RdE
@@ -437,6 +478,30 @@ run ended within them.
      - 3 s
      - 3 s
      - 120 s
+   * - ``slv_qos_bucket``
+     - bound
+     - PASS
+     - 4 s
+     - 5 s
+     - 120 s
+   * - ``slv_qos_bucket``
+     - cover
+     - PASS
+     - 1 s
+     - 1 s
+     - 120 s
+   * - ``slv_qos_bucket``
+     - refill
+     - PASS
+     - 35 s
+     - 36 s
+     - 120 s
+   * - ``slv_qos_bucket``
+     - tracker
+     - PASS
+     - 29 s
+     - 29 s
+     - 120 s
    * - ``slv_sf_inclusion``
      - cover
      - PASS
@@ -532,6 +597,15 @@ at three times its time as for the other tasks.
 The ``slv_qos_progress`` rows are not from that run either. They come from
 the run of its five tasks alone that is given at the end of this section,
 after the harness took the host minimums.
+
+The ``slv_qos_bucket`` rows are not from that run either. They come from
+``make formal FORMAL_JOBS=2 FORMAL_TASKS=slv_qos_bucket``, which ran the four
+tasks, two at a time, at a load average of 4 to 5. Together they took 69 s of
+CPU time and 36 s of wall clock. The tasks run in the same form in both
+targets. ``refill`` and ``bound`` use ``abc pdr``, so their times follow the
+machine's load. In an earlier run, one task with the properties of both took
+148 s of wall clock, because the schedule of PDR shares its time between the
+properties, so they are proved in two tasks.
 
 The ``slv_sf_inclusion`` and ``slv_sf_walk`` rows are not from that run
 either. They come from a later run of their ten tasks alone, with
@@ -709,6 +783,32 @@ Neither task depends on the machine's load, because smtbmc and yices have no
 time-based schedule. ``progress_induction`` keeps the weights of 0 and 1 of
 the ``progress`` task.
 
+The token bucket tasks use ``abc pdr`` with one invariant beside each
+property, because PDR proves each assertion alone and does not find a bound
+between two wide registers by itself. The ``refill`` task asserts that the
+level is at least the refill added up since the last grant
+(``refill_gained_q``). The ``bound`` task stores the allowance less the level,
+one token and one refill (``excess_q``), adds them back each cycle, and asserts
+that this difference lies between 0 and 2^24. Both invariants are proved
+with the properties. Earlier forms of the harness were stopped without a
+proof. A count of cycles multiplied by QOS_RATE, in place of the refill sum,
+was stopped after 2 minutes with the invariant and after 10 minutes without
+it. The allowance in a register of its own was stopped after 3 minutes with
+the invariant stated between it and the level, and after 10 minutes at
+BURST_W 8 without it. A difference updated through the full allowance
+formula, not reduced as it is now, was stopped after 9 minutes.
+
+The stored difference is the plain allowance rewritten, and its update holds
+whatever the level does. The ``tracker`` task checks this. It keeps the
+plain allowance as ``slv_qos_chk.sv`` does and proves by k-induction
+(``smtbmc yices``, depth 2) that the two are equal, because PDR cannot prove
+an equality between a register and a sum of registers. The induction step
+succeeded at step 1.
+
+The invariant of the ``bound`` task is stronger than the bound. The bound
+leaves one token and one refill of slack, so a bucket capped one token above
+its burst still meets the bound but fails the invariant.
+
 Plain k-induction does not close the data buffer proof: with
 ``smtbmc yices`` in ``mode prove`` at depth 10, the base case passes and the
 induction step fails on the free count reported to the grant stage. The slot
@@ -824,6 +924,23 @@ statement is reached.
      - A REQ of a host without a minimum is granted while the other host's
        minimums are at the QOS_MIN limits
      - 3
+   * - ``slv_qos_bucket``
+     - A regulated host spends two tokens in one cycle
+     - 2
+   * - ``slv_qos_bucket``
+     - A host with a QOS_BURST of 0 is granted
+     - 2
+   * - ``slv_qos_bucket``
+     - A host with a QOS_BURST of 0 is granted again after a grant
+     - 3
+   * - ``slv_qos_bucket``
+     - After a grant, a token arrives in the cycle in which the refill sum
+       reaches one token, and not a cycle earlier
+     - 5
+   * - ``slv_qos_bucket``
+     - A grant leaves exactly one token and one refill of allowance, the
+       least that the invariant allows
+     - 2
    * - ``slv_sf_inclusion``
      - The filter has cleared its sets (``sf_init_done`` rises)
      - 5
@@ -940,6 +1057,10 @@ s3. No lookup takes a slot from the pass. A cover run of a copy of the
 harness (not kept) found no such reset of 13 cycles or fewer within 40 steps,
 so 14 cycles is the shortest at 4 sets within that bound.
 
+Against the bucket before a QOS_BURST of 0 was taken as 1, the two cover
+points with a QOS_BURST of 0 are unreached, so the ``slv_qos_bucket`` cover
+task fails there.
+
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
 allow, reads retire at once and the first allowed entry looks up. Those traces
@@ -1030,7 +1151,7 @@ Data buffer (``formal/slv_dbuf_formal.sv``):
 Grant stage (``formal/slv_qos_formal.sv``):
 
 * Every host is unregulated (rate 0) and ``dcm_qos_hold`` is low, so token
-  buckets are not covered. Minimums are free after reset and then held,
+  buckets are covered only by the bucket proof below. Minimums are free after reset and then held,
   with their sums within the QOS_MIN limits of the Register reference (1
   entry and 2 slots at these sizes). The ``progress`` task sets them to 0,
   because PDR did not close its bounds with minimums in an hour.
@@ -1050,6 +1171,20 @@ Grant stage (``formal/slv_qos_formal.sv``):
 * Weights do not change after reset, so the credit bounds are proved for
   fixed weights only. After a weight is written, a credit can lie outside the
   new bounds until it is spent or refilled.
+
+Token bucket (``formal/slv_qos_bucket_formal.sv``):
+
+* One bucket is proved at the widths that the grant stage gives it (RATE_W
+  16, BURST_W 16, FRACTION_W 8). QOS_RATE and QOS_BURST take any value, 0
+  included, and are held from the reset cycle on. A change of either
+  setting is not covered.
+* The spend stands in for the grant stage. It is at most 2, and for a
+  regulated host a spend of 1 needs ``bucket_has_one`` and a spend of 2
+  needs ``bucket_has_two``. An unregulated host spends at will. That the
+  grant stage forms its spends this way was read from ``slv_qos.sv`` and is
+  not proved.
+* The refill and the bound are stated for a regulated host from the first
+  cycle after reset, when the level is empty.
 
 Snoop filter (``formal/slv_sf_formal.sv``):
 
@@ -1316,6 +1451,9 @@ files listed are in ``dv/chk/chk.f``.
    * - Flush walker revisits
      - ``dv/chk/slv_sf_walk_chk.sv``
      - ``flush_done_after_revisits``, ``walk_grant_not_at_report``
+   * - Token bucket rate bound
+     - ``dv/chk/slv_qos_chk.sv``
+     - ``regulated_rate_bound``, for each host of the grant stage
 
 A few harness assertions have no concurrent counterpart yet. They were
 found by reading each harness assertion against the checkers listed above,
@@ -1367,6 +1505,15 @@ was made by the name, message and signals of each assertion.
      - ``owner_alone`` and the three grant checks
      - written as immediate assertions in the checker's clocked block, not
        as concurrent ones
+   * - ``slv_qos_bucket_formal.sv``
+     - A regulated host holds a token within ceil(256 / QOS_RATE) cycles of
+       its last grant, and an unregulated bucket holds no token
+     - not written yet. ``grant_within_bucket`` checks each grant against
+       the checker's own bucket model, but not when the bucket reports a
+       token
+   * - ``slv_qos_bucket_formal.sv``
+     - The two invariants of the ``refill`` and ``bound`` tasks
+     - they relate the bucket's internal level to harness state
    * - ``slv_owner_formal.sv``
      - The memory port never has more than 4 reads or 4 writes outstanding
      - a limit of the harness's memory model, which has 4 records
@@ -1467,6 +1614,37 @@ can fail. The RTL in ``rtl/`` was not changed.
      - ``slv_qos``: a host's REQ head is always picked before its RWD head
      - FAIL at step 17 of the base case, an RWD head waits 16 cycles while
        the pool has room
+   * - ``slv_qos_bucket`` refill
+     - ``slv_qos_bucket`` as it was before a QOS_BURST of 0 was taken as 1:
+       the level is capped at QOS_BURST tokens
+     - FAIL at step 2, with QOS_BURST 0 and QOS_RATE 32768 the refill sum
+       reaches one token and ``bucket_has_one`` stays low
+   * - ``slv_qos_bucket`` cover
+     - as above
+     - FAIL, the two cover points with a QOS_BURST of 0 are unreached
+   * - ``slv_qos_bucket`` refill
+     - ``slv_qos_bucket``: the refill adds half of QOS_RATE
+     - FAIL at step 2, at QOS_RATE 302 the refill sum reaches one token
+       while the level holds 151/256 of one
+   * - ``slv_qos_bucket`` refill
+     - ``slv_qos_bucket``: the level resets to one token and is not emptied
+       for an unregulated host
+     - FAIL at step 1, an unregulated bucket holds a token
+   * - ``slv_qos_bucket`` bound
+     - ``slv_qos_bucket``: the level is capped two tokens above the burst
+     - FAIL at step 2 on the invariant. A BMC run (``smtbmc yices``, depth
+       24) of a copy of the harness without the invariant fails the bound at
+       step 8, with three grants in the first seven cycles at QOS_BURST 1 and
+       QOS_RATE 112
+   * - ``slv_qos_bucket`` bound
+     - ``slv_qos_bucket``: the level is capped one token above the burst
+     - FAIL at step 2 on the invariant, although this bucket meets the
+       bound (see `Induction`_). The BMC run without the invariant had not
+       ended after 15 minutes
+   * - ``slv_qos_bucket`` tracker
+     - A copy of the harness whose stored difference resets one unit high
+     - FAIL at step 1 of the base case, the rebuilt allowance differs from
+       the plain one
    * - ``slv_sf_inclusion`` prove
      - ``slv_sf`` behind a wrapper (not kept) that reports a read's
        ``SF_WAIT_BI`` as ``SF_PROCEED`` and drops its ``sf_trk_bi_done``
@@ -1522,6 +1700,12 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_sf_walk`` reset_sets8
      - as above
      - FAIL at step 27, as above
+
+Every bucket fault except the first is a deliberate test bug, made only in a
+copy of the tree under the build folder, as is the harness fault of the
+``tracker`` task. The first is the bucket as it was before a QOS_BURST of 0
+was taken as 1. Against that bucket the ``bound`` and ``tracker`` tasks pass,
+because a host with a QOS_BURST of 0 is then never granted.
 
 The snoop filter fault sits at the unit's ports rather than in a copy of the
 RTL. The walker faults were run with ``sby`` directly on a copy of the tree
