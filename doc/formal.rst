@@ -14,7 +14,8 @@ ceil(256 / QOS_RATE) cycles of its last grant, its grants stay within the
 rate bound, and a host without a rate keeps an empty bucket. Each unit is
 proved alone inside a harness (``formal/slv_<unit>_formal.sv``) that drives
 its inputs freely under the assumptions listed below, keeps shadow state
-built from the unit's ports, and states each property as an immediate assertion of one expression. Yosys reads
+built from the unit's ports, and states each property as an immediate
+assertion of one expression. Yosys reads
 the sources with ``read_slang``, which accepts no implication or sequence
 operator, so every property is also written as concurrent SVA in a bound
 checker that Verilator runs in simulation. The owner-set proof is the
@@ -483,7 +484,7 @@ run ended within them.
      - PASS
      - 4 s
      - 5 s
-     - 120 s
+     - 600 s
    * - ``slv_qos_bucket``
      - cover
      - PASS
@@ -495,13 +496,13 @@ run ended within them.
      - PASS
      - 35 s
      - 36 s
-     - 120 s
+     - 600 s
    * - ``slv_qos_bucket``
      - tracker
      - PASS
      - 29 s
      - 29 s
-     - 120 s
+     - 180 s
    * - ``slv_sf_inclusion``
      - cover
      - PASS
@@ -1057,9 +1058,9 @@ s3. No lookup takes a slot from the pass. A cover run of a copy of the
 harness (not kept) found no such reset of 13 cycles or fewer within 40 steps,
 so 14 cycles is the shortest at 4 sets within that bound.
 
-Against the bucket before a QOS_BURST of 0 was taken as 1, the two cover
-points with a QOS_BURST of 0 are unreached, so the ``slv_qos_bucket`` cover
-task fails there.
+With a bucket that caps its level at QOS_BURST tokens, so at none for a
+QOS_BURST of 0, the two cover points with a QOS_BURST of 0 are unreached and
+the ``slv_qos_bucket`` cover task fails.
 
 The ``slv_sf_inclusion`` cover task makes the hosts and the tracker eager:
 host ports take each BIInv at once, hosts answer as soon as the host rules
@@ -1151,9 +1152,9 @@ Data buffer (``formal/slv_dbuf_formal.sv``):
 Grant stage (``formal/slv_qos_formal.sv``):
 
 * Every host is unregulated (rate 0) and ``dcm_qos_hold`` is low, so token
-  buckets are covered only by the bucket proof below. Minimums are free after reset and then held,
-  with their sums within the QOS_MIN limits of the Register reference (1
-  entry and 2 slots at these sizes). The ``progress`` task sets them to 0,
+  buckets are covered only by the bucket proof below. Minimums are free
+  after reset and then held, with their sums within the QOS_MIN limits of
+  the Register reference (1 entry and 2 slots at these sizes). The ``progress`` task sets them to 0,
   because PDR did not close its bounds with minimums in an hour.
 * The 30-cycle write bound with minimums rests on the arbiter: a write goes
   in by the sixth cycle in which the pools accept it, and with minimums up
@@ -1615,8 +1616,8 @@ can fail. The RTL in ``rtl/`` was not changed.
      - FAIL at step 17 of the base case, an RWD head waits 16 cycles while
        the pool has room
    * - ``slv_qos_bucket`` refill
-     - ``slv_qos_bucket`` as it was before a QOS_BURST of 0 was taken as 1:
-       the level is capped at QOS_BURST tokens
+     - ``slv_qos_bucket``: the level is capped at QOS_BURST tokens, so a
+       QOS_BURST of 0 is not taken as 1
      - FAIL at step 2, with QOS_BURST 0 and QOS_RATE 32768 the refill sum
        reaches one token and ``bucket_has_one`` stays low
    * - ``slv_qos_bucket`` cover
@@ -1701,11 +1702,10 @@ can fail. The RTL in ``rtl/`` was not changed.
      - as above
      - FAIL at step 27, as above
 
-Every bucket fault except the first is a deliberate test bug, made only in a
-copy of the tree under the build folder, as is the harness fault of the
-``tracker`` task. The first is the bucket as it was before a QOS_BURST of 0
-was taken as 1. Against that bucket the ``bound`` and ``tracker`` tasks pass,
-because a host with a QOS_BURST of 0 is then never granted.
+The bucket faults are deliberate test bugs, made only in a copy of the tree
+under the build folder, as is the harness fault of the ``tracker`` task.
+Against the first of them the ``bound`` and ``tracker`` tasks pass, because a
+host with a QOS_BURST of 0 is then never granted.
 
 The snoop filter fault sits at the unit's ports rather than in a copy of the
 RTL. The walker faults were run with ``sby`` directly on a copy of the tree

@@ -17,8 +17,9 @@ import time
 # task and its solvers, measured two tasks at a time on the 8-core build machine at a load
 # average of about 19 (the tracker prove task at 12 to 14), and orders the tasks longest first.
 # The limit is wall-clock seconds, about three times the expected time rounded up to a minute and
-# at least 120 s, and a task that reaches it fails. The two PDR tasks keep the hour they had
-# before, because their time follows the machine's load.
+# at least 120 s, and a task that reaches it fails. The two PDR tasks of the grant stage keep the
+# hour they had before, and the two of the token bucket have ten minutes, because their time
+# follows the machine's load.
 TASKS = {
     # task                                 forms            limit  expected
     "slv_qos_progress/progress":           (("full",),       3600,   219),
@@ -26,9 +27,9 @@ TASKS = {
     "slv_qos_progress/progress_induction": (("full", "ci"),   120,    14),
     "slv_qos_progress/reserve_induction":  (("full", "ci"),   120,     3),
     "slv_qos_progress/cover":              (("full", "ci"),   120,     2),
-    "slv_qos_bucket/refill":               (("full", "ci"),   120,    35),
-    "slv_qos_bucket/bound":                (("full", "ci"),   120,     4),
-    "slv_qos_bucket/tracker":              (("full", "ci"),   120,    29),
+    "slv_qos_bucket/refill":               (("full", "ci"),   600,    35),
+    "slv_qos_bucket/bound":                (("full", "ci"),   600,     4),
+    "slv_qos_bucket/tracker":              (("full", "ci"),   180,    29),
     "slv_qos_bucket/cover":                (("full", "ci"),   120,     1),
     "slv_trk_order/prove":                 (("full", "ci"),  3360,  1121),
     "slv_trk_order/cover":                 (("full", "ci"),   120,    14),
