@@ -606,6 +606,20 @@ Weaknesses found by reading
        reduced run had 39 of 146 requests later than the bound (worst 464
        cycles), so in this setting the check tells a minimum from none.
    * - Top-level checks
+     - In ``qos_bucket_edges`` no host can pass ``rate x T + burst + 1`` at
+       QOS_RATE 0xFFFF or at QOS_BURST 0xFFFF, so those settings are held
+       only to the answer bound and the floor. A bucket of 0xFFFF tokens at
+       QOS_RATE 1 takes 16.7 million cycles to fill, and no test reaches that
+       cap. The answer bound lets a host's other pipeline take one token
+       before each of a request's own, which the specification does not
+       state. The single reads sent beside a full pipeline were answered at
+       the next token. Grants at a restored QOS_RATE are counted only once
+       the reads granted before it have reached memory (up to 74 cycles
+       later), so the first of them are held only by the QoS checker's
+       ``regulated_rate_bound``. Beside saturating hosts the memory ports
+       allow the answer path of 606 cycles (222 reduced), which at QOS_RATE
+       8 is 19 tokens, so there only the count of credits is tight.
+   * - Top-level checks
      - The reference model looks for copies of a released block that are
        left behind only when the command's result is read, so a host that
        drops a stale clean copy before then hides a missed BIInv. Only

@@ -926,6 +926,40 @@ to hosts by block owner.
        2 instead of 0 in a copy of the test, the full-size run failed at a
        rate of 5 (160 grants, 127 of 159 intervals of 51 cycles) and at 384
        (11,006 grants).
+   * - ``qos_bucket_edges``, ``_reduced``
+     - Hosts 0 to 3 (0 and 1 reduced, in two turns) read with their traffic
+       switched on and off at QOS_RATE 1 and then 0xFFFF, with QOS_BURST 0,
+       1, 2 and 0xFFFF. Host 0's QOS_BURST is lowered from 64 to 0 at
+       QOS_RATE 16 while its bucket is full and its requests wait behind
+       pools that the other hosts fill with reads held in memory. Host 0's
+       QOS_RATE of 8 is written 0 and back while its requests wait for
+       tokens, at once and for 600 cycles, at QOS_BURST 4 and 0. Host 0 at
+       QOS_WEIGHT 0 reads at QOS_RATE 16 (burst 4) and 8 (burst 0) beside
+       unregulated hosts that saturate both pipelines, with a minimum of 16
+       entries and slots and, at rate 8, without one. Host 0 sends one read
+       to a pipeline while its queue for the other pipeline is kept full, at
+       QOS_BURST 0 and QOS_RATE 16 and 1.
+     - Every response against the reference model. Grants as in
+       ``qos_rate_limit`` with a QOS_BURST of 0 taken as 1, counted from 16
+       cycles after a lowered burst, and after a QOS_RATE of 0 from when the
+       reads granted before the rate came back have reached memory. Beside
+       saturating hosts the memory ports allow the answer path below instead
+       of 14 cycles. For a rate above 128 the floor is half of the half line
+       a cycle that a reading host is answered at. While QOS_RATE is 0 for
+       600 cycles the host gets more grants than its rate allows. Each answer
+       of a regulated host comes within ``2 x (n + 1) x (ceil(256 / QOS_RATE)
+       + r + 2)`` cycles of its transfer plus the path (14 cycles, the memory
+       latency and two cycles per tracker entry: 606 at full size, 222
+       reduced). ``n`` is the requests of the host outstanding in the same
+       pipeline at the transfer and ``r`` one round of every host, as in
+       ``qos_min_random``. The factor of 2 lets the other pipeline take a
+       token before each of the request's own, because the specification
+       does not order grants between a host's pipelines. Without a minimum
+       beside full pools, the bound is the 20,000-cycle watchdog horizon.
+     - passes (longest answer at QOS_RATE 1 1,791 cycles against 2,846 at
+       full size and 2,318 reduced, the single read beside a full pipeline
+       answered 108 cycles after its transfer at QOS_RATE 16 and 348 at
+       QOS_RATE 1)
 
 Registers
 ~~~~~~~~~

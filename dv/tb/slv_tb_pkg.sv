@@ -36,6 +36,7 @@ package slv_tb_pkg;
   `include "slv_tb_capacity_tests.svh"
   `include "slv_tb_qos_tests.svh"
   `include "slv_tb_qos_min_tests.svh"
+  `include "slv_tb_qos_edge_tests.svh"
   `include "slv_tb_regs_tests.svh"
   `include "slv_tb_ras_tests.svh"
   `include "slv_tb_port_tests.svh"

@@ -1,6 +1,6 @@
 // Top-level tests of the registers
 
-class slv_tb_regs_tests extends slv_tb_qos_min_tests;
+class slv_tb_regs_tests extends slv_tb_qos_edge_tests;
 
   function new(virtual slv_tb_ctrl_if vif, int num_hosts, int num_mports, int block_shift);
     super.new(vif, num_hosts, num_mports, block_shift);
