@@ -605,6 +605,26 @@ Weaknesses found by reading
        a latency. With the minimum set to 0 in a copy of the test, the
        reduced run had 39 of 146 requests later than the bound (worst 464
        cycles), so in this setting the check tells a minimum from none.
+   * - ``slv_qos`` unit tests
+     - The unit bench's watchdog and its minimum check apply to a regulated
+       host only while the bench's bucket model holds two tokens, so they
+       never apply to a host whose QOS_BURST is 0 or 1. The ``zero_burst``
+       rows give a host with a QOS_BURST of 0 gap and wait checks of their
+       own. Beside other traffic, every cycle in which another host has a
+       head in the same pipeline excuses the gap check, so one grant every
+       ceil(256 / QOS_RATE) cycles is checked only while the host runs
+       alone. The wait allowed beside other hosts (twice the weight sum plus
+       16 cycles) is the minimum check's figure, not the specification's. A
+       regulated host with a QOS_BURST of 1 has no such check in the unit
+       bench.
+   * - Top-level checks
+     - ``qos_burst_zero`` counts grants as REQ credits at the port. At
+       QOS_RATE 256 and 384 it checks only their count, to within 21 of
+       8,192, so uneven intervals with the right total pass, and at 384
+       ``check_rate`` cannot fail, because the port offers at most 1.5
+       requests a cycle. Its bound on the first NDR rests on the 14-cycle
+       idle added latency target, which the specification does not state as
+       a latency.
    * - Top-level checks
      - In ``qos_bucket_edges`` no host can pass ``rate x T + burst + 1`` at
        QOS_RATE 0xFFFF or at QOS_BURST 0xFFFF, so those settings are held
