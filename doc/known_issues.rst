@@ -83,19 +83,13 @@ Failing tests
        three reach 1.000. The full build measures 1.000 on each channel.
    * - ``qos_rate_limit``
      - At full size the bursts that hosts 3 and 5, which read and write, send
-       to memory exceed their rate by 5.28 (rate 24/256, burst 2) and 7.44
+       to memory exceed their rate by 5.66 (rate 24/256, burst 2) and 6.53
        (rate 28/256, burst 3) in their worst intervals, against 4.31 and 5.53
-       allowed. Host 2, which only reads at a rate of 4/256 with a burst of 1,
-       sends 5 bursts in 169 cycles, 2.38 over its rate against 2.22. The credits
-       they receive at the port exceed the rate by 2.19, 3.00 and 0.98, within
-       that check's allowance, and the grant-stage checker's bound of
-       ``rate x T + burst + 1`` grants did not fire, so the excess arises
-       between grant and memory (see ``slv_mport`` under Weaknesses found by
-       reading). These figures are from an earlier run. With the DRS pick
-       lanes split by host parity, hosts 3 and 5 send 31 and 35 bursts where
-       the check allows 24.66 and 27.89 plus burst, token and path delay, and
-       host 2 passes. The data buffer before its rewrite gave 87 against 81.28
-       and 24 against 18.16 in the same run, with host 2 passing.
+       allowed (``make test TESTS=qos_rate_limit``). The credits they receive at the port exceed the rate by 2.00
+       and 3.00, within that check's allowance, and the grant-stage checker's
+       bound of ``rate x T + burst + 1`` grants did not fire, so the excess
+       arises between grant and memory (see ``slv_mport`` under Weaknesses
+       found by reading).
    * - ``drs_take_burst``, ``drs_take_burst_reduced``
      - The test asks that every host port accept a DRS line of the burst in
        one cycle. At full size at most 4 of the 8 ports do, and the ports

@@ -797,7 +797,7 @@ to hosts by block owner.
        a REQ credit takes to return (``+credit_delay=N``) and, for a host
        that writes, the 4 RWD credits of its port. Each host reaches at least
        half of its rate.
-     - passes reduced (worst excess at the memory ports 16.75 against 20.50),
+     - passes reduced (worst excess at the memory ports 17.25 against 20.50),
        fails at full size (see Known issues). With the expected rate halved in
        a copy of the test, the reduced run failed on every regulated host.
    * - ``qos_min_reserve``, ``_reduced``
@@ -1700,8 +1700,8 @@ make target beside it runs the test.
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
      - at most its burst plus one token
-     - at the memory ports 7.44 over the rate for a burst of 3 (see Known
-       issues), reduced build 16.75 for a burst of 16 (20.50 allowed with the
+     - at the memory ports 6.53 over the rate for a burst of 3 (see Known
+       issues), reduced build 17.25 for a burst of 16 (20.50 allowed with the
        path delay)
      - ``make test TESTS=qos_rate_limit,qos_rate_limit_reduced``
    * - Coherent RdS hits accepted per pipeline
