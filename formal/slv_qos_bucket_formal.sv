@@ -199,8 +199,8 @@ module slv_qos_bucket_formal #(
 
   // Reach the interesting cases
   // The exact refill point shows that the refill bound is tight: a token arrives in the cycle in
-  // which the sum reaches one token, after a spend. The last point spends down to one token and one refill of
-  // allowance, the least that the level leaves.
+  // which the sum reaches one token, after a spend. The last point spends down to one token and
+  // one refill of allowance, the least that the level leaves.
   logic has_one_q;
   logic spent_before_q;
 
