@@ -611,6 +611,20 @@ Weaknesses found by reading
        16 cycles) is the minimum check's figure, not the specification's. A
        regulated host with a QOS_BURST of 1 has no such check in the unit
        bench.
+   * - ``slv_qos`` tests and proof
+     - No test writes a QOS_BURST of 256 or more with a low byte of 0 on a
+       regulated host, and no test or proof checks that a host with a large
+       burst is granted up to its rate. A bucket that tested only the low
+       byte of QOS_BURST for 0, a deliberate test bug in a copy of the tree,
+       passed every QoS row of both lists and every task of the bucket proof,
+       although at QOS_BURST 0x100 and QOS_RATE 100 it grants 8,533 times in
+       25,600 cycles where the rate gives 10,000. A bucket that took every
+       burst as ``burst | 1`` passed the 15 unit rows other than
+       ``zero_burst``, whose random settings draw bursts of 2, 4 and 6. At the
+       top level ``qos_rate_limit_reduced`` and ``qos_bucket_edges`` caught
+       it. Against such faults nearly every kill came from the QoS checker's
+       ``grant_within_bucket``, which models the bucket, before the tests'
+       own rate checks ran.
    * - Top-level checks
      - ``qos_burst_zero`` counts grants as REQ credits at the port. At
        QOS_RATE 256 and 384 it checks only their count, to within 21 of
