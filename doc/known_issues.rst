@@ -616,8 +616,10 @@ Weaknesses found by reading
        regulated host, and no test or proof checks that a host with a large
        burst is granted up to its rate. A bucket that tested only the low
        byte of QOS_BURST for 0, a deliberate test bug in a copy of the tree,
-       passed every QoS row of both lists and every task of the bucket proof,
-       although at QOS_BURST 0x100 and QOS_RATE 100 it grants 8,533 times in
+       passed every row it was run against (the QoS unit rows and, full and
+       reduced, ``qos_weighted_share``, ``qos_rate_limit``,
+       ``qos_rate_interval``, ``qos_burst_zero`` and ``qos_bucket_edges``)
+       and every task of the bucket proof, although at QOS_BURST 0x100 and QOS_RATE 100 it grants 8,533 times in
        25,600 cycles where the rate gives 10,000. A bucket that took every
        burst as ``burst | 1`` passed the 15 unit rows other than
        ``zero_burst``, whose random settings draw bursts of 2, 4 and 6. At the
