@@ -180,12 +180,13 @@ Missed targets
        with coverage, proofs, models and mutants.
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
-     - Missed after two attempts, and met since. The last clean-checkout run
-       took 1,669 s of wall clock and 10,157 s of CPU time, with the proofs
-       at 1,609 s, while a layout run shared the machine.
-       Earlier runs took from 1,188 s to 2,166 s of wall clock, because
-       the proofs' time follows the machine's load, so a loaded machine can
-       still take the run past half an hour.
+     - Missed after two attempts. Best figure 1,188 s of wall clock. The
+       last clean-checkout run took 2,038 s of wall clock and 11,396 s of
+       CPU time with nothing else on the machine, past the half hour. The
+       proofs took 1,952 s of it, 1,537 s of them in the tracker's order
+       proof. Earlier runs took from 1,188 s to 2,166 s, and 2,690 s beside
+       other simulation and proof jobs, because the proofs' time follows the
+       machine's load.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
        at 450 MHz at the slow corner and hold at the fast corner
        (``make pnr``)

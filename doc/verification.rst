@@ -1832,7 +1832,7 @@ Coverage result
 ~~~~~~~~~~~~~~~
 
 The figures below are from the ``make coverage`` lane of one ``.ci/run`` on
-a clean checkout of this revision's RTL and testbench, over the 374 tests of
+a clean checkout of this revision's RTL and testbench, over the 386 tests of
 ``dv/tests.list``. The 14 known issues failed as listed. Every test left its
 data file, and the data of the known issues is included.
 
@@ -1848,8 +1848,8 @@ data file, and the data of the known issues is included.
      - 100.0% (156)
      - 7
    * - qos
-     - 99.5% (195)
-     - 97.5% (40)
+     - 99.5% (196)
+     - 97.6% (42)
      - 0
    * - decode
      - 100.0% (64)
