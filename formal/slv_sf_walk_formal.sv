@@ -181,6 +181,38 @@ module slv_sf_walk_formal
     end
   end
 
+`ifdef SLV_FORMAL_INDUCTION
+  // Tie the pending sets to the flush walk
+  // k-induction needs these invariants, because without them it starts from walker states that no
+  // trace reaches. They read the walker's flush state, and only the induction tasks assert them.
+  localparam logic [1:0] FLUSH_WALK = 2'd1;
+  localparam logic [1:0] FLUSH_DRAIN = 2'd2;
+  localparam logic [1:0] FLUSH_DONE = 2'd3;
+
+  logic [SETS-1:0] behind_walk;
+
+  always_comb begin
+    for (int unsigned set = 0; set < SETS; set++) begin
+      behind_walk[set] = SET_W'(set) < u_walk.flush_set_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (u_walk.flush_state_q == FLUSH_WALK) begin
+        assert ((pending_q & behind_walk) == '0);
+      end
+      if (u_walk.flush_state_q == FLUSH_DRAIN) begin
+        assert (pending_q == '0);
+      end
+      if (u_walk.flush_state_q == FLUSH_DONE) begin
+        assert (pending_q == '0);
+        assert (!lookup_flush_busy);
+      end
+    end
+  end
+`endif
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n) begin
@@ -285,6 +317,63 @@ module slv_sf_walk_formal
       end
     end
   end
+
+`ifdef SLV_FORMAL_INDUCTION
+  // Tie each host's record to the reset pass
+  // These invariants read the walker's host states and pass registers. A host walks exactly while
+  // it is in the active pass, and has a cleared bit for every set the pass has granted.
+  localparam logic [1:0] HOST_IDLE = 2'd0;
+  localparam logic [1:0] HOST_WAIT = 2'd1;
+  localparam logic [1:0] HOST_WALK = 2'd2;
+  localparam logic [1:0] HOST_CLEAN = 2'd3;
+
+  logic [NUM_HOSTS-1:0] host_waiting;
+  logic [NUM_HOSTS-1:0] host_walking;
+  logic [NUM_HOSTS-1:0] host_clean;
+  logic [     SETS-1:0] pass_granted;
+
+  always_comb begin
+    for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+      host_waiting[host] = u_walk.host_state_q[host] == HOST_WAIT;
+      host_walking[host] = u_walk.host_state_q[host] == HOST_WALK;
+      host_clean[host]   = u_walk.host_state_q[host] == HOST_CLEAN;
+    end
+    for (int unsigned set = 0; set < SETS; set++) begin
+      pass_granted[set] = u_walk.pass_issued_q || (SET_W'(set) < u_walk.pass_set_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (u_walk.pass_active_q) begin
+        assert (u_walk.pass_hosts_q == host_walking);
+      end else begin
+        assert (host_walking == '0);
+        assert (!lookup_reset_busy);
+      end
+      for (int unsigned host = 0; host < NUM_HOSTS; host++) begin
+        if (u_walk.host_state_q[host] != HOST_IDLE) begin
+          assert (reset_active_q[host]);
+        end
+        if (host_waiting[host] || host_walking[host]) begin
+          assert (walk_busy_q[host]);
+        end
+        if (host_walking[host]) begin
+          assert (!host_busy_q[host]);
+          assert ((pass_granted & ~cleared_q[host]) == '0);
+        end
+        if (host_clean[host]) begin
+          assert (!host_busy_q[host]);
+          assert (cleared_all[host]);
+          assert (ended_q[host]);
+        end
+        if (host_clean[host] && walk_busy_q[host]) begin
+          assert (!u_walk.pass_active_q);
+        end
+      end
+    end
+  end
+`endif
 
   // Track the reset cases to reach
   logic [NUM_HOSTS-1:0]      walk_fell_q;
