@@ -175,34 +175,37 @@ below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
        covered`_)
      - ``slv_sf_walk``
      - SETS 4 and NUM_HOSTS 2 (``prove``), SETS 8 and NUM_HOSTS 8
-       (``sets8``), filter pipeline modelled in the harness
-     - abc pdr
+       (``sets8`` and ``sets8_induction``), filter pipeline modelled in the
+       harness
+     - abc pdr, and smtbmc yices by k-induction
      - unbounded
-     - none
+     - none, and 36 for the induction
      - PASS
-     - about 1 s for each task
+     - about 1 s for each ``abc pdr`` task, 2 s for ``sets8_induction``
    * - ``sf_hport_busy`` of a host is asserted in the first cycle of its
        ``hport_sf_reset_active`` and in every later cycle of the reset until
        the host's pass has ended. A reset operation carries only hosts whose
        reset is active and whose ``hport_sf_host_busy`` is low
      - ``slv_sf_walk``
-     - SETS 4 and NUM_HOSTS 2 (``reset``), SETS 8 and NUM_HOSTS 8
-       (``reset_sets8``), host ports as described under `Assumptions and
-       what is not covered`_
-     - abc pdr
+     - SETS 4 and NUM_HOSTS 2 (``reset`` and ``reset_induction``), SETS 8
+       and NUM_HOSTS 8 (``reset_sets8`` and ``reset_sets8_induction``),
+       SETS 16 and NUM_HOSTS 8 (``reset_sets16_induction``), host ports as
+       described under `Assumptions and what is not covered`_
+     - abc pdr, and smtbmc yices by k-induction
      - unbounded
-     - none
+     - none, and 24, 36 and 60 for the induction at 4, 8 and 16 sets
      - PASS
-     - 1 s for ``reset``, 125 s for ``reset_sets8``
+     - 1 s for ``reset``, 125 s for ``reset_sets8``, and 2 s, 8 s and 25 s
+       for the three induction tasks
    * - When ``sf_hport_busy`` of a host falls during its reset, a reset
        operation that carries the host has been granted on every set since
        the host's ``hport_sf_host_busy`` was last high, and
        ``lookup_reset_busy`` is low
      - ``slv_sf_walk``
      - as above
-     - abc pdr
+     - as above
      - unbounded
-     - none
+     - as above
      - PASS
      - same tasks
    * - A requester of ``slv_rr_arb``, whose pointer moves past every
@@ -576,16 +579,40 @@ run ended within them.
      - 4 s
      - 120 s
    * - ``slv_sf_walk``
+     - reset_induction
+     - PASS
+     - 2 s
+     - 3 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - reset_sets16_induction
+     - PASS
+     - 25 s
+     - 33 s
+     - 120 s
+   * - ``slv_sf_walk``
      - reset_sets8
      - PASS
      - 125 s
      - 130 s
      - 720 s
    * - ``slv_sf_walk``
+     - reset_sets8_induction
+     - PASS
+     - 8 s
+     - 13 s
+     - 120 s
+   * - ``slv_sf_walk``
      - sets8
      - PASS
      - 1 s
      - 2 s
+     - 120 s
+   * - ``slv_sf_walk``
+     - sets8_induction
+     - PASS
+     - 2 s
+     - 4 s
      - 120 s
 
 The tracker ``prove`` task doubled its run time when the tracker half moved
@@ -621,6 +648,17 @@ task above the 120 s minimum. Like every ``abc pdr`` task its time follows the
 machine's load. Two further runs of it alone with ``sby``, at a load average
 of 11 to 17, took 211 s and 222 s of CPU time and 264 s and 233 s of wall
 clock, so its limit of 720 s is about three times the slower run.
+
+The four walker induction rows come from three runs of
+``scripts/run_formal.py --form ci --jobs 2 --only`` with the four tasks
+(``slv_sf_walk/sets8_induction`` and the three ``reset`` induction tasks),
+which is the command of ``make formal-ci FORMAL_JOBS=2`` with the same
+``FORMAL_TASKS``, each in its own build folder, at a load average of 13 to
+14. Each row gives the run with the most CPU time. Over the three runs,
+``reset_induction`` and ``sets8_induction`` took 1 s to 2 s of CPU time,
+``reset_sets8_induction`` 7 s to 8 s and ``reset_sets16_induction`` 20 s to
+25 s, and the four tasks took 31 s to 35 s together. Their limits are the
+120 s minimum.
 
 Every task passed. The run took 2,660 s of wall clock and 3,487 s of CPU time
 in all, of which the tracker and owner-set ``prove`` tasks took 2,562 s. The
@@ -742,8 +780,8 @@ a request. In simulation, ``slv_owner_chk.sv`` follows such MOVEs at full size
 Induction
 ---------
 
-The data buffer proof, the walker proof and the grant-stage ``reserve`` and
-``progress`` tasks use ``abc pdr`` and are unbounded, without helper
+The data buffer proof, the walker's ``abc pdr`` tasks and the grant-stage
+``reserve`` and ``progress`` tasks are unbounded, without helper
 invariants. The data buffer
 task passed in the run above, and the two grant-stage tasks in the runs given
 under Results.
@@ -783,6 +821,22 @@ step 18 in ``reserve_induction`` and at step 1 in ``progress_induction``.
 Neither task depends on the machine's load, because smtbmc and yices have no
 time-based schedule. ``progress_induction`` keeps the weights of 0 and 1 of
 the ``progress`` task.
+
+The walker's properties are also proved by k-induction, in the
+``sets8_induction``, ``reset_induction``, ``reset_sets8_induction`` and
+``reset_sets16_induction`` tasks (``smtbmc yices``, ``mode prove``). PDR's
+schedule shares its time between the 41 assertion outputs of ``reset_sets8``,
+so that task took 119 s, 538 s and 192 s of CPU time in three runs of
+``.ci/run`` and reached its limit of 720 s in a fourth. Plain k-induction
+does not close the walker proof. At 8 sets and depth 36 without invariants,
+the induction step fails on the flush assertion in ``sets8_induction`` and
+on the hosts of a reset operation in ``reset_sets8_induction``, from walker
+states that no trace reaches. With ``SLV_FORMAL_INDUCTION`` the harness
+asserts invariants on the walker's registers beside the properties (see
+`Assumptions and what is not covered`_). The induction step then succeeds
+at the second step that smtbmc tries, one below the depth, in all four
+tasks, so the run time is that of the base case, and the work done does not
+follow the machine's load.
 
 The token bucket tasks use ``abc pdr`` with one invariant beside each
 property, because PDR proves each assertion alone and does not find a bound
@@ -1327,6 +1381,55 @@ low, and counts as ended until reset active falls. The tasks assert that:
 * A granted reset operation carries only hosts whose reset active is high and
   whose ``hport_sf_host_busy`` is low.
 
+The induction tasks read the harness with ``SLV_FORMAL_INDUCTION`` defined
+as well and prove the same assertions by k-induction. ``sets8_induction``
+has the size of ``sets8``, and ``reset_induction``, ``reset_sets8_induction``
+and ``reset_sets16_induction`` have the sizes of ``reset`` and
+``reset_sets8`` and 16 sets with 8 hosts. The define adds invariants that
+read the walker's internal state, not only its ports, and asserts them with
+the properties. Those on the flush walk read ``flush_state_q`` and
+``flush_set_q``:
+
+* While the walk runs (``FLUSH_WALK``), no pending set lies below
+  ``flush_set_q``.
+* In ``FLUSH_DRAIN`` and ``FLUSH_DONE`` no set is pending, and in
+  ``FLUSH_DONE`` no flush operation is in s1, s2 or s3.
+
+Those on the port resets read ``host_state_q``, ``pass_active_q``,
+``pass_issued_q``, ``pass_set_q`` and ``pass_hosts_q``:
+
+* While a pass is active, ``pass_hosts_q`` holds exactly the hosts in
+  ``HOST_WALK``. Outside a pass no host is in ``HOST_WALK`` and
+  ``lookup_reset_busy`` is low.
+* A host outside ``HOST_IDLE`` had its reset active in the cycle before. A
+  host in ``HOST_WAIT`` or ``HOST_WALK`` had ``sf_hport_busy`` high in the
+  cycle before, and a host in ``HOST_WALK`` or ``HOST_CLEAN`` had
+  ``hport_sf_host_busy`` low.
+* A host in ``HOST_WALK`` has the bit of every set below ``pass_set_q`` set,
+  and every bit once ``pass_issued_q`` is high.
+* A host in ``HOST_CLEAN`` has every bit set and its pass counted as ended.
+  If its ``sf_hport_busy`` was high in the cycle before, no pass is active.
+
+Because they read the walker's registers, a change to the walker's state or
+its encoding can fail these invariants while the properties still hold, and
+the invariants must then follow the change. The ``abc pdr`` tasks do not
+define ``SLV_FORMAL_INDUCTION`` and prove the properties alone. Six of the
+invariants are each needed in ``reset_sets8_induction`` at its depth: those
+on the pending sets during the walk and the drain, on ``pass_hosts_q``, on
+the hosts in ``HOST_WALK`` outside a pass, and on the busy and the bits of a
+host in ``HOST_WALK``. Each of the other nine can be left out alone, but not
+all of them together.
+
+Each induction task runs to a depth of 3 x SETS + 12 steps (24, 36 and 60,
+and 36 for ``sets8_induction``). The clear after reset takes SETS cycles,
+and the walker is granted at most every other cycle, so ``sf_hport_busy``
+can first fall in a reset at step 3 x SETS + 5 (17, 29 and 53, the steps at
+which ``smtbmc yices`` reached a cover point on that fall in a copy of the
+harness). The base case therefore covers a whole first pass and 7 more
+steps, and every walker fault under `Faults the proofs catch`_ fails in the
+base case. With a smaller depth the induction would still close, but such a
+fault could leave the task undecided.
+
 The reset tasks do not show the following.
 
 * That a port meets the rules above. In particular, that 8 cycles are enough
@@ -1678,6 +1781,10 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_sf_walk`` reset_sets8
      - as above
      - FAIL at step 1, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - as above
+     - FAIL at step 1, as above
    * - ``slv_sf_walk`` reset
      - ``slv_sf_walk``: a host joins a pass while its ``hport_sf_host_busy``
        is high
@@ -1685,6 +1792,12 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_sf_walk`` reset_sets8
      - as above
      - FAIL at step 10, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - as above
+     - FAIL at step 6 on the hosts of a reset operation, and at steps 10
+       and 18 on the invariant that a host in ``HOST_WALK`` had its busy
+       low
    * - ``slv_sf_walk`` reset
      - ``slv_sf_walk``: the pass ends once its last set is offered, before
        that set is granted
@@ -1693,6 +1806,10 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_sf_walk`` reset_sets8
      - as above
      - FAIL at step 30, as above with a set left out
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - as above
+     - FAIL at steps 15, 27 and 51, as above
    * - ``slv_sf_walk`` reset
      - ``slv_sf_walk``: the pass ends without waiting for
        ``lookup_reset_busy``
@@ -1701,6 +1818,67 @@ can fail. The RTL in ``rtl/`` was not changed.
    * - ``slv_sf_walk`` reset_sets8
      - as above
      - FAIL at step 27, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - as above
+     - FAIL at steps 14, 26 and 50, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - ``slv_sf_walk``: the pass ends one set early, with
+       ``pass_issued_q`` set when the last set but one is granted
+     - FAIL at steps 11, 23 and 47 on the invariant that a host in
+       ``HOST_WALK`` has the bits of the granted sets
+   * - ``slv_sf_walk`` reset and reset_sets8
+     - as above
+     - FAIL at steps 16 and 28, ``sf_hport_busy`` falls while the last set
+       has had no reset operation
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - ``slv_sf_walk``: the highest host is left out of ``pass_hosts_q``
+     - FAIL at steps 6, 10 and 18 on the invariant on ``pass_hosts_q``
+   * - ``slv_sf_walk`` reset and reset_sets8
+     - as above
+     - FAIL at steps 17 and 32, ``sf_hport_busy`` of that host falls
+       before every set of the host is cleared
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - ``slv_sf_walk``: ``sf_hport_busy`` is low in ``HOST_WALK`` once
+       ``pass_issued_q`` is high
+     - FAIL at steps 13, 25 and 49, ``sf_hport_busy`` falls before the
+       pass has ended, with a reset operation still in the pipeline
+   * - ``slv_sf_walk`` reset and reset_sets8
+     - as above
+     - FAIL at steps 16 and 28, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - ``slv_sf_walk``: a host in ``HOST_WAIT`` that did not join moves to
+       ``HOST_CLEAN`` at the end of the pass
+     - FAIL at steps 17, 29 and 53, ``sf_hport_busy`` of that host falls
+       before every set of the host is cleared
+   * - ``slv_sf_walk`` reset and reset_sets8
+     - as above
+     - FAIL at steps 17 and 29, as above
+   * - ``slv_sf_walk`` reset_induction, reset_sets8_induction and
+       reset_sets16_induction
+     - ``slv_sf_walk``: a host in ``HOST_WAIT`` that did not join moves to
+       ``HOST_WALK`` at the end of the pass
+     - FAIL at steps 17, 29 and 53 on the invariant that no host is in
+       ``HOST_WALK`` outside a pass
+   * - ``slv_sf_walk`` reset
+     - as above
+     - FAIL at step 38, ``sf_hport_busy`` of that host falls before every
+       set of the host is cleared
+   * - ``slv_sf_walk`` reset_sets8
+     - as above
+     - No result, stopped at its limit of 720 s
+   * - ``slv_sf_walk`` sets8_induction
+     - ``slv_sf_walk`` as it was before ``flush_revisit``
+     - FAIL at step 16 on the invariant that no pending set lies below
+       ``flush_set_q``
+   * - ``slv_sf_walk`` sets8_induction
+     - ``slv_sf_walk``: ``flush_settled`` ignores ``lookup_flush_busy``
+     - FAIL at step 26 on the invariant that no flush operation is in the
+       pipeline in ``FLUSH_DONE``
 
 The bucket faults are deliberate test bugs, made only in a copy of the tree
 under the build folder, as is the harness fault of the ``tracker`` task.
@@ -1714,12 +1892,26 @@ shortest trace. A BMC run (``smtbmc yices``) of the ``prove`` task against the
 walker before ``flush_revisit`` fails at step 21. The filter's ``narrow`` task and the owner-set ``move`` task have not
 been run against a fault.
 
-Every walker fault is a deliberate test bug, made only in such a copy. The
-two faults that end a pass early also fail the assertions at the fall of
-``sf_hport_busy``, in the same step. The other two were run again against
-copies of the harness (not kept) with fewer assertions. With the assertion on
-the hosts of a reset operation removed, the fault that joins a busy host
-fails at step 18, when busy falls with no set cleared. With the two busy
-assertions removed as well, the walker before busy followed reset active
-fails at step 3. There a reset of one cycle is released at once, and a second reset
-sees ``sf_hport_busy`` fall in its first cycle.
+The faults of the induction tasks were run in the same way, each task at
+its own depth. Because the base case of ``smtbmc`` is a BMC run, its step is
+the first at which any assertion fails, and where that is an invariant the
+table names it. In a run of each such fault with ``smtbmc --keep-going`` at
+8 sets, a property failed later within the depth of 36 steps: the flush
+assertion at steps 33 and 28 for the two flush faults, the assertion on the
+hosts of a reset operation at step 10 for the busy host that joins, and
+``sf_hport_busy`` before the pass has ended at steps 27 and 29 for the pass
+that ends one set early and the host left out. The host moved to
+``HOST_WALK`` at the end of a pass failed only invariants within the 36
+steps.
+
+Every walker fault is a deliberate test bug, made only in such a copy. In the
+``reset`` and ``reset_sets8`` runs, the faults that end a pass once its last
+set is offered or without waiting for ``lookup_reset_busy`` also fail the
+assertions at the fall of ``sf_hport_busy``, in the same step. The busy host
+that joins and the walker before busy followed reset active were run again
+against copies of the harness (not kept) with fewer assertions. With the
+assertion on the hosts of a reset operation removed, the fault that joins a
+busy host fails at step 18, when busy falls with no set cleared. With the two
+busy assertions removed as well, the walker before busy followed reset active
+fails at step 3. There a reset of one cycle is released at once, and a second
+reset sees ``sf_hport_busy`` fall in its first cycle.
