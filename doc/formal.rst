@@ -45,8 +45,9 @@ tasks.
      - Every task of every job in ``formal/``
    * - ``make formal-ci``
      - Every task except the ``abc pdr`` runs of the grant-stage ``reserve``
-       and ``progress`` tasks, whose properties it proves by k-induction in
-       ``reserve_induction`` and ``progress_induction``
+       and ``progress`` tasks and of the walker's ``reset_sets8`` task, whose
+       properties it proves by k-induction in ``reserve_induction``,
+       ``progress_induction`` and ``reset_sets8_induction``
 
 Every bounded proof runs at the same depth in both targets. The task table at
 the top of ``scripts/run_formal.py`` gives each task its targets, its
@@ -78,7 +79,7 @@ A bounded proof (BMC) shows that no trace of at most the stated number of
 cycles after reset violates the property. An unbounded proof (``abc pdr``, or
 k-induction with ``smtbmc``) holds for traces of every length. Run times are
 the CPU time of the task and its solvers in the ``make formal-ci`` run given
-below, except for the two ``abc pdr`` tasks that only ``make formal`` runs.
+below, except for the three ``abc pdr`` tasks that only ``make formal`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -836,7 +837,13 @@ asserts invariants on the walker's registers beside the properties (see
 `Assumptions and what is not covered`_). The induction step then succeeds
 at the second step that smtbmc tries, one below the depth, in all four
 tasks, so the run time is that of the base case, and the work done does not
-follow the machine's load.
+follow the machine's load. ``make formal-ci`` therefore runs the four
+induction tasks and leaves ``reset_sets8`` to ``make formal``. Three runs of
+``reset_sets8`` alone with ``sby``, started together on the same AIG at a
+load average of 4 to 5, logged different PDR passes within the first minute.
+One passed in 102 s of wall clock and 101 s of CPU time, and the other two
+were stopped without a result after about 700 s of wall clock and 548 s of
+CPU time each.
 
 The token bucket tasks use ``abc pdr`` with one invariant beside each
 property, because PDR proves each assertion alone and does not find a bound

@@ -47,7 +47,7 @@ TASKS = {
     "slv_sf_walk/sets8":                   (("full", "ci"),   120,     1),
     "slv_sf_walk/cover":                   (("full", "ci"),   120,     2),
     "slv_sf_walk/reset":                   (("full", "ci"),   120,     1),
-    "slv_sf_walk/reset_sets8":             (("full", "ci"),   720,   125),
+    "slv_sf_walk/reset_sets8":             (("full",),        720,   125),
     "slv_sf_walk/reset_cover":             (("full", "ci"),   120,     3),
     "slv_sf_walk/sets8_induction":         (("full", "ci"),   120,     2),
     "slv_sf_walk/reset_induction":         (("full", "ci"),   120,     2),

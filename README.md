@@ -74,7 +74,7 @@ solvers, rumur, ccache and Python 3.
 | `make test` | Unit and top-level tests from `dv/tests.list` |
 | `make test-long` | Tests from `dv/tests_long.list` that are too long for CI: further seeds of random tests, two snoop filter unit builds, the full 256 MB block sanitize and the reduced build's private delivery beside coherent hits. Every release runs it beside `make test` |
 | `make formal` | SymbiYosys proofs in `formal/`, every task |
-| `make formal-ci` | The proofs as CI runs them: the grant-stage proofs by k-induction in place of their `abc pdr` tasks, every other task as in `make formal`, each within its time limit |
+| `make formal-ci` | The proofs as CI runs them: the grant-stage proofs and the walker's port-reset proof at 8 sets by k-induction in place of their `abc pdr` tasks, every other task as in `make formal`, each within its time limit |
 | `make model` | rumur on the Murphi models in `model/` |
 | `make mutants` | The mutant table in `dv/mutants/mutants.tsv`, with the equivalence proof of each row that survives its test |
 | `make equiv` | The equivalence proofs of `formal/equiv/` alone |
