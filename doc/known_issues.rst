@@ -50,6 +50,17 @@ Features not built
        machine, so a row may name a test that is not the very cheapest. A
        shared copy that fails to build reports every one of its rows as
        no-build rather than retrying them one by one.
+   * - Proof time-outs
+     - ``scripts/run_formal.py`` ends a task at its limit by killing the
+       process group of its sby process, but sby starts each solver in a
+       process group of its own. The solver therefore runs on until it next
+       writes to its closed pipe, and its CPU time is not counted. The task
+       still fails. The walker's ``reset_sets8`` task, which only
+       ``make formal`` runs, uses ``abc pdr`` with its anytime schedule, so
+       its run time follows the machine's load. In six runs of it alone with
+       ``sby``, two at a time at a load average of 7 to 16, it passed four
+       times in 100 s to 281 s of CPU time, and twice it had no result when
+       it was stopped after 900 s of wall clock, above its limit of 720 s.
    * - Gaining host's read in the owner-set proof
      - The owner-set proof (``formal/slv_owner.sby``) covers the gaining
        host's reads after a MOVE only in its ``move`` task, to depth 60, which
@@ -181,11 +192,11 @@ Missed targets
    * - Half an hour for ``make ci`` on a clean checkout on eight cores, and
        about 200 CPU-minutes (``.ci/run``)
      - Missed after two attempts. Best figure 1,188 s of wall clock. The
-       last clean-checkout run took 2,038 s of wall clock and 11,396 s of
-       CPU time with nothing else on the machine, past the half hour. The
-       proofs took 1,952 s of it, 1,537 s of them in the tracker's order
-       proof. Earlier runs took from 1,188 s to 2,166 s, and 2,690 s beside
-       other simulation and proof jobs, because the proofs' time follows the
+       last clean-checkout run took 2,712 s of wall clock and 12,984 s of
+       CPU time beside other simulation, proof and layout jobs, past the
+       half hour. The proofs took 2,503 s of it, 2,173 s of them in the
+       tracker's order proof. Earlier runs took from 1,188 s to 2,166 s,
+       and 2,690 s beside other jobs, because the proofs' time follows the
        machine's load.
    * - The reduced build laid out whole, routed and DRC-clean, with setup met
        at 450 MHz at the slow corner and hold at the fast corner

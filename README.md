@@ -108,10 +108,10 @@ its target is listed in Known issues.
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way, at the RAS unit's ports, and at the top level | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) and `make test-long` (`sanitize_full_block`) |
 | Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 116 s on two threads | `make model` |
 | Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 120 s on two threads | `make model` |
-| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, token bucket, round-robin bound, index-only pick equivalence, filter inclusion, flush walker revisits, port-reset pass, owner sets | all pass, each task within its limit | 37 of 37 tasks pass in the last clean-checkout CI run, two at a time, in 1,952 s of wall clock and 3,711 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here, with host minimums within the QOS_MIN limits, and by `abc pdr` in `make formal`, where the progress task keeps every minimum at 0. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
+| Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, token bucket, round-robin bound, index-only pick equivalence, filter inclusion, flush walker revisits, port-reset pass, owner sets | all pass, each task within its limit | 40 of 40 tasks pass in the last clean-checkout CI run, two at a time, in 2,503 s of wall clock and 3,855 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here, with host minimums within the QOS_MIN limits, and by `abc pdr` in `make formal`, where the progress task keeps every minimum at 0. The port-reset pass is proved by k-induction here at 8 and 16 sets, and by `abc pdr` at 8 sets in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
 | Mutant table, 130 deliberate test bugs (121 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and 11 proved equivalent in the last clean-checkout run (920 s of wall clock before the equivalence proofs and 1,055 s with them), none waived | `make mutants` (in `make ci`) |
 | Line and branch coverage of each unit, and cover point bins, over the 386 tests of `make test` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 48 of 52, 92.3%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
-| `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | missed: 2,038 s of wall clock and 11,396 s of CPU time (190 CPU-minutes) in the last clean-checkout run, with nothing else on the machine; the proofs took 1,952 s of it, 1,537 s of them in the tracker's order proof | `.ci/run` (`make ci`) |
+| `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | missed: 2,712 s of wall clock and 12,984 s of CPU time (216 CPU-minutes) in the last clean-checkout run, beside other simulation, proof and layout jobs; the proofs took 2,503 s of it, 2,173 s of them in the tracker's order proof | `.ci/run` (`make ci`) |
 | Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of the synthesis step of `make pnr` for this RTL | `make gate` |
 | Lint of the full and reduced builds | clean | clean | `make lint` |
 | Elaboration of the full and reduced builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
@@ -172,9 +172,10 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
   delivery beside coherent hits in both pipelines, and a random port-reset
   seed on which the reference model pairs a memory write with a WrBack that
   the reset dropped.
-- `make ci` took 2,038 s on eight cores in its last clean-checkout run,
-  past the half hour aimed at. Earlier runs took from 1,188 s to 2,166 s,
-  and 2,690 s beside other simulation and proof jobs. The proofs lane sets
+- `make ci` took 2,712 s on eight cores in its last clean-checkout run,
+  beside other simulation, proof and layout jobs, past the half hour aimed
+  at. Earlier runs took from 1,188 s to 2,166 s, and 2,690 s beside other
+  jobs. The proofs lane sets
   the time, and its length follows the machine's load.
 - The 41 tests of `dv/tests_long.list` run in `make test-long`, not in CI:
   further seeds of random tests, two filter unit builds, the top-level
