@@ -175,8 +175,8 @@ The full list, with reasons, is in `doc/known_issues.rst`. In short:
 - `make ci` took 2,712 s on eight cores in its last clean-checkout run,
   beside other simulation, proof and layout jobs, past the half hour aimed
   at. Earlier runs took from 1,188 s to 2,166 s, and 2,690 s beside other
-  jobs. The proofs lane sets
-  the time, and its length follows the machine's load.
+  jobs. The proofs lane sets the time, and its length follows the machine's
+  load.
 - The 41 tests of `dv/tests_long.list` run in `make test-long`, not in CI:
   further seeds of random tests, two filter unit builds, the top-level
   full-block sanitize and a reduced-build rate test. Every feature, target
