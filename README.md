@@ -106,10 +106,10 @@ its target is listed in Known issues.
 | Coherent RdS hits accepted per pipeline, full build, shared block on every memory port | one per two cycles | 0.500 a cycle in each pipeline (5,000 in 10,000 cycles, counted as the filter takes each lookup) | `make test` (`coherent_hit_rate_4way`) |
 | Private delivery in one pipeline beside RdS hits in the other, full build | none (the test asks 97% of the rate alone) | 100.27% | `make test` (`coherent_private_split`) |
 | Full 256 MB block sanitized, every line checked at the memory ports | runs to its last line | 4,194,304 lines, 4-way and 1-way, at the RAS unit's ports, and at the top level | `make test` (`ras_sanitize_full_block`, `ras_sanitize_full_block_1way`) and `make test-long` (`sanitize_full_block`) |
-| Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 116 s on two threads | `make model` |
-| Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 120 s on two threads | `make model` |
+| Back-invalidate protocol model, 3 hosts and 2 lines | no error | no error, 945,480 states in 291 s on two threads in the last clean-checkout CI run | `make model` |
+| Snoop filter pipeline model with successor pointers, 2 hosts and 2 lines | no error | no error, 214,756 states in 328 s on two threads in the same run | `make model` |
 | Proofs: tag responses, same-line order, entry and slot accounting, write-back progress, arbiter credits, token bucket, round-robin bound, index-only pick equivalence, filter inclusion, flush walker revisits, port-reset pass, owner sets | all pass, each task within its limit | 40 of 40 tasks pass in the last clean-checkout CI run, two at a time, in 2,503 s of wall clock and 3,855 s of CPU time. The reserve, credit and write-back progress properties are proved by k-induction here, with host minimums within the QOS_MIN limits, and by `abc pdr` in `make formal`, where the progress task keeps every minimum at 0. The port-reset pass is proved by k-induction here at 8 and 16 sets, and by `abc pdr` at 8 sets in `make formal`. The tracker, host port, filter inclusion and owner-set proofs are bounded (depths 12, 16, 20 and 31, the filter's narrow task 24 and the owner-set move task 60), and the rest are unbounded | `make formal-ci` (in `make ci`) |
-| Mutant table, 130 deliberate test bugs (121 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and 11 proved equivalent in the last clean-checkout run (920 s of wall clock before the equivalence proofs and 1,055 s with them), none waived | `make mutants` (in `make ci`) |
+| Mutant table, 130 deliberate test bugs (121 distinct faults) | each killed or proved equivalent, at most two waived | 119 killed by their tests and 11 proved equivalent in the last clean-checkout run (1,682 s of wall clock before the equivalence proofs and 1,851 s with them, beside the other jobs of that run), none waived | `make mutants` (in `make ci`) |
 | Line and branch coverage of each unit, and cover point bins, over the 386 tests of `make test` | at least 90% of lines and of branches in every unit, every bin hit | every unit at 90% or more (lowest: data buffer branches, 48 of 52, 92.3%), 222 of 222 bins hit, 44 bins that cannot occur left out with their rules | `make coverage` (in `make ci`) |
 | `make ci` on a clean checkout, eight cores, as CI runs it | at most 30 minutes, and about 200 CPU-minutes or less | missed: 2,712 s of wall clock and 12,984 s of CPU time (216 CPU-minutes) in the last clean-checkout run, beside other simulation, proof and layout jobs; the proofs took 2,503 s of it, 2,173 s of them in the tracker's order proof | `.ci/run` (`make ci`) |
 | Reduced netlist from unknown values in Icarus: every control output known after reset, link credits granted in the first cycle allowed, one port test | passes | passes (5,541 checks in 3,577 cycles, every control output 0 or 1 from reset cycle 2), on the netlist of the synthesis step of `make pnr` for this RTL | `make gate` |
