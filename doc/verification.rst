@@ -45,8 +45,8 @@ fabric manager tasks and the final verdict.
    * - Memory model
      - ``dv/tb/slv_tb_mem.sv``
      - Fixed latency (80 cycles, ``+latency=N``), one data bus per port
-       shared by R and W that moves one beat a cycle, with the two beats of a
-       line kept together as one DDR burst in either direction, random ready on AR, AW and W, random gaps between R and B bursts
+       shared by R and W that moves one beat a cycle and never puts a W beat
+       between the two beats of a read, random ready on AR, AW and W, random gaps between R and B bursts
        that vanish once two bursts are waiting, both R beats of a burst back to
        back, bursts returned in random order across IDs (``+mem_in_order`` keeps
        order). Sparse storage in which an absent line reads as zero. A test
@@ -330,10 +330,17 @@ and directed case of the specification.
    * - ``private_accept``
      - Eight hosts, 2:1 reads to writes over private blocks, 4-way interleave,
        then single reads on an idle device. Memory AR and AW are ready in 75%
-       of cycles and W in 90% of the cycles that R leaves free, and a lone
-       due R or B is held back in 20%. Host NDR and DRS are ready in 85% of
-       cycles. The link skips a credit grant in 20% of cycles and holds its
-       grants for 1 to 100 cycles at a chance of 0.3% a cycle
+       of cycles, and a lone due R or B is held back in 20%. W is ready in
+       90% of the cycles in which it may take the data bus. An R burst keeps
+       the bus from its first beat to its second. Otherwise a due R burst
+       that is not held back takes the bus unless W is ready and has just
+       moved a write's first beat or waits with the bus last given to R, so
+       R and W take turns by burst while both wait and W is ready. The bus
+       idles only when neither has a beat that the memory lets move, or when
+       the device leaves an R beat untaken or is late with a write's second
+       beat. Host NDR and DRS are ready in 85% of cycles. The link skips a
+       credit grant in 20% of cycles and holds its grants for 1 to 100 cycles
+       at a chance of 0.3% a cycle
      - Every response and memory access, delivery of at least 1.8 lines a
        cycle over 12,000 steady cycles, idle added latency of at most 14 cycles
      - passes

@@ -327,9 +327,8 @@ module slv_tb_mem
       end
 
       // Give the data bus to R or W for the next cycle, never both.
-      // A line moves as one DDR burst, so the second beat of a burst comes next unless the
-      // memory refuses W. Against a waiting R burst, W is granted only when its beat is certain
-      // to be valid, so a busy bus loses no cycle, and the channel that had the bus last yields.
+      // An R burst keeps the bus from its first beat to its second. Otherwise a due R burst takes
+      // it unless W wins its ready roll and has just moved a first beat or waits after an R grant.
       if (r_valid && !r_ready) begin
         w_ready <= 1'b0;
       end else if (burst_second && mem_ctl.r_gap_percent > 0 && rng.percent(mem_ctl.r_gap_percent)) begin

@@ -99,7 +99,7 @@ its target is listed in Known issues.
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
 | Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
-| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port, random backpressure (memory AR and AW ready in 75% of cycles and W in 90%, host NDR and DRS ready in 85%, and the rest in the verification plan's row for `private_accept`) | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
+| Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port, random backpressure (memory AR and AW ready in 75% of cycles and W in 90% of the cycles in which it may take the data bus, host NDR and DRS ready in 85%, and the rest in the verification plan's row for `private_accept`) | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
 | DRS, RWD and NDR channels of one host port at the top level, full build | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`port_rate_drs`, `port_rate_rwd`, `port_rate_ndr`) |
 | Weighted share of eight saturating hosts, every 8,192-cycle window, full build | at least 90% | worst host 99.3% of its share of one pipeline, seeds 1 to 8 | `make test` (`qos_weighted_share`) and `make test-long` (`qos_weighted_share_s2` to `_s8`) |
