@@ -22,7 +22,7 @@ FORMAL_TASKS ?=
 MODEL_THREADS ?= 2
 PROOF_JOBS ?= 2
 FLOP_LIMIT ?= 100000
-NUM_CORES ?= 2
+NUM_CORES ?= $(shell nproc)
 
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(NUM_CORES)
 SYNTH_HOME = $(CURDIR)/build/synth
@@ -34,7 +34,7 @@ WC_LIBS = $(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
           $(foreach macro,$(MACROS),$(ASAP7)/lib/NLDM/$(macro).lib)
 BC_LIBS = $(subst _SS_,_FF_,$(WC_LIBS))
 
-.PHONY: ci ci-proofs ci-checks lint elab test test-long coverage formal formal-ci model mutants equiv synth pnr area gate clean
+.PHONY: ci ci-proofs ci-checks lint elab test test-long coverage formal formal-ci model mutants equiv synth pnr pnr-unit area gate clean
 
 # Run three lanes side by side: tests with coverage, proofs then lint, and the remaining stages in turn
 # A failing lane fails the run, but the others still finish, so that one run reports every failure.
@@ -127,13 +127,31 @@ synth:
 	bash scripts/flops.sh $(SYNTH_HOME)/reports/asap7/slv_full/base/synth_stat.txt $(FLOP_LIMIT) || status=1; \
 	exit $$status
 
+# The reduced build is synthesized whole for its flip-flop count and the gate-level check, and past
+# the cells that one layout takes it is laid out unit by unit, each unit once, as the top, with the
+# parameters of its first instance. Every stage runs, so that one run reports every failure.
+PNR_UNITS ?= $(shell grep -o 'slv_[a-z]*=' syn/reduced/config.mk | tr -d =)
+
 pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth
-	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt
-	$(MAKE) --no-print-directory gate
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) finish
-	bash scripts/signoff.sh $(PNR_HOME) slv_reduced slv_top "$(WC_LIBS)" "$(BC_LIBS)"
+	@[ -n "$(PNR_UNITS)" ] || { echo "pnr: no units found in syn/reduced/config.mk"; exit 1; }
+	@status=0; \
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth || status=1; \
+	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "pnr: layout FAILED for$$failed"; status=1; }; \
+	[ $$status -eq 0 ] && echo "pnr: passed, $(words $(PNR_UNITS)) units laid out" || echo "pnr: FAILED"; \
+	exit $$status
+
+# Layout and sign-off of one unit of the reduced build (UNIT=slv_trk)
+pnr-unit:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk SLV_UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) finish
+	bash scripts/signoff.sh $(PNR_HOME) reduced_$(UNIT) $(UNIT) "$(WC_LIBS)" "$(BC_LIBS)"
 
 # Light synthesis of each build for its flip-flops and unit table, without the layout flow
 # Modules keep their own hierarchy and are mapped one at a time with the ABC area script,
