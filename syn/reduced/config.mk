@@ -25,5 +25,10 @@ endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# Repair hold past zero, since the flow repairs on estimated wires and sign-off times the routed ones
-export HOLD_SLACK_MARGIN ?= 40
+# Timing repair
+# Hold is repaired past zero, since the flow repairs on estimated wires and sign-off times the
+# routed ones, and the resizer may add buffers up to 60% of the instances.
+export HOLD_SLACK_MARGIN ?= 20
+export SLV_MAX_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL = $(SLV_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SLV_ROOT)/syn/repair.tcl
