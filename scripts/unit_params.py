@@ -35,6 +35,10 @@ def main():
 
     if instance.get("kind") != "Instance":
         sys.exit(f"unit_params: slv_top.{args.instance} is not an instance in {args.build}")
+    # slang writes a reference in place of a body that repeats an earlier instance's
+    if not isinstance(instance.get("body"), dict):
+        sys.exit(f"unit_params: slang gave no body for {args.instance}, which repeats an earlier "
+                 f"instance; name the first instance")
     # Keep the parameter ports, which are whole numbers in every unit
     words = []
     for member in instance["body"]["members"]:
