@@ -22,6 +22,10 @@ ifneq ($(SLV_UNIT),)
 endif
 
 # Floorplan
+# The block table's macros in slv_dcm are 167 um tall, taller than the core that 40% gives.
+ifeq ($(SLV_UNIT),slv_dcm)
+  export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
