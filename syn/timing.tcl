@@ -3,7 +3,7 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design $::env(TOP)
+link_design -no_black_boxes $::env(TOP)
 read_sdc $::env(SDC)
 
 # Check recovery and removal at asynchronous clears
