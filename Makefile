@@ -130,7 +130,11 @@ synth:
 # The reduced build is synthesized whole for its flip-flop count and the gate-level check, and past
 # the cells that one layout takes it is laid out unit by unit, each unit once, as the top, with the
 # parameters of its first instance. Every stage runs, so that one run reports every failure.
-PNR_UNITS ?= $(shell grep -o 'slv_[a-z]*=' syn/reduced/config.mk | tr -d =)
+PNR_INSTANCES = $(shell grep -o 'slv_[a-z0-9_]*=[^ ]*' syn/reduced/config.mk)
+PNR_UNITS ?= $(foreach pair,$(PNR_INSTANCES),$(firstword $(subst =, ,$(pair))))
+
+# The reset synchronizer and the joining gates of the top are in no unit's layout
+PNR_TOP_CELLS = slv_reset_sync
 
 pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -139,6 +143,8 @@ pnr:
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth || status=1; \
 	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt || status=1; \
 	$(MAKE) --no-print-directory gate || status=1; \
+	$(PYTHON) scripts/unit_params.py reduced --top-cells "$(PNR_TOP_CELLS)" \
+	  --units "$(filter $(addsuffix =%,$(PNR_UNITS)),$(PNR_INSTANCES))" || status=1; \
 	failed=; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
