@@ -156,6 +156,7 @@ pnr:
 # Layout and sign-off of one unit of the reduced build (UNIT=slv_trk)
 pnr-unit:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(UNIT)" ] || { echo "pnr-unit: UNIT is not set, so no unit was laid out"; exit 1; }
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk SLV_UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) finish
 	bash scripts/signoff.sh $(PNR_HOME) reduced_$(UNIT) $(UNIT) "$(WC_LIBS)" "$(BC_LIBS)"
 
