@@ -136,11 +136,26 @@ PNR_UNITS ?= $(foreach pair,$(PNR_INSTANCES),$(firstword $(subst =, ,$(pair))))
 # The reset synchronizer and the joining gates of the top are in no unit's layout
 PNR_TOP_CELLS = slv_reset_sync
 
+# Clear a design's earlier results when one of its settings has changed
+# The flow reruns a stage only when a file it reads is newer, so a new parameter, file list or
+# floorplan setting would otherwise be signed off on the layout made before the change.
+PNR_SETTINGS = $(filter-out NUM_CORES,$(sort $(shell sed -n 's/^ *export \([A-Z0-9_]*\).*/\1/p' syn/asap7.mk syn/reduced/config.mk)))
+define pnr_fresh
+( settings=$$($(ORFS) $(1) $(addprefix print-,$(PNR_SETTINGS))) || exit 1; \
+  record=$(PNR_HOME)/settings/$(2).txt; \
+  if [ "$$settings" != "$$(cat $$record 2>/dev/null)" ]; then \
+    echo "pnr: $(2) has no results with its present settings, so earlier ones are cleared"; \
+    rm -rf $(foreach folder,logs objects reports results,$(PNR_HOME)/$(folder)/asap7/$(2)); \
+    mkdir -p $(PNR_HOME)/settings && printf '%s\n' "$$settings" > $$record; \
+  fi )
+endef
+
 pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(PNR_UNITS)" ] || { echo "pnr: no units found in syn/reduced/config.mk"; exit 1; }
 	@status=0; \
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth || status=1; \
+	$(call pnr_fresh,DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME),slv_reduced) && \
+	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth || status=1; \
 	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt || status=1; \
 	$(MAKE) --no-print-directory gate || status=1; \
 	$(PYTHON) scripts/unit_params.py reduced --top-cells "$(PNR_TOP_CELLS)" \
@@ -157,6 +172,7 @@ pnr:
 pnr-unit:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(UNIT)" ] || { echo "pnr-unit: UNIT is not set, so no unit was laid out"; exit 1; }
+	@$(call pnr_fresh,DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk SLV_UNIT=$(UNIT) WORK_HOME=$(PNR_HOME),reduced_$(UNIT))
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk SLV_UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) finish
 	bash scripts/signoff.sh $(PNR_HOME) reduced_$(UNIT) $(UNIT) "$(WC_LIBS)" "$(BC_LIBS)"
 
