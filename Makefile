@@ -154,10 +154,14 @@ pnr:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(PNR_UNITS)" ] || { echo "pnr: no units found in syn/reduced/config.mk"; exit 1; }
 	@status=0; \
-	$(call pnr_fresh,DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME),slv_reduced) && \
-	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth || status=1; \
-	bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt || status=1; \
-	$(MAKE) --no-print-directory gate || status=1; \
+	if $(call pnr_fresh,DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME),slv_reduced) && \
+	  $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/reduced/config.mk WORK_HOME=$(PNR_HOME) synth; then \
+	  bash scripts/flops.sh $(PNR_HOME)/reports/asap7/slv_reduced/base/synth_stat.txt || status=1; \
+	  $(MAKE) --no-print-directory gate || status=1; \
+	else \
+	  echo "pnr: synthesis FAILED, so the flip-flop count and make gate were not run on an earlier netlist"; \
+	  status=1; \
+	fi; \
 	$(PYTHON) scripts/unit_params.py reduced --top-cells "$(PNR_TOP_CELLS)" \
 	  --units "$(filter $(addsuffix =%,$(PNR_UNITS)),$(PNR_INSTANCES))" || status=1; \
 	failed=; \
