@@ -68,6 +68,12 @@ need "instance count in $logs/6_report.json" "$cells" &&
 for corner in WC BC; do
   spef=$results/6_final_$corner.spef
   [ -f "$spef" ] || spef=$results/6_final.spef
+  # Check that the parasitics come from this layout
+  # The flow writes them after the final database only when extraction runs, and leaves any older file.
+  if [ -f "$spef" ] && [ ! "$spef" -nt "$results/6_final.odb" ]; then
+    echo "signoff: $name $corner: FAILED, $spef is older than 6_final.odb, so it is left from an earlier run"
+    failed=1
+  fi
   libs=$wc_libs
   [ $corner = BC ] && libs=$bc_libs
   NETLIST=$results/6_final.v TOP=$top LIBS="$libs" SDC=syn/constraint.sdc SPEF=$spef CHECK_SLACK=1 \
