@@ -313,7 +313,8 @@ module on its own with the ABC area script, so no logic is optimized across
 module boundaries, and its counts run higher than those of a flattened
 synthesis. On the reduced build before the RWD buffer moved into regfiles, it
 counted 28,646 flip-flops and 262,622 cells, where the flattened synthesis of
-``make pnr`` with ``ABC_AREA=1`` counted 27,592 flip-flops and 206,496 cells.
+the whole build in ``make pnr``, with ``ABC_AREA=1``, counted 27,592
+flip-flops and 206,496 cells.
 
 The tracker and the data buffer were rewritten for area. The tables below
 give their submodules at full size, both tracker halves together, from

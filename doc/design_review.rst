@@ -115,10 +115,11 @@ Findings
      - medium
      - The bank count is a parameter (2 in the reduced build). The reduced
        build is mapped for area, the host ports' RWD beats sit in regfiles and
-       the tracker orders same-line requests by successor pointers.
-     - ``make pnr`` lays out the reduced build whole. Its synthesis counts
-       206,496 cells, above what a layout fits on the build machine, which is
-       listed in the Known issues
+       the tracker orders same-line requests by successor pointers. Each unit
+       is laid out on its own.
+     - ``make pnr`` lays out each unit of the reduced build once, with the
+       parameters of its first instance. The whole build's synthesis counts
+       206,496 cells, above what one layout fits on the build machine
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can
        allocate and the proofs say nothing.

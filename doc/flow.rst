@@ -31,7 +31,8 @@ Target        In CI   What it checks
 ``formal-ci`` yes     The proof tasks of the CI form, each within its time limit.
 ``model``     yes     Every Murphi model in ``model/`` with rumur.
 ``synth``     no      Full build on ASAP7: flip-flop count and worst setup paths.
-``pnr``       no      Reduced build through layout, sign-off timing at both corners, and the gate-level check.
+``pnr``       no      Synthesis of the whole reduced build and the gate-level check, then each unit through layout and sign-off at both corners.
+``pnr-unit``  no      One unit of the reduced build (``UNIT=slv_trk``) through layout and sign-off.
 ``area``      no      Both builds through a light Yosys synthesis: unit table and the flip-flop limit of the full build.
 ``gate``      no      The reduced netlist (``GATE_NETLIST``) in Icarus from unknown values: reset check and one port test.
 ============= ======  ==============================================================
@@ -360,6 +361,7 @@ Constraint                     Value
 =============================  ====================================================================
 Clock ``clk``                  2200 ps (450 MHz), 50 ps uncertainty
 Input and output delay         440 ps maximum, 50 ps minimum, from the clock at ``u_reset_sync``
+                               or at a unit's first flip-flop
 Input drive                    ``BUFx2_ASAP7_75t_R``
 Output load                    3.898 fF
 ``rst_n``                      false path into the reset synchronizer
@@ -369,13 +371,41 @@ The registers at the far end of the ports sit on the chip's clock tree, which is
 
 ``rst_n`` drives only the asynchronous clears of the two flops of the reset synchronizer (``u_reset_sync``). Because you can release it without regard to the clock, it is a false path into them in every timing run, from the synthesized netlist to sign-off. The synchronized reset ``core_rst_n`` is timed, and recovery and removal are checked at every other flop with an asynchronous reset. The one exception is the report of ``make synth``, which leaves out the paths from the synchronizer, because before placement ``core_rst_n`` is still one unbuffered net to every flop, which gives no useful delay. ``syn/constraint.sdc`` stops with an error if it does not find both synchronizer flops in ``slv_top``.
 
-A unit can also be laid out on its own, with its module as the top. Such a top has no reset synchronizer, so its port delays are taken from the clock pin of its first flip-flop by name, and its ``rst_n`` stands for ``core_rst_n`` and is timed as an ordinary input.
+A unit laid out as the top has no reset synchronizer. Its port delays are taken from the clock pin of its first flip-flop by name, and its ``rst_n`` stands for ``core_rst_n`` and is timed as an ordinary input.
 
 ``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. OpenSTA then times the netlist at the slow corner with an ideal clock and no wires (``build/synth/timing.txt``). It reports the worst setup slack, the worst setup paths and the worst path into each unit, and the target prints the unit table described below. Hold is not timed there, because the flow inserts the hold buffers after clock tree synthesis, and sign-off times it at both corners. The target fails on negative setup slack, on a slack figure that is missing or cannot be read, and on more than 100,000 flip-flops, and it still prints the unit table when one of these fails.
 
 ``make area`` gives the unit table of both builds (``AREA_BUILDS``) without the OpenROAD flow and without its memory. Yosys reads each build with the macro path and keeps every module, maps the flip-flops with ``dfflibmap`` and the logic with the ABC area script at the slow corner, and writes ``build/area/<build>_stat.txt``, which ``scripts/flops.sh`` reads. The full build fails above 100,000 flip-flops. Each run is capped at ``AREA_MEMORY_KB`` of virtual memory (8 GB by default) and takes one core. The flip-flops are mapped one to one, so their count is exact for this netlist. Because no logic is optimized across module boundaries, both counts run higher than those of a flattened synthesis (Design description, Flip-flops and area).
 
-``make pnr`` lays out the reduced build as one block from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``. It synthesizes the flattened build into ``build/pnr``, prints its flip-flop, cell and area figures, and runs ``make gate`` on that netlist, which must leave reset with every control output known. The flow then takes the whole block to its finish stage, and ``scripts/signoff.sh`` reads the results:
+``make pnr`` takes the reduced build through two steps:
+
+1. It synthesizes the whole reduced build into ``build/pnr``, flattened and mapped with the ABC area script, prints its flip-flop, cell and area figures, and runs ``make gate`` on that netlist, which must leave reset with every control output known.
+2. It lays out each unit of ``slv_top`` in turn, once, as the top, from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``, with the parameters that ``slv_top`` gives the unit's first instance in the reduced build. ``scripts/signoff.sh`` checks each layout when it finishes.
+
+Every step and every unit runs even when an earlier one fails, so that one run reports every failure, and the target fails at the end if any of them failed.
+
+The reduced build is not laid out as one block, because it maps to over three times the roughly 60,000 cells that one layout fits in the build machine's memory. ``SLV_UNIT_INSTANCES`` in ``syn/reduced/config.mk`` names the instance that each unit is laid out from:
+
+==============  ======================
+Unit            Instance
+==============  ======================
+``slv_hport``   ``g_hport[0].u_hport``
+``slv_qos``     ``u_qos``
+``slv_decode``  ``g_pipe[0].u_decode``
+``slv_trk``     ``g_pipe[0].u_trk``
+``slv_sf``      ``g_pipe[0].u_sf``
+``slv_dcm``     ``u_dcm``
+``slv_dbuf``    ``u_dbuf``
+``slv_mport``   ``g_mport[0].u_mport``
+``slv_ras``     ``u_ras``
+``slv_csr``     ``u_csr``
+==============  ======================
+
+``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``.
+
+Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_decode``, ``slv_trk``, ``slv_sf`` and ``slv_mport`` differ from the first only in their instance parameters and are not laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
+
+Each unit is placed at 40% core utilization and a placement density of 0.60. The flow repairs hold to 40 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. ``scripts/signoff.sh`` reads these figures of each unit:
 
 ============================  ===========================================  ================================
 Figure                        Read from                                    Must be
@@ -388,7 +418,7 @@ Instances, area, utilization  ``logs/.../6_report.json``                   repor
 Flip-flops                    ``results/.../6_final.v``                    reported
 ============================  ===========================================  ================================
 
-A figure that is missing or cannot be read fails the target, like a violation does. The timing reports of the two corners are in ``reports/asap7/slv_reduced/base/signoff_WC.txt`` and ``signoff_BC.txt``. A layout of about 60,000 cells takes about 18 GB, so run one layout at a time.
+A figure that is missing or cannot be read fails the unit, like a violation does. The timing reports of the two corners are in ``reports/asap7/reduced_<unit>/base/signoff_WC.txt`` and ``signoff_BC.txt``. Each layout uses ``NUM_CORES`` cores, every core of the machine by default. A layout of about 60,000 cells takes about 18 GB, so run one layout at a time.
 
 Unit table
 ~~~~~~~~~~

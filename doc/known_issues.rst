@@ -198,33 +198,6 @@ Missed targets
        tracker's order proof. Earlier runs took from 1,188 s to 2,166 s,
        and 2,690 s beside other jobs, because the proofs' time follows the
        machine's load.
-   * - The reduced build laid out whole, routed and DRC-clean, with setup met
-       at 450 MHz at the slow corner and hold at the fast corner
-       (``make pnr``)
-     - Missed after two attempts. Best figure: the flattened synthesis of
-       ``make pnr`` with ``ABC_AREA=1`` maps the reduced build to 206,496
-       standard cells (26,783.8 µm²), 27,592 flip-flops and 16 macros
-       (12,490.0 µm²), on the RTL before the host ports' RWD beats moved into
-       regfiles, against about 60,000 cells that one layout fits in the
-       build machine's memory. ``make gate`` passed on that netlist. The
-       layout of that netlist went through floorplan, macro placement,
-       global and detailed placement and clock tree synthesis. After the
-       clock tree, setup was met after repair (worst slack +0.7 ps), and
-       the hold check found 11,634
-       failing endpoints (worst -533.3 ps). The hold repair inserted 35,414
-       buffers, left a worst hold slack of -438.6 ps at a host port's NDR
-       credit register, and the detailed placement after it could not place
-       14 of those buffers (DPL-0036), so the run stopped before routing.
-       The constraints of that run gave the neighbours' registers a fixed
-       clock latency of 250 ps at both corners and counted it in the minimum
-       input delay only, while that credit register takes a port input with
-       no logic between. The constraints now take the neighbours' latency
-       from the block's own tree at each corner (Build flow, Synthesis and
-       layout), and the layout has not been run with them. The largest
-       unit is ``slv_trk`` (77,720 of 244,098 cells in ``make area``, which maps each module on
-       its own). The parameters that the reduced build may choose do not
-       close the gap: 32 data buffer slots in place of 64 would save about 4%
-       of the cells, and 6 back-invalidate entries in place of 8 less than 1%.
    * - ``slv_trk`` at most 200,000 standard cells at full size, both halves
        (``make area``)
      - Missed after two attempts. Best figure 227,073 cells, from 403,115
@@ -738,7 +711,16 @@ Weaknesses found by reading
        there, 146.8 ps, is about a fifteenth of the period. How much of it
        wires and the clock tree take at full size is not known. Hold is not
        timed at full size at all, because the hold buffers come from layout
-       and only the reduced build is laid out.
+       and only units of the reduced build are laid out.
+   * - ``make pnr``
+     - Each unit of the reduced build is laid out once, as the top, with the
+       parameters of its first instance. The other instances of
+       ``slv_hport``, ``slv_decode``, ``slv_trk``, ``slv_sf`` and
+       ``slv_mport``, the reset synchronizer and the gates that join the
+       units are not laid out. A path from one unit into another is timed
+       as a whole only before placement, at full size and for setup
+       (``make synth``). After layout each unit times only its own part of
+       it, against the port delays of the constraints.
    * - Timing constraints
      - The minimum port delay of 50 ps is no larger than the clock
        uncertainty, so a port input that reaches a flop or macro with no

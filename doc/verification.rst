@@ -1919,8 +1919,9 @@ Gate-level check
 
 ``make gate`` simulates the synthesized netlist of the reduced build in Icarus
 Verilog. The netlist is the Yosys output of the OpenROAD flow
-(``1_2_yosys.v``) and is named by ``GATE_NETLIST``, which defaults to the one
-that ``make pnr`` writes. The ASAP7 RVT cell models come from
+(``1_2_yosys.v``) and is named by ``GATE_NETLIST``, which defaults to the
+netlist of the whole build that the synthesis step of ``make pnr`` writes.
+The ASAP7 RVT cell models come from
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell/``, and
 ``dv/gate/asap7_macro_models.v`` models the fakeram and fakeregfile macros.
 The testbench is ``slv_gate_reset_tb`` in ``dv/gate/slv_gate_reset_tb.sv``.

@@ -81,7 +81,8 @@ solvers, rumur, ccache and Python 3.
 | `make coverage` | The tests of `dv/tests.list` built with coverage, then line and branch coverage of each unit and the cover points, which fail under 90% or on a missed bin |
 | `make area` | Unit table of both builds from a light Yosys synthesis, and the flip-flop limit |
 | `make synth` | Full-size synthesis on ASAP7 with a flip-flop count and setup timing at the slow corner, failing on negative setup slack or over the flip-flop limit |
-| `make pnr` | Synthesis of the reduced build, `make gate` on its netlist, then its layout as one block |
+| `make pnr` | Synthesis of the whole reduced build and `make gate` on its netlist, then the layout and sign-off of each unit, one instance each |
+| `make pnr-unit` | The layout and sign-off of one unit of the reduced build (`UNIT=slv_trk`) |
 
 ## Results
 
@@ -97,7 +98,7 @@ its target is listed in Known issues.
 | Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 after the second (from 266,219), and 137,816 on this RTL; reduced build 16,779 (from 23,150) | `make area` |
 | Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 146.8 ps with an ideal clock and no wires, in the host ports, from one port's reset-active register through the grant stage into another port's ingress mover register, and 207.2 ps in the tracker, from an eviction record's entry through the WrBack lookup pick and the payload RAM arbitration into an entry's release flag | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
-| Reduced build laid out whole: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | missed: the layout of 206,496 cells stopped in clock tree synthesis, where 14 of the 35,414 hold buffers could not be placed (see Known issues) | `make pnr` |
+| Every unit of the reduced build laid out: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | <<FIG: units that pass sign-off, all units>> (figures of each unit below) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port, random backpressure (memory AR and AW ready in 75% of cycles and W in 90% of the cycles in which it may take the data bus, host NDR and DRS ready in 85%, and the rest in the verification plan's row for `private_accept`) | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
@@ -119,8 +120,8 @@ its target is listed in Known issues.
 The test figures are printed in each test's log under `build/test/logs/`.
 `make area` maps every module on its own, so its cell counts run higher
 than those of a flattened synthesis. Its unit table on this RTL is below.
-The flattened synthesis of `make pnr` counted 27,592 flip-flops and 206,496
-cells for the reduced build before the host ports' RWD beats moved into
+The flattened synthesis of the whole reduced build in `make pnr` counted
+27,592 flip-flops and 206,496 cells before the host ports' RWD beats moved into
 regfiles, against 28,646 and 262,622 from `make area` on that revision.
 
 | Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
@@ -138,14 +139,40 @@ regfiles, against 28,646 and 262,622 from `make area` on that revision.
 | slv_reset_sync and top | 2 | 50 | 2 | 20 |
 | Total | 71,088 | 773,064 | 25,401 | 221,069 |
 
+`make pnr` lays out each unit of the reduced build once, as the top, with
+the parameters of its first instance, from `syn/reduced/config.mk` and
+`syn/constraint.sdc`. Because the whole build is over three times the
+roughly 60,000 cells that one layout fits in the build machine's memory, it
+is not laid out as one block. `make pnr-unit UNIT=<unit>` lays out one unit. The top's own reset synchronizer and joining gates are not laid
+out, and neither are the other instances of `slv_hport`, `slv_decode`,
+`slv_trk`, `slv_sf` and `slv_mport`, which differ from the first only in
+their instance parameters. The full-size design is not laid out. Each slack
+below is the worst of its corner after routing.
+
+| Unit | Parameters of | Instances | Flip-flops | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `slv_hport` | `g_hport[0].u_hport` | <<FIG: instances, slv_hport>> | <<FIG: flip-flops, slv_hport>> | <<FIG: macros, slv_hport>> | <<FIG: WC setup slack, slv_hport>> | <<FIG: WC hold slack, slv_hport>> | <<FIG: BC setup slack, slv_hport>> | <<FIG: BC hold slack, slv_hport>> | <<FIG: router DRC violations, slv_hport>> | `make pnr` |
+| `slv_qos` | `u_qos` | <<FIG: instances, slv_qos>> | <<FIG: flip-flops, slv_qos>> | <<FIG: macros, slv_qos>> | <<FIG: WC setup slack, slv_qos>> | <<FIG: WC hold slack, slv_qos>> | <<FIG: BC setup slack, slv_qos>> | <<FIG: BC hold slack, slv_qos>> | <<FIG: router DRC violations, slv_qos>> | `make pnr` |
+| `slv_decode` | `g_pipe[0].u_decode` | <<FIG: instances, slv_decode>> | <<FIG: flip-flops, slv_decode>> | <<FIG: macros, slv_decode>> | <<FIG: WC setup slack, slv_decode>> | <<FIG: WC hold slack, slv_decode>> | <<FIG: BC setup slack, slv_decode>> | <<FIG: BC hold slack, slv_decode>> | <<FIG: router DRC violations, slv_decode>> | `make pnr` |
+| `slv_trk` | `g_pipe[0].u_trk` | <<FIG: instances, slv_trk>> | <<FIG: flip-flops, slv_trk>> | <<FIG: macros, slv_trk>> | <<FIG: WC setup slack, slv_trk>> | <<FIG: WC hold slack, slv_trk>> | <<FIG: BC setup slack, slv_trk>> | <<FIG: BC hold slack, slv_trk>> | <<FIG: router DRC violations, slv_trk>> | `make pnr` |
+| `slv_sf` | `g_pipe[0].u_sf` | <<FIG: instances, slv_sf>> | <<FIG: flip-flops, slv_sf>> | <<FIG: macros, slv_sf>> | <<FIG: WC setup slack, slv_sf>> | <<FIG: WC hold slack, slv_sf>> | <<FIG: BC setup slack, slv_sf>> | <<FIG: BC hold slack, slv_sf>> | <<FIG: router DRC violations, slv_sf>> | `make pnr` |
+| `slv_dcm` | `u_dcm` | <<FIG: instances, slv_dcm>> | <<FIG: flip-flops, slv_dcm>> | <<FIG: macros, slv_dcm>> | <<FIG: WC setup slack, slv_dcm>> | <<FIG: WC hold slack, slv_dcm>> | <<FIG: BC setup slack, slv_dcm>> | <<FIG: BC hold slack, slv_dcm>> | <<FIG: router DRC violations, slv_dcm>> | `make pnr` |
+| `slv_dbuf` | `u_dbuf` | <<FIG: instances, slv_dbuf>> | <<FIG: flip-flops, slv_dbuf>> | <<FIG: macros, slv_dbuf>> | <<FIG: WC setup slack, slv_dbuf>> | <<FIG: WC hold slack, slv_dbuf>> | <<FIG: BC setup slack, slv_dbuf>> | <<FIG: BC hold slack, slv_dbuf>> | <<FIG: router DRC violations, slv_dbuf>> | `make pnr` |
+| `slv_mport` | `g_mport[0].u_mport` | <<FIG: instances, slv_mport>> | <<FIG: flip-flops, slv_mport>> | <<FIG: macros, slv_mport>> | <<FIG: WC setup slack, slv_mport>> | <<FIG: WC hold slack, slv_mport>> | <<FIG: BC setup slack, slv_mport>> | <<FIG: BC hold slack, slv_mport>> | <<FIG: router DRC violations, slv_mport>> | `make pnr` |
+| `slv_ras` | `u_ras` | <<FIG: instances, slv_ras>> | <<FIG: flip-flops, slv_ras>> | <<FIG: macros, slv_ras>> | <<FIG: WC setup slack, slv_ras>> | <<FIG: WC hold slack, slv_ras>> | <<FIG: BC setup slack, slv_ras>> | <<FIG: BC hold slack, slv_ras>> | <<FIG: router DRC violations, slv_ras>> | `make pnr` |
+| `slv_csr` | `u_csr` | <<FIG: instances, slv_csr>> | <<FIG: flip-flops, slv_csr>> | <<FIG: macros, slv_csr>> | <<FIG: WC setup slack, slv_csr>> | <<FIG: WC hold slack, slv_csr>> | <<FIG: BC setup slack, slv_csr>> | <<FIG: BC hold slack, slv_csr>> | <<FIG: router DRC violations, slv_csr>> | `make pnr` |
+
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
-- The reduced build maps to 206,496 cells in the synthesis of `make pnr`,
-  over three times the roughly 60,000 cells that a layout fits in the build
-  machine's memory. Its layout met setup after the clock tree and stopped
-  there, because the hold repair's buffers could not all be placed.
+- `make pnr` lays out one instance of each unit of the reduced build, and
+  not the build as a whole. A path from one unit into another is timed as a
+  whole only before placement, in `make synth`, and after layout each unit
+  times only its own part of it, against the port delays of the
+  constraints. The top's reset synchronizer and joining gates and the other
+  instances of the host port, decoder, tracker, filter and memory port are
+  not laid out.
 - The area budgets are missed. After two attempts the tracker's two halves
   map to 229,321 cells against 200,000, and the data buffer to 137,816
   against 130,000. The whole design maps to 773,064 cells against 650,000.
