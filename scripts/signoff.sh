@@ -56,13 +56,15 @@ PYTHON
 cells=$(metric "$logs/6_report.json" finish__design__instance__count)
 area=$(metric "$logs/6_report.json" finish__design__instance__area)
 utilization=$(metric "$logs/6_report.json" finish__design__instance__utilization)
+macros=$(metric "$logs/6_report.json" finish__design__instance__count__macros)
 flops=""
 [ -f "$results/6_final.v" ] && flops=$(grep -cE '^\s*(DFF|SDF)[A-Za-z0-9]*_ASAP7_[A-Za-z0-9_]+\s' "$results/6_final.v")
 need "instance count in $logs/6_report.json" "$cells" &&
   need "instance area in $logs/6_report.json" "$area" &&
   need "utilization in $logs/6_report.json" "$utilization" &&
+  need "macro count in $logs/6_report.json" "$macros" &&
   need "flip-flop count in $results/6_final.v" "$flops" &&
-  echo "signoff: $name: $cells instances, $area um2, $(awk -v share="$utilization" 'BEGIN { printf "%.1f", 100 * share }')% utilization, $flops flip-flops"
+  echo "signoff: $name: $cells instances, $area um2, $(awk -v share="$utilization" 'BEGIN { printf "%.1f", 100 * share }')% utilization, $flops flip-flops, $macros macros"
 
 # Time both corners
 for corner in WC BC; do
