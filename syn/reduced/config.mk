@@ -22,9 +22,13 @@ ifneq ($(SLV_UNIT),)
 endif
 
 # Floorplan
-# The block table's macros in slv_dcm are 167 um tall, taller than the core that 40% gives.
+# The block table's macros in slv_dcm are 167 um tall, taller than the core that 40% gives,
+# and the data buffer's crossbar needs more routing room than 40% leaves.
 ifeq ($(SLV_UNIT),slv_dcm)
   export CORE_UTILIZATION ?= 20
+endif
+ifeq ($(SLV_UNIT),slv_dbuf)
+  export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
