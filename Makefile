@@ -133,6 +133,11 @@ synth:
 PNR_INSTANCES = $(shell grep -o 'slv_[a-z0-9_]*=[^ ]*' syn/reduced/config.mk)
 PNR_UNITS ?= $(foreach pair,$(PNR_INSTANCES),$(firstword $(subst =, ,$(pair))))
 
+# Lay out two units at a time, each on its share of the cores, since a unit's routing takes up
+# to about 7 GB
+PNR_JOBS ?= 2
+PNR_UNIT_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(PNR_JOBS) : 1 )))
+
 # The reset synchronizer and the joining gates of the top are in no unit's layout
 PNR_TOP_CELLS = slv_reset_sync
 
@@ -164,9 +169,17 @@ pnr:
 	fi; \
 	$(PYTHON) scripts/unit_params.py reduced --top-cells "$(PNR_TOP_CELLS)" \
 	  --units "$(filter $(addsuffix =%,$(PNR_UNITS)),$(PNR_INSTANCES))" || status=1; \
+	mkdir -p $(PNR_HOME)/units; rm -f $(PNR_HOME)/units/*.status; \
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} bash -c ' \
+	  echo "pnr: laying out {}, log in $(PNR_HOME)/units/{}.log"; \
+	  $(MAKE) --no-print-directory pnr-unit UNIT={} NUM_CORES=$(PNR_UNIT_CORES) \
+	    > $(PNR_HOME)/units/{}.log 2>&1; \
+	  result=$$?; echo $$result > $(PNR_HOME)/units/{}.status; \
+	  grep "^signoff" $(PNR_HOME)/units/{}.log; \
+	  [ $$result -eq 0 ] || { echo "pnr: {} FAILED, its log ends:"; tail -n 5 $(PNR_HOME)/units/{}.log; }'; \
 	failed=; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	  [ "$$(cat $(PNR_HOME)/units/$$unit.status 2>/dev/null)" = 0 ] || failed="$$failed $$unit"; \
 	done; \
 	[ -z "$$failed" ] || { echo "pnr: layout FAILED for$$failed"; status=1; }; \
 	[ $$status -eq 0 ] && echo "pnr: passed, $(words $(PNR_UNITS)) units laid out" || echo "pnr: FAILED"; \
