@@ -8,9 +8,10 @@ export ABC_AREA ?= 1
 # A unit laid out as the top (SLV_UNIT), elaborated with the parameters that slv_top gives its
 # first instance in this build, which scripts/unit_params.py reads from slang's elaboration.
 # Without SLV_UNIT the whole build is synthesized for its flip-flop count and gate-level check.
-SLV_UNIT_INSTANCES = slv_hport=g_hport[0].u_hport slv_qos=u_qos slv_decode=g_pipe[0].u_decode \
-  slv_trk=g_pipe[0].u_trk slv_sf=g_pipe[0].u_sf slv_dcm=u_dcm slv_dbuf=u_dbuf \
-  slv_mport=g_mport[0].u_mport slv_ras=u_ras slv_csr=u_csr
+# The largest come first, so that make pnr ends with the small ones.
+SLV_UNIT_INSTANCES = slv_trk=g_pipe[0].u_trk slv_sf=g_pipe[0].u_sf slv_hport=g_hport[0].u_hport \
+  slv_mport=g_mport[0].u_mport slv_csr=u_csr slv_dbuf=u_dbuf slv_ras=u_ras slv_qos=u_qos \
+  slv_decode=g_pipe[0].u_decode slv_dcm=u_dcm
 ifneq ($(SLV_UNIT),)
   SLV_UNIT_INSTANCE := $(patsubst $(SLV_UNIT)=%,%,$(filter $(SLV_UNIT)=%,$(SLV_UNIT_INSTANCES)))
   $(if $(SLV_UNIT_INSTANCE),,$(error SLV_UNIT=$(SLV_UNIT) is not a unit of slv_top))
@@ -35,8 +36,8 @@ export PLACE_DENSITY ?= 0.60
 
 # Timing repair
 # Hold is repaired past zero, since the flow repairs on estimated wires and sign-off times the
-# routed ones, and the resizer may add buffers up to 60% of the instances.
-export HOLD_SLACK_MARGIN ?= 20
-export SLV_MAX_BUFFER_PERCENT ?= 60
+# routed ones, and the resizer may add buffers up to 80% of the instances.
+export HOLD_SLACK_MARGIN ?= 30
+export SLV_MAX_BUFFER_PERCENT ?= 80
 export PRE_CTS_TCL = $(SLV_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SLV_ROOT)/syn/repair.tcl
