@@ -380,32 +380,34 @@ A unit laid out as the top has no reset synchronizer. Its port delays are taken 
 ``make pnr`` takes the reduced build through two steps:
 
 1. It synthesizes the whole reduced build into ``build/pnr``, flattened and mapped with the ABC area script, prints its flip-flop, cell and area figures, and runs ``make gate`` on that netlist, which must leave reset with every control output known.
-2. It lays out each unit of ``slv_top`` in turn, once, as the top, from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``, with the parameters that ``slv_top`` gives the unit's first instance in the reduced build. ``scripts/signoff.sh`` checks each layout when it finishes.
+2. It lays out each unit of ``slv_top`` once, as the top, from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``, with the parameters that ``slv_top`` gives the unit's first instance in the reduced build. ``scripts/signoff.sh`` checks each layout when it finishes.
 
-Every step and every unit runs even when an earlier one fails, so that one run reports every failure, and the target fails at the end if any of them failed.
+Every step and every unit runs even when an earlier one fails, so that one run reports every failure, and the target fails at the end if any of them failed. Before the units, ``scripts/unit_params.py`` checks that every instance under ``slv_top`` other than the reset synchronizer belongs to a unit in the list, and it names each instance that is laid out only through another.
 
 The reduced build is not laid out as one block, because it maps to over three times the roughly 60,000 cells that one layout fits in the build machine's memory. ``SLV_UNIT_INSTANCES`` in ``syn/reduced/config.mk`` names the instance that each unit is laid out from:
 
 ==============  ======================
 Unit            Instance
 ==============  ======================
-``slv_hport``   ``g_hport[0].u_hport``
-``slv_qos``     ``u_qos``
-``slv_decode``  ``g_pipe[0].u_decode``
 ``slv_trk``     ``g_pipe[0].u_trk``
 ``slv_sf``      ``g_pipe[0].u_sf``
-``slv_dcm``     ``u_dcm``
-``slv_dbuf``    ``u_dbuf``
+``slv_hport``   ``g_hport[0].u_hport``
 ``slv_mport``   ``g_mport[0].u_mport``
-``slv_ras``     ``u_ras``
 ``slv_csr``     ``u_csr``
+``slv_dbuf``    ``u_dbuf``
+``slv_ras``     ``u_ras``
+``slv_qos``     ``u_qos``
+``slv_decode``  ``g_pipe[0].u_decode``
+``slv_dcm``     ``u_dcm``
 ==============  ======================
 
-``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``.
+``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``. ``make pnr`` lays out two units at a time (``PNR_JOBS``), largest first, each on half of ``NUM_CORES``, which is every core of the machine by default. Each unit's output goes to ``build/pnr/units/<unit>.log``, and the target prints its sign-off lines when it ends.
+
+The flow reruns a stage only when a file that it reads is newer than its result, so it would not see a changed setting. The target therefore records the flow settings of each design in ``build/pnr/settings/`` and clears that design's earlier results when they differ.
 
 Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_decode``, ``slv_trk``, ``slv_sf`` and ``slv_mport`` differ from the first only in their instance parameters and are not laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
 
-Each unit is placed at 40% core utilization and a placement density of 0.60. The flow repairs hold to 40 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. ``scripts/signoff.sh`` reads these figures of each unit:
+Each unit is placed at 40% core utilization and a placement density of 0.60. ``slv_dcm`` is placed at 20%, because its block table macros are 167 um tall, and ``slv_dbuf`` at 30%, because its crossbar did not route at 40%. The flow repairs hold to 30 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. At the fast corner every short path must also cover the 50 ps clock uncertainty, so hold repair adds up to about a third of a unit's instances in buffers. The resizer stops by default at 20%, so ``syn/repair.tcl``, which the flow sources before clock tree synthesis and global routing, raises that cap to 80% (``SLV_MAX_BUFFER_PERCENT``). ``scripts/signoff.sh`` reads these figures of each unit:
 
 ============================  ===========================================  ================================
 Figure                        Read from                                    Must be
@@ -415,10 +417,11 @@ Nets without routing          ``results/.../6_final.odb``                  0
 Setup and hold slack          OpenSTA on ``6_final.v`` with the routed     0 ps or more at WC and at BC
                               parasitics, recovery and removal included
 Instances, area, utilization  ``logs/.../6_report.json``                   reported
+Macros                        ``logs/.../6_report.json``                   reported
 Flip-flops                    ``results/.../6_final.v``                    reported
 ============================  ===========================================  ================================
 
-A figure that is missing or cannot be read fails the unit, like a violation does. The timing reports of the two corners are in ``reports/asap7/reduced_<unit>/base/signoff_WC.txt`` and ``signoff_BC.txt``. Each layout uses ``NUM_CORES`` cores, every core of the machine by default. A layout of about 60,000 cells takes about 18 GB, so run one layout at a time.
+A figure that is missing or cannot be read fails the unit, like a violation does, and so do parasitics older than the final layout and a cell that no library defines. The timing reports of the two corners are in ``reports/asap7/reduced_<unit>/base/signoff_WC.txt`` and ``signoff_BC.txt``. The routing of one unit took up to about 7 GB.
 
 Unit table
 ~~~~~~~~~~
