@@ -127,9 +127,9 @@ synth:
 	bash scripts/flops.sh $(SYNTH_HOME)/reports/asap7/slv_full/base/synth_stat.txt $(FLOP_LIMIT) || status=1; \
 	exit $$status
 
-# The reduced build is synthesized whole for its flip-flop count and the gate-level check, and past
-# the cells that one layout takes it is laid out unit by unit, each unit once, as the top, with the
-# parameters of its first instance. Every stage runs, so that one run reports every failure.
+# Synthesize the reduced build whole for its flip-flop count and make gate, then lay out each unit
+# once, as the top, with the parameters of its first instance. Every unit runs, so that one run
+# reports every failure.
 PNR_INSTANCES = $(shell grep -o 'slv_[a-z0-9_]*=[^ ]*' syn/reduced/config.mk)
 PNR_UNITS ?= $(foreach pair,$(PNR_INSTANCES),$(firstword $(subst =, ,$(pair))))
 

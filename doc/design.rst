@@ -311,10 +311,9 @@ counts 71,088. The tables below give each unit's flip-flops, standard cells
 and macros as measured by ``make area`` on this RTL. That target maps every
 module on its own with the ABC area script, so no logic is optimized across
 module boundaries, and its counts run higher than those of a flattened
-synthesis. On the reduced build before the RWD buffer moved into regfiles, it
-counted 28,646 flip-flops and 262,622 cells, where the flattened synthesis of
-the whole build in ``make pnr``, with ``ABC_AREA=1``, counted 27,592
-flip-flops and 206,496 cells.
+synthesis. On the reduced build it counts 25,401 flip-flops and 221,069
+cells, where the flattened synthesis of the whole build in ``make pnr``, with
+``ABC_AREA=1``, counts 24,260 flip-flops and 176,325 cells.
 
 The tracker and the data buffer were rewritten for area. The tables below
 give their submodules at full size, both tracker halves together, from

@@ -119,7 +119,7 @@ Findings
        is laid out on its own.
      - ``make pnr`` lays out each unit of the reduced build once, with the
        parameters of its first instance. The whole build's synthesis counts
-       206,496 cells, above what one layout fits on the build machine
+       176,325 cells, nearly three times what one layout fits on the build machine
    * - R11
      - At proof size the fixed reserves fill a tracker half, so no read can
        allocate and the proofs say nothing.

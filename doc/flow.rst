@@ -373,7 +373,7 @@ The registers at the far end of the ports sit on the chip's clock tree, which is
 
 A unit laid out as the top has no reset synchronizer. Its port delays are taken from the clock pin of its first flip-flop by name, and its ``rst_n`` stands for ``core_rst_n`` and is timed as an ordinary input.
 
-``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. OpenSTA then times the netlist at the slow corner with an ideal clock and no wires (``build/synth/timing.txt``). It reports the worst setup slack, the worst setup paths and the worst path into each unit, and the target prints the unit table described below. Hold is not timed there, because the flow inserts the hold buffers after clock tree synthesis, and sign-off times it at both corners. The target fails on negative setup slack, on a slack figure that is missing or cannot be read, and on more than 100,000 flip-flops, and it still prints the unit table when one of these fails.
+``make synth`` synthesizes the full build into ``build/synth``. Each module is mapped on its own (``SYNTH_HIERARCHICAL``), because ABC did not finish the flattened full design in an hour. OpenSTA then times the netlist at the slow corner with an ideal clock and no wires (``build/synth/timing.txt``). It reports the worst setup slack, the worst setup paths and the worst path into each unit, and the target prints the unit table described below. Hold is not timed there, because the flow inserts the hold buffers after clock tree synthesis, and sign-off times it at both corners. The target fails on negative setup slack, on a slack figure that is missing or cannot be read, on a cell that no library defines and on more than 100,000 flip-flops, and it still prints the unit table when one of these fails.
 
 ``make area`` gives the unit table of both builds (``AREA_BUILDS``) without the OpenROAD flow and without its memory. Yosys reads each build with the macro path and keeps every module, maps the flip-flops with ``dfflibmap`` and the logic with the ABC area script at the slow corner, and writes ``build/area/<build>_stat.txt``, which ``scripts/flops.sh`` reads. The full build fails above 100,000 flip-flops. Each run is capped at ``AREA_MEMORY_KB`` of virtual memory (8 GB by default) and takes one core. The flip-flops are mapped one to one, so their count is exact for this netlist. Because no logic is optimized across module boundaries, both counts run higher than those of a flattened synthesis (Design description, Flip-flops and area).
 
@@ -382,9 +382,9 @@ A unit laid out as the top has no reset synchronizer. Its port delays are taken 
 1. It synthesizes the whole reduced build into ``build/pnr``, flattened and mapped with the ABC area script, prints its flip-flop, cell and area figures, and runs ``make gate`` on that netlist, which must leave reset with every control output known.
 2. It lays out each unit of ``slv_top`` once, as the top, from ``syn/reduced/config.mk`` and ``syn/constraint.sdc``, with the parameters that ``slv_top`` gives the unit's first instance in the reduced build. ``scripts/signoff.sh`` checks each layout when it finishes.
 
-Every step and every unit runs even when an earlier one fails, so that one run reports every failure, and the target fails at the end if any of them failed. Before the units, ``scripts/unit_params.py`` checks that every instance under ``slv_top`` other than the reset synchronizer belongs to a unit in the list, and it names each instance that is laid out only through another.
+Every unit is laid out even when synthesis or another unit fails, so that one run reports every failure, and the target fails at the end if any step failed. When synthesis fails, the flip-flop count and ``make gate`` are skipped rather than run on an earlier netlist. Before the units, ``scripts/unit_params.py`` checks that every instance under ``slv_top`` other than the reset synchronizer belongs to a unit in the list, and it names each instance that is laid out only through another.
 
-The reduced build is not laid out as one block, because it maps to over three times the roughly 60,000 cells that one layout fits in the build machine's memory. ``SLV_UNIT_INSTANCES`` in ``syn/reduced/config.mk`` names the instance that each unit is laid out from:
+The reduced build is not laid out as one block, because it maps to nearly three times the roughly 60,000 cells that one layout fits in the build machine's memory, and the requirements let a block past 40,000 cells be laid out unit by unit. ``SLV_UNIT_INSTANCES`` in ``syn/reduced/config.mk`` names the instance that each unit is laid out from:
 
 ==============  ======================
 Unit            Instance
@@ -401,13 +401,13 @@ Unit            Instance
 ``slv_dcm``     ``u_dcm``
 ==============  ======================
 
-``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``. ``make pnr`` lays out two units at a time (``PNR_JOBS``), largest first, each on half of ``NUM_CORES``, which is every core of the machine by default. Each unit's output goes to ``build/pnr/units/<unit>.log``, and the target prints its sign-off lines when it ends.
+``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``. ``make pnr`` lays out ``PNR_JOBS`` units at a time (2 by default) in the order of the table, each on its share of ``NUM_CORES``, which is every core of the machine by default, for ``make synth`` too. Each unit's output goes to ``build/pnr/units/<unit>.log``. When a unit ends, the target prints its sign-off lines, and for a unit that failed the last lines of its log. The coverage check fails when ``PNR_UNITS`` names only some of the units.
 
-The flow reruns a stage only when a file that it reads is newer than its result, so it would not see a changed setting. The target therefore records the flow settings of each design in ``build/pnr/settings/`` and clears that design's earlier results when they differ.
+The flow reruns a stage only when a file that it reads is newer than its result, so it would not see a changed setting. The target therefore records, in ``build/pnr/settings/``, the value of every variable that ``syn/asap7.mk`` and ``syn/reduced/config.mk`` export, apart from ``NUM_CORES``, and clears a design's earlier results when one of them has changed. An edit to ``syn/repair.tcl`` is not seen, so after you change it, delete the units' folders under ``build/pnr`` yourself.
 
-Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_decode``, ``slv_trk``, ``slv_sf`` and ``slv_mport`` differ from the first only in their instance parameters and are not laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
+Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_trk`` and ``slv_sf`` differ from the first only in ``HOST_ID`` or ``PIPE``, and those of ``slv_decode`` and ``slv_mport`` have the same logic as the first. None of them is laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
 
-Each unit is placed at 40% core utilization and a placement density of 0.60. ``slv_dcm`` is placed at 20%, because its block table macros are 167 um tall, and ``slv_dbuf`` at 30%, because its crossbar did not route at 40%. The flow repairs hold to 30 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. At the fast corner every short path must also cover the 50 ps clock uncertainty, so hold repair adds up to about a third of a unit's instances in buffers. The resizer stops by default at 20%, so ``syn/repair.tcl``, which the flow sources before clock tree synthesis and global routing, raises that cap to 80% (``SLV_MAX_BUFFER_PERCENT``). ``scripts/signoff.sh`` reads these figures of each unit:
+Each unit is placed at 40% core utilization and a placement density of 0.60. ``slv_dcm`` is placed at 20%, because its block table macros are 167 um tall, and ``slv_dbuf`` at 30%, because its crossbar did not route at 40%. The flow repairs hold to 30 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. Hold repair can add buffers for nearly half of a unit's instances, mostly on paths from its ports, whose 50 ps minimum input delay is no larger than the clock uncertainty. The resizer stops by default at 20% of the instances, so ``syn/repair.tcl``, which the flow sources before clock tree synthesis and global routing, raises that cap to 80% (``SLV_MAX_BUFFER_PERCENT``). ``scripts/signoff.sh`` reads these figures of each unit:
 
 ============================  ===========================================  ================================
 Figure                        Read from                                    Must be
@@ -431,8 +431,8 @@ Unit table
 ``make synth`` maps each module on its own, so it always prints the split. ``make pnr`` flattens the reduced build before mapping, which leaves fewer cells, and its table has one row. To see the split of the reduced build, run the synthesis of ``make pnr`` with ``SYNTH_HIERARCHICAL=1``. The command below also sets ``ABC_AREA=0`` to map with the ABC speed script, as the table was measured::
 
    TMPDIR=/tmp make -f $FLOW_HOME/Makefile NUM_CORES=2 SYNTH_HIERARCHICAL=1 ABC_AREA=0 \
-     DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_units synth
-   bash scripts/flops.sh build/pnr_units/reports/asap7/slv_reduced/base/synth_stat.txt
+     DESIGN_CONFIG=$PWD/syn/reduced/config.mk WORK_HOME=$PWD/build/pnr_split synth
+   bash scripts/flops.sh build/pnr_split/reports/asap7/slv_reduced/base/synth_stat.txt
 
 The table below is the reduced build measured that way on an earlier revision of the RTL.
 

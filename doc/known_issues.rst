@@ -317,8 +317,9 @@ Weaknesses found by reading
      - The filter's ready reaches the payload RAM's read arbiter and address
        through the lookup register's refill in the same cycle, and the read
        register's entry selects its hold bit out of 128 to gate
-       ``trk_sf_lookup_valid``. These paths are timed only before placement
-       and without wires (``make synth``).
+       ``trk_sf_lookup_valid``. At full size these paths are timed only
+       before placement and without wires (``make synth``). In the reduced
+       build they are timed after routing, in the layout of ``slv_trk``.
    * - ``slv_trk``
      - No unit test sends two reads and two WrBacks of one line at proof
        size, because ``trk_proof_wrback_pair`` cannot (see Failing tests).
@@ -327,8 +328,9 @@ Weaknesses found by reading
        of its line through a 128-way select and decodes it into the count of
        the entry it holds. In the wake stage each of the two wake lanes reads
        its winner's successor pointer through a 64-way select and decodes
-       it. Both paths are timed only before placement and without wires
-       (``make synth``).
+       it. At full size both paths are timed only before placement and
+       without wires (``make synth``). In the reduced build they are timed
+       after routing, in the layout of ``slv_trk``.
    * - ``slv_trk``
      - The pipeline model behind ``make model`` has one table entry and one
        eviction entry. A read that has not passed the filter therefore never
@@ -490,8 +492,10 @@ Weaknesses found by reading
    * - ``slv_trk``
      - The issue stage now takes a released entry's memory port, slot and
        write flag from the payload RAM's read data, a regfile output about
-       220 ps after the clock, where they came from flops. That path is timed
-       only before placement and without wires (``make synth``).
+       220 ps after the clock, where they came from flops. At full size that
+       path is timed only before placement and without wires (``make synth``).
+       In the reduced build it is timed after routing, in the layout of
+       ``slv_trk``.
    * - ``slv_qos``
      - With the minimums at their limit, one entry and one slot of each
        pipeline's shared pool are left to requests beyond the minimums, and

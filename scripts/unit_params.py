@@ -76,7 +76,7 @@ def check_units(build, units, top_cells):
             failed = True
             listed[unit] = None
 
-    # Check that every instance is laid out, and name those laid out through another
+    # Check that every instance belongs to a unit, and name those laid out through another
     for path, body in found:
         module = body.get("name") if body else None
         if module in top_cells:
@@ -99,7 +99,8 @@ def check_units(build, units, top_cells):
                   + ", ".join(changes or ["its parameter list"]))
     if failed:
         sys.exit(1)
-    print(f"unit_params: every module under slv_top in {build} is laid out, in {len(listed)} units")
+    print(f"unit_params: every instance under slv_top in {build} belongs to one of {len(listed)} units, "
+          f"apart from {', '.join(top_cells) or 'none'}")
 
 
 def main():

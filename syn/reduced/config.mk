@@ -8,7 +8,7 @@ export ABC_AREA ?= 1
 # A unit laid out as the top (SLV_UNIT), elaborated with the parameters that slv_top gives its
 # first instance in this build, which scripts/unit_params.py reads from slang's elaboration.
 # Without SLV_UNIT the whole build is synthesized for its flip-flop count and gate-level check.
-# The largest come first, so that make pnr ends with the small ones.
+# make pnr lays them out in this order.
 SLV_UNIT_INSTANCES = slv_trk=g_pipe[0].u_trk slv_sf=g_pipe[0].u_sf slv_hport=g_hport[0].u_hport \
   slv_mport=g_mport[0].u_mport slv_csr=u_csr slv_dbuf=u_dbuf slv_ras=u_ras slv_qos=u_qos \
   slv_decode=g_pipe[0].u_decode slv_dcm=u_dcm

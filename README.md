@@ -97,8 +97,8 @@ its target is listed in Known issues.
 | Tracker, both halves, full size | at most 200,000 cells | missed after two attempts: 227,073 after the second (from 403,115), and 229,321 on this RTL, whose response stage spends 1,860 cells on a status select of its own to meet setup; reduced build 63,012 (from 77,838) | `make area` |
 | Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 after the second (from 266,219), and 137,816 on this RTL; reduced build 16,779 (from 23,150) | `make area` |
 | Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 146.8 ps with an ideal clock and no wires, in the host ports, from one port's reset-active register through the grant stage into another port's ingress mover register, and 207.2 ps in the tracker, from an eviction record's entry through the WrBack lookup pick and the payload RAM arbitration into an entry's release flag | `make synth` |
-| Reduced build, flattened, area-oriented mapping | none | 206,496 cells (26,783.8 µm²), 27,592 flip-flops and 16 macros (12,490.0 µm²), before the RWD beats moved into regfiles | `make pnr` (synthesis step) |
-| Every unit of the reduced build laid out: routed, DRC-clean, setup met at 450 MHz at the slow corner and hold at the fast corner | met | <<FIG: units that pass sign-off, all units>> (figures of each unit below) | `make pnr` |
+| Reduced build, flattened, area-oriented mapping | none | 176,325 cells (23,003.8 µm²), 24,260 flip-flops and 24 macros (14,326.5 µm²) | `make pnr` (synthesis step) |
+| Every unit of the reduced build laid out: every net routed, no router DRC violation, no negative setup or hold slack at 450 MHz at the slow and fast corners | met | <<FIG: units that pass sign-off, all units>> (figures of each unit below) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port, random backpressure (memory AR and AW ready in 75% of cycles and W in 90% of the cycles in which it may take the data bus, host NDR and DRS ready in 85%, and the rest in the verification plan's row for `private_accept`) | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
@@ -120,9 +120,9 @@ its target is listed in Known issues.
 The test figures are printed in each test's log under `build/test/logs/`.
 `make area` maps every module on its own, so its cell counts run higher
 than those of a flattened synthesis. Its unit table on this RTL is below.
-The flattened synthesis of the whole reduced build in `make pnr` counted
-27,592 flip-flops and 206,496 cells before the host ports' RWD beats moved into
-regfiles, against 28,646 and 262,622 from `make area` on that revision.
+The flattened synthesis of the whole reduced build in `make pnr` counts
+24,260 flip-flops and 176,325 cells on this RTL, against 25,401 and 221,069
+from `make area`.
 
 | Unit | Full: flip-flops | Full: std cells | Reduced: flip-flops | Reduced: std cells |
 |---|---|---|---|---|
@@ -141,13 +141,16 @@ regfiles, against 28,646 and 262,622 from `make area` on that revision.
 
 `make pnr` lays out each unit of the reduced build once, as the top, with
 the parameters of its first instance, from `syn/reduced/config.mk` and
-`syn/constraint.sdc`. Because the whole build is over three times the
-roughly 60,000 cells that one layout fits in the build machine's memory, it
-is not laid out as one block. `make pnr-unit UNIT=<unit>` lays out one unit. The top's own reset synchronizer and joining gates are not laid
-out, and neither are the other instances of `slv_hport`, `slv_decode`,
-`slv_trk`, `slv_sf` and `slv_mport`, which differ from the first only in
-their instance parameters. The full-size design is not laid out. Each slack
-below is the worst of its corner after routing.
+`syn/constraint.sdc`. The whole build maps to nearly three times the roughly
+60,000 cells that one layout fits in the build machine's memory, and the
+requirements let a block past 40,000 cells be laid out unit by unit.
+`make pnr-unit UNIT=<unit>` lays out one unit. The top's own reset
+synchronizer and joining gates are not laid out. Neither are the other
+instances of `slv_hport`, `slv_trk` and `slv_sf`, which differ from the
+first only in `HOST_ID` or `PIPE`, nor those of `slv_decode` and
+`slv_mport`, which have the same logic as the first. The full-size design
+is not laid out. Each slack below is the worst of its corner after routing,
+and the instances count the hold buffers and tap cells but not the fill.
 
 | Unit | Parameters of | Instances | Flip-flops | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -167,10 +170,10 @@ below is the worst of its corner after routing.
 The full list, with reasons, is in `doc/known_issues.rst`. In short:
 
 - `make pnr` lays out one instance of each unit of the reduced build, and
-  not the build as a whole. A path from one unit into another is timed as a
-  whole only before placement, in `make synth`, and after layout each unit
-  times only its own part of it, against the port delays of the
-  constraints. The top's reset synchronizer and joining gates and the other
+  not the build as a whole. A path from one unit into another is timed whole
+  only in `make synth`, at full size, for setup and before placement. After
+  layout each unit times only its own part of it, against the port delays
+  of the constraints. The top's reset synchronizer and joining gates and the other
   instances of the host port, decoder, tracker, filter and memory port are
   not laid out.
 - The area budgets are missed. After two attempts the tracker's two halves
