@@ -24,12 +24,14 @@ endif
 
 # Floorplan
 # The block table's macros in slv_dcm are 167 um tall, taller than the core that 40% gives,
-# and the data buffer's crossbar needs more routing room than 40% leaves.
+# and the data buffer's crossbar needs more routing room than 40% leaves, also beside its macros.
 ifeq ($(SLV_UNIT),slv_dcm)
   export CORE_UTILIZATION ?= 20
 endif
 ifeq ($(SLV_UNIT),slv_dbuf)
   export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.50
+  export MACRO_PLACE_HALO = 6 6
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
