@@ -133,8 +133,8 @@ synth:
 PNR_INSTANCES = $(shell grep -o 'slv_[a-z0-9_]*=[^ ]*' syn/reduced/config.mk)
 PNR_UNITS ?= $(foreach pair,$(PNR_INSTANCES),$(firstword $(subst =, ,$(pair))))
 
-# Lay out two units at a time, each on its share of the cores, since a unit's routing takes up
-# to about 7 GB
+# Lay out two units at a time, each on its share of the cores, since a unit's layout takes up
+# to about 11 GB
 PNR_JOBS ?= 2
 PNR_UNIT_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(PNR_JOBS) : 1 )))
 

@@ -421,7 +421,7 @@ Macros                        ``logs/.../6_report.json``                   repor
 Flip-flops                    ``results/.../6_final.v``                    reported
 ============================  ===========================================  ================================
 
-A figure that is missing or cannot be read fails the unit, like a violation does, and so do parasitics older than the final layout and a cell that no library defines. The timing reports of the two corners are in ``reports/asap7/reduced_<unit>/base/signoff_WC.txt`` and ``signoff_BC.txt``. The routing of one unit took up to about 7 GB.
+A figure that is missing or cannot be read fails the unit, like a violation does, and so do parasitics older than the final layout and a cell that no library defines. The timing reports of the two corners are in ``reports/asap7/reduced_<unit>/base/signoff_WC.txt`` and ``signoff_BC.txt``. In ``make pnr`` the layout of ``slv_trk`` peaked at 10.7 GB and that of every other unit at 7.7 GB or less.
 
 Unit table
 ~~~~~~~~~~

@@ -154,16 +154,16 @@ and the instances count the hold buffers and tap cells but not the fill.
 
 | Unit | Parameters of | Instances | Flip-flops | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Router DRC | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `slv_hport` | `g_hport[0].u_hport` | <<FIG: instances, slv_hport>> | <<FIG: flip-flops, slv_hport>> | <<FIG: macros, slv_hport>> | <<FIG: WC setup slack, slv_hport>> | <<FIG: WC hold slack, slv_hport>> | <<FIG: BC setup slack, slv_hport>> | <<FIG: BC hold slack, slv_hport>> | <<FIG: router DRC violations, slv_hport>> | `make pnr` |
-| `slv_qos` | `u_qos` | <<FIG: instances, slv_qos>> | <<FIG: flip-flops, slv_qos>> | <<FIG: macros, slv_qos>> | <<FIG: WC setup slack, slv_qos>> | <<FIG: WC hold slack, slv_qos>> | <<FIG: BC setup slack, slv_qos>> | <<FIG: BC hold slack, slv_qos>> | <<FIG: router DRC violations, slv_qos>> | `make pnr` |
-| `slv_decode` | `g_pipe[0].u_decode` | <<FIG: instances, slv_decode>> | <<FIG: flip-flops, slv_decode>> | <<FIG: macros, slv_decode>> | <<FIG: WC setup slack, slv_decode>> | <<FIG: WC hold slack, slv_decode>> | <<FIG: BC setup slack, slv_decode>> | <<FIG: BC hold slack, slv_decode>> | <<FIG: router DRC violations, slv_decode>> | `make pnr` |
-| `slv_trk` | `g_pipe[0].u_trk` | <<FIG: instances, slv_trk>> | <<FIG: flip-flops, slv_trk>> | <<FIG: macros, slv_trk>> | <<FIG: WC setup slack, slv_trk>> | <<FIG: WC hold slack, slv_trk>> | <<FIG: BC setup slack, slv_trk>> | <<FIG: BC hold slack, slv_trk>> | <<FIG: router DRC violations, slv_trk>> | `make pnr` |
-| `slv_sf` | `g_pipe[0].u_sf` | <<FIG: instances, slv_sf>> | <<FIG: flip-flops, slv_sf>> | <<FIG: macros, slv_sf>> | <<FIG: WC setup slack, slv_sf>> | <<FIG: WC hold slack, slv_sf>> | <<FIG: BC setup slack, slv_sf>> | <<FIG: BC hold slack, slv_sf>> | <<FIG: router DRC violations, slv_sf>> | `make pnr` |
-| `slv_dcm` | `u_dcm` | <<FIG: instances, slv_dcm>> | <<FIG: flip-flops, slv_dcm>> | <<FIG: macros, slv_dcm>> | <<FIG: WC setup slack, slv_dcm>> | <<FIG: WC hold slack, slv_dcm>> | <<FIG: BC setup slack, slv_dcm>> | <<FIG: BC hold slack, slv_dcm>> | <<FIG: router DRC violations, slv_dcm>> | `make pnr` |
+| `slv_trk` | `g_pipe[0].u_trk` | 37,286 | 3,145 | 2 | 203.8 | 66.1 | 974.6 | 28.1 | 0 | `make pnr` |
+| `slv_sf` | `g_pipe[0].u_sf` | 24,295 | 1,818 | 1 | 977.3 | 59.9 | 1,203.2 | 14.5 | 0 | `make pnr` |
+| `slv_hport` | `g_hport[0].u_hport` | 26,452 | 2,294 | 4 | 327.2 | 60.7 | 1,053.3 | 19.0 | 0 | `make pnr` |
+| `slv_mport` | `g_mport[0].u_mport` | 26,535 | 2,772 | 0 | 514.7 | 61.2 | 915.0 | 27.6 | 0 | `make pnr` |
+| `slv_csr` | `u_csr` | 23,678 | 1,938 | 0 | 366.4 | 62.4 | 1,050.6 | 28.1 | 0 | `make pnr` |
 | `slv_dbuf` | `u_dbuf` | <<FIG: instances, slv_dbuf>> | <<FIG: flip-flops, slv_dbuf>> | <<FIG: macros, slv_dbuf>> | <<FIG: WC setup slack, slv_dbuf>> | <<FIG: WC hold slack, slv_dbuf>> | <<FIG: BC setup slack, slv_dbuf>> | <<FIG: BC hold slack, slv_dbuf>> | <<FIG: router DRC violations, slv_dbuf>> | `make pnr` |
-| `slv_mport` | `g_mport[0].u_mport` | <<FIG: instances, slv_mport>> | <<FIG: flip-flops, slv_mport>> | <<FIG: macros, slv_mport>> | <<FIG: WC setup slack, slv_mport>> | <<FIG: WC hold slack, slv_mport>> | <<FIG: BC setup slack, slv_mport>> | <<FIG: BC hold slack, slv_mport>> | <<FIG: router DRC violations, slv_mport>> | `make pnr` |
-| `slv_ras` | `u_ras` | <<FIG: instances, slv_ras>> | <<FIG: flip-flops, slv_ras>> | <<FIG: macros, slv_ras>> | <<FIG: WC setup slack, slv_ras>> | <<FIG: WC hold slack, slv_ras>> | <<FIG: BC setup slack, slv_ras>> | <<FIG: BC hold slack, slv_ras>> | <<FIG: router DRC violations, slv_ras>> | `make pnr` |
-| `slv_csr` | `u_csr` | <<FIG: instances, slv_csr>> | <<FIG: flip-flops, slv_csr>> | <<FIG: macros, slv_csr>> | <<FIG: WC setup slack, slv_csr>> | <<FIG: WC hold slack, slv_csr>> | <<FIG: BC setup slack, slv_csr>> | <<FIG: BC hold slack, slv_csr>> | <<FIG: router DRC violations, slv_csr>> | `make pnr` |
+| `slv_ras` | `u_ras` | 14,284 | 1,126 | 0 | 279.7 | 72.8 | 1,023.8 | 27.7 | 0 | `make pnr` |
+| `slv_qos` | `u_qos` | 8,850 | 397 | 0 | 238.5 | 53.5 | 768.1 | 27.4 | 0 | `make pnr` |
+| `slv_decode` | `g_pipe[0].u_decode` | 5,480 | 165 | 0 | 238.8 | 66.8 | 754.0 | 29.8 | 0 | `make pnr` |
+| `slv_dcm` | `u_dcm` | <<FIG: instances, slv_dcm>> | <<FIG: flip-flops, slv_dcm>> | <<FIG: macros, slv_dcm>> | <<FIG: WC setup slack, slv_dcm>> | <<FIG: WC hold slack, slv_dcm>> | <<FIG: BC setup slack, slv_dcm>> | <<FIG: BC hold slack, slv_dcm>> | <<FIG: router DRC violations, slv_dcm>> | `make pnr` |
 
 ## Known issues
 
