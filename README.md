@@ -163,7 +163,7 @@ and the instances count the hold buffers and tap cells but not the fill.
 | `slv_ras` | `u_ras` | 14,284 | 1,126 | 0 | 279.7 | 72.8 | 1,023.8 | 27.7 | 0 | `make pnr` |
 | `slv_qos` | `u_qos` | 8,850 | 397 | 0 | 238.5 | 53.5 | 768.1 | 27.4 | 0 | `make pnr` |
 | `slv_decode` | `g_pipe[0].u_decode` | 5,480 | 165 | 0 | 238.8 | 66.8 | 754.0 | 29.8 | 0 | `make pnr` |
-| `slv_dcm` | `u_dcm` | <<FIG: instances, slv_dcm>> | <<FIG: flip-flops, slv_dcm>> | <<FIG: macros, slv_dcm>> | <<FIG: WC setup slack, slv_dcm>> | <<FIG: WC hold slack, slv_dcm>> | <<FIG: BC setup slack, slv_dcm>> | <<FIG: BC hold slack, slv_dcm>> | <<FIG: router DRC violations, slv_dcm>> | `make pnr` |
+| `slv_dcm` | `u_dcm` | 4,964 | 124 | 2 | 1,189.8 | 59.7 | 1,460.5 | 9.4 | 0 | `make pnr` |
 
 ## Known issues
 
