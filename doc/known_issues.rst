@@ -725,6 +725,15 @@ Weaknesses found by reading
        as a whole only before placement, at full size and for setup
        (``make synth``). After layout each unit times only its own part of
        it, against the port delays of the constraints.
+   * - ``make pnr`` sign-off
+     - Both corners are timed with the one set of parasitics that the
+       flow extracts, because the ASAP7 platform has one set of extraction
+       rules, and the macros have one library for both corners. Sign-off
+       does not check that every net has parasitics or that every endpoint
+       is constrained. The settings record that clears stale results does
+       not see an edit to ``syn/repair.tcl``. The unit list is read from the
+       text of ``syn/reduced/config.mk``, so a comment there of the form
+       ``slv_name=...`` would add a unit.
    * - Timing constraints
      - The minimum port delay of 50 ps is no larger than the clock
        uncertainty, so a port input that reaches a flop or macro with no
