@@ -403,7 +403,7 @@ Unit            Instance
 
 ``scripts/unit_params.py`` reads the instance's parameters from slang's elaboration of the reduced build, and the configuration passes them to the flow as ``VERILOG_TOP_PARAMS``. To lay out one unit, run ``make pnr-unit UNIT=slv_trk``. Its flow folders are named ``reduced_slv_trk``. ``make pnr`` lays out ``PNR_JOBS`` units at a time (2 by default) in the order of the table, each on its share of ``NUM_CORES``, which is every core of the machine by default, for ``make synth`` too. Each unit's output goes to ``build/pnr/units/<unit>.log``. When a unit ends, the target prints its sign-off lines, and for a unit that failed the last lines of its log. The coverage check fails when ``PNR_UNITS`` names only some of the units.
 
-The flow reruns a stage only when a file that it reads is newer than its result, so it would not see a changed setting. The target therefore records, in ``build/pnr/settings/``, the value of every variable that ``syn/asap7.mk`` and ``syn/reduced/config.mk`` export, apart from ``NUM_CORES``, and clears a design's earlier results when one of them has changed. An edit to ``syn/repair.tcl`` is not seen, so after you change it, delete the units' folders under ``build/pnr`` yourself.
+The flow reruns a stage only when a file that it reads is newer than its result, so it would not see a changed setting. The target therefore records, in ``build/pnr/settings/``, the value of every variable that ``syn/asap7.mk`` and ``syn/reduced/config.mk`` export, apart from ``NUM_CORES``, and clears a design's earlier results when one of them has changed. The flow itself redoes global routing when ``syn/repair.tcl`` is newer than its result, but not clock tree synthesis, so after you change that file, delete the units' folders under ``build/pnr`` yourself.
 
 Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_trk`` and ``slv_sf`` differ from the first only in ``HOST_ID`` or ``PIPE``, and those of ``slv_decode`` and ``slv_mport`` have the same logic as the first. None of them is laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
 

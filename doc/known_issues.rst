@@ -730,8 +730,9 @@ Weaknesses found by reading
        flow extracts, because the ASAP7 platform has one set of extraction
        rules, and the macros have one library for both corners. Sign-off
        does not check that every net has parasitics or that every endpoint
-       is constrained. The settings record that clears stale results does
-       not see an edit to ``syn/repair.tcl``. The unit list is read from the
+       is constrained. Neither the settings record that clears stale
+       results nor the flow redoes clock tree synthesis after an edit to
+       ``syn/repair.tcl``. The unit list is read from the
        text of ``syn/reduced/config.mk``, so a comment there of the form
        ``slv_name=...`` would add a unit.
    * - Timing constraints
