@@ -98,7 +98,7 @@ its target is listed in Known issues.
 | Data buffer, full size | at most 130,000 cells | missed after two attempts: 137,977 after the second (from 266,219), and 137,816 on this RTL; reduced build 16,779 (from 23,150) | `make area` |
 | Worst setup slack at 450 MHz, slow corner, full size, before placement | 0 ps or more | met: 146.8 ps with an ideal clock and no wires, in the host ports, from one port's reset-active register through the grant stage into another port's ingress mover register, and 207.2 ps in the tracker, from an eviction record's entry through the WrBack lookup pick and the payload RAM arbitration into an entry's release flag | `make synth` |
 | Reduced build, flattened, area-oriented mapping | none | 176,325 cells (23,003.8 µm²), 24,260 flip-flops and 24 macros (14,326.5 µm²) | `make pnr` (synthesis step) |
-| Every unit of the reduced build laid out: every net routed, no router DRC violation, no negative setup or hold slack at 450 MHz at the slow and fast corners | met | <<FIG: units that pass sign-off, all units>> (figures of each unit below) | `make pnr` |
+| Every unit of the reduced build laid out: every net routed, no router DRC violation, no negative setup or hold slack at 450 MHz at the slow and fast corners | all ten units | <<FIG: units that pass sign-off, all units>> (figures of each unit below) | `make pnr` |
 | Idle added latency (REQ to AR plus last R beat to first DRS beat) | at most 14 cycles | 13 cycles | `make test` (`private_accept`) |
 | Aggregate delivery, eight hosts, 2:1 read/write, 80-cycle memory with one data beat a cycle per port, random backpressure (memory AR and AW ready in 75% of cycles and W in 90% of the cycles in which it may take the data bus, host NDR and DRS ready in 85%, and the rest in the verification plan's row for `private_accept`) | at least 1.8 lines a cycle | 1.864 lines a cycle | `make test` (`private_accept`) |
 | DRS, NDR and RWD channels of one host port in steady state, unit level | one transfer a cycle | 1.000, 1.000 and 1.000 | `make test` (`hport_rate_drs`, `hport_rate_ndr`, `hport_rate_rwd`) |
