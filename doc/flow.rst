@@ -407,7 +407,7 @@ The flow reruns a stage only when a file that it reads is newer than its result,
 
 Some of the design is not laid out. The top's own cells, which are the two flops of the reset synchronizer and about 18 gates that join the units, have no layout of their own. The other instances of ``slv_hport``, ``slv_trk`` and ``slv_sf`` differ from the first only in ``HOST_ID`` or ``PIPE``, and those of ``slv_decode`` and ``slv_mport`` have the same logic as the first. None of them is laid out. A path from one unit into another is timed after layout only up to each unit's ports, against the port delays above. The full-size design is synthesized and timed by ``make synth`` but not laid out.
 
-Each unit is placed at 40% core utilization and a placement density of 0.60. ``slv_dcm`` is placed at 20%, because its block table macros are 167 um tall, and ``slv_dbuf`` at 30%, because its crossbar did not route at 40%. The flow repairs hold to 30 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. Hold repair can add buffers for nearly half of a unit's instances, mostly on paths from its ports, whose 50 ps minimum input delay is no larger than the clock uncertainty. The resizer stops by default at 20% of the instances, so ``syn/repair.tcl``, which the flow sources before clock tree synthesis and global routing, raises that cap to 80% (``SLV_MAX_BUFFER_PERCENT``). ``scripts/signoff.sh`` reads these figures of each unit:
+Each unit is placed at 40% core utilization and a placement density of 0.60. ``slv_dcm`` is placed at 20%, because its block table macros are 167 um tall, and ``slv_dbuf`` at 30% with a placement density of 0.50 and 6 um macro halos, because its crossbar did not route beside its macros at 40%, nor at 30% with the common density and halos. The flow repairs hold to 30 ps of slack (``HOLD_SLACK_MARGIN``), because it repairs on estimated wires while sign-off times the routed ones. Hold repair can add buffers for nearly half of a unit's instances, mostly on paths from its ports, whose 50 ps minimum input delay is no larger than the clock uncertainty. The resizer stops by default at 20% of the instances, so ``syn/repair.tcl``, which the flow sources before clock tree synthesis and global routing, raises that cap to 80% (``SLV_MAX_BUFFER_PERCENT``). ``scripts/signoff.sh`` reads these figures of each unit:
 
 ============================  ===========================================  ================================
 Figure                        Read from                                    Must be
