@@ -89,9 +89,12 @@ Failing tests
    * - ``port_rate_drs_reduced``, ``port_rate_rwd_reduced``,
        ``port_rate_ndr_reduced``
      - The reduced build's 64 tracker entries and 64 slots cannot cover the
-       memory model's 80-cycle latency at one line every two cycles, so the
-       port measures 0.972, 0.976 and 0.649 a cycle. With ``+latency=40`` all
-       three reach 1.000. The full build measures 1.000 on each channel.
+       memory model's 80-cycle latency at one line every two cycles, so with
+       64 KB blocks the port measures 0.948 to 0.990, 0.960 to 0.983 and 0.597
+       to 0.666 a cycle, with the built model run at ``+seed=1`` to
+       ``+seed=48``. With ``+latency=40`` DRS and RWD reach 1.000 at every one
+       of these seeds, and NDR 0.999 to 1.000. The full build measures 1.000
+       on each channel.
    * - ``qos_rate_limit``
      - At full size the bursts that hosts 3 and 5, which read and write, send
        to memory exceed their rate by 5.66 (rate 24/256, burst 2) and 6.53

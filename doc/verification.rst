@@ -1695,15 +1695,16 @@ make target beside it runs the test.
      - ``make test TESTS=private_accept``
    * - DRS channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.972 (see Known issues)
+     - 1.000 beats a cycle, reduced build 0.948 to 0.990 (see Known issues)
      - ``make test TESTS=port_rate_drs``, ``port_rate_drs_reduced``
    * - RWD channel of one host port
      - one beat a cycle
-     - 1.000 beats a cycle, reduced build 0.976 (see Known issues)
+     - 1.000 beats a cycle, reduced build 0.960 to 0.983 (see Known issues)
      - ``make test TESTS=port_rate_rwd``, ``port_rate_rwd_reduced``
    * - NDR channel of one host port
      - one message a cycle
-     - 1.000 messages a cycle, reduced build 0.649 (see Known issues)
+     - 1.000 messages a cycle, reduced build 0.597 to 0.666 (see Known
+       issues)
      - ``make test TESTS=port_rate_ndr``, ``port_rate_ndr_reduced``
    * - Excess of a regulated host over its rate
      - at most its burst plus one token
